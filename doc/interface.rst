@@ -1,0 +1,781 @@
+Batna-OLT interface specification
+=================================
+
+Batna-OLT is the MAC subsystem of a 10.3125 Gb/s symmetric PON line terminal.
+It runs in one clock domain at 78.125 MHz, and each cycle carries two 66-bit
+blocks in each direction. This note specifies everything seen at the ports and
+registers. The formats that the project defines itself (preambles, MPCP frames,
+the codeword mapping, the burst framing) are given here once, and every number
+that verification needs is in `Numbers`_.
+
+Ports
+-----
+
+Every port is sampled on the rising edge of ``i_clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - 78.125 MHz clock, the line rate over 132 bits
+   * - ``i_rst_n``
+     - in
+     - 1
+     - datapath reset, synchronous, active low
+   * - ``i_presetn``
+     - in
+     - 1
+     - APB reset, synchronous, active low
+   * - ``i_ds_tdata``
+     - in
+     - 128
+     - downstream client data, byte 0 in [7:0] and first on the line
+   * - ``i_ds_tkeep``
+     - in
+     - 16
+     - byte enables, all ones except on a last beat, contiguous from byte 0
+   * - ``i_ds_tlast``
+     - in
+     - 1
+     - last beat of a frame
+   * - ``i_ds_tuser``
+     - in
+     - 10
+     - [7:0] link index, [8] broadcast, [9] error (read on the last beat)
+   * - ``i_ds_tvalid`` / ``o_ds_tready``
+     - in / out
+     - 1
+     - AXI4-Stream handshake
+   * - ``o_us_tdata``
+     - out
+     - 128
+     - upstream client data, byte 0 in [7:0]
+   * - ``o_us_tkeep``
+     - out
+     - 16
+     - byte enables, as downstream
+   * - ``o_us_tlast``
+     - out
+     - 1
+     - last beat of a frame
+   * - ``o_us_tuser``
+     - out
+     - 10
+     - [7:0] link index, [8] zero, [9] error (valid on every beat, set only
+       on the last beat)
+   * - ``o_us_tvalid`` / ``i_us_tready``
+     - out / in
+     - 1
+     - AXI4-Stream handshake
+   * - ``o_pma_tx_data``
+     - out
+     - 132
+     - two transmit blocks, block 0 in [65:0], bit 0 leaves first
+   * - ``o_pma_tx_laser_en``
+     - out
+     - 1
+     - downstream laser enable
+   * - ``i_pma_rx_data``
+     - in
+     - 132
+     - 132 received line bits, bit 0 arrived first, no alignment
+   * - ``i_pma_rx_sd``
+     - in
+     - 1
+     - signal detect from the burst-mode receiver, asynchronous
+   * - ``o_pma_rx_reset``
+     - out
+     - 1
+     - burst-mode receiver reset pulse
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``i_paddr``
+     - in
+     - 16
+     - byte address, bits [1:0] ignored
+   * - ``i_pwdata`` / ``o_prdata``
+     - in / out
+     - 32
+     - APB4 data
+   * - ``i_pstrb``
+     - in
+     - 4
+     - byte strobes, honoured on flop registers, a RAM window writes whole
+       words
+   * - ``i_pprot``
+     - in
+     - 3
+     - ignored
+   * - ``o_pready`` / ``o_pslverr``
+     - out
+     - 1
+     - APB4 completion and error
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, the OR of enabled status bits
+
+Client streams
+~~~~~~~~~~~~~~
+
+A downstream frame runs from DA to the end of the payload, without FCS. The
+link index in TUSER selects the LLID. With the broadcast bit set the frame goes
+out with the broadcast LLID whatever the index. TUSER is read on the first beat
+(link index, broadcast) and on the last beat (error). The MAC pads short frames
+to 60 bytes and appends the FCS.
+
+A frame is dropped whole, and counted, when at its first beat the link index is
+not REGISTERED and the broadcast bit is clear. A frame is ended early with an
+error block, and counted, when it passes 2,000 bytes with FCS (the rest of it is
+consumed and discarded), when TUSER error is set on its last beat, or when
+TVALID falls inside it (underrun; the rest of it is consumed and discarded).
+The client must keep TVALID high through a frame once its first beat is
+accepted, because the line cannot wait.
+
+An upstream frame is delivered from DA to the end of the payload, FCS removed,
+with the link index of the LLID that sent it. TUSER error is set on the last
+beat of a frame whose FCS passed but which touched a codeword the FEC decoder
+could not correct. Upstream frames are stored whole before they leave. When the
+output buffer cannot take a whole frame because the client holds TREADY low,
+that frame is dropped and counted. A frame is never truncated.
+
+Resets
+~~~~~~
+
+``i_rst_n`` resets the datapath, the control plane and the configuration. After
+it is released the RAM-held tables are cleared by a 256-cycle sweep. Until the
+sweep ends ``o_ds_tready`` is low, ``o_us_tvalid`` is low, the transmitter
+sends idle blocks with ``o_pma_tx_laser_en`` low, and APB accesses to RAM
+windows complete with PSLVERR. After the sweep, ``i_ds_tvalid`` beats are
+discarded and counted (``DS_RESET_DISCARD``, once per frame) up to and including
+the first beat with TLAST, because a client that was not reset may be in the
+middle of a frame. A client that sees ``i_rst_n`` asserted must discard any
+upstream frame it has received without TLAST. Discovery stays closed for
+``ONU_TIMEOUT`` after the sweep, and no LLID is handed out in that time,
+because ONUs keep their LLIDs through the OLT's reset until their own timeout.
+
+``i_presetn`` resets only the APB slave's protocol state: an access in progress
+is abandoned, and ``o_pready`` and ``o_pslverr`` return to their idle values.
+Configuration, status, the host grant FIFO and every datapath unit are left
+alone, and traffic continues unbroken. An access may start in the first cycle
+after either reset ends. During the sweep it completes with PSLVERR on a RAM
+window and normally elsewhere.
+
+Line format
+-----------
+
+Blocks
+~~~~~~
+
+The line carries 64B/66B blocks as in 10GBASE-R. Bit 0 of a 66-bit block
+leaves first. Bits [1:0] are the sync header, 2'b10 for a data block (0 then
+1 on the line) and 2'b01 for a control block. Bits [65:2] are the payload, byte
+0 of the block in [9:2]. Control blocks use the 10GBASE-R block types for
+start at byte 0 (0x78) and byte 4 (0x33), terminate at bytes 0 to 7 (0x87,
+0x99, 0xAA, 0xB4, 0xCC, 0xD2, 0xE1, 0xFF) and all-control (0x1E, with idle
+0x00 or error 0x1E in each 7-bit field).
+
+Payload bits are scrambled by the self-synchronizing scrambler
+x^58 + x^39 + 1 of 10GBASE-R. Sync headers and parity blocks are never
+scrambled, and the scrambler state does not advance over them. The downstream
+scrambler starts from all ones after ``i_rst_n``. Upstream, both the ONU's
+scrambler and the OLT's descrambler are loaded with ``US_SEED`` at the first
+payload bit after the burst delimiter.
+
+The downstream transmitter deletes all-idle blocks to make room for parity
+(see `Downstream codeword stream`_). Deletion happens before the scrambler, so
+the receiver's descrambler sees an unbroken scrambled stream.
+
+LLID preamble
+~~~~~~~~~~~~~
+
+Every frame starts with an 8-byte preamble in place of the Ethernet preamble.
+Its first byte position carries /S/, and the seven bytes that follow are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - byte
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - value
+     - 0x55
+     - 0xD5
+     - 0x55
+     - 0x55
+     - LLID[15:8]
+     - LLID[7:0]
+     - CRC-8
+
+The LLID of link index ``n`` is ``n`` (0x0000 to 0x00FF). The broadcast LLID is
+0x7FFF. The CRC-8 uses x^8 + x^2 + x + 1 with initial value zero and no final
+inversion, over bytes 2 to 6 (0xD5, 0x55, 0x55 and the LLID), each byte taken
+least significant bit first::
+
+    crc = 0
+    for byte in bytes[2..6]:
+        for i in 0..7:
+            fb  = bit7(crc) xor bit_i(byte)
+            crc = ((crc << 1) and 0xFF) xor (0x07 if fb else 0)
+
+Over 0xD5 0x55 0x55 0x00 0x00 it gives 0xE0, and over 0xD5 0x55 0x55 0x7F 0xFF
+it gives 0xD1.
+
+The FCS is the Ethernet CRC-32 over DA to the end of the pad, sent least
+significant byte first (``zlib.crc32`` of those bytes, little endian).
+
+MPCP frames
+~~~~~~~~~~~
+
+MPCP frames are 64 bytes with FCS: DA, SA, EtherType 0x8808, a 2-byte opcode,
+a 4-byte timestamp, the fields below, zero pad to 60 bytes and the FCS. Every
+multi-byte field is big endian. Downstream frames carry DA
+01-80-C2-00-00-01 (GATE) or the ONU's MAC address (REGISTER), and SA
+``OLT_MAC``. Upstream frames carry DA 01-80-C2-00-00-01 and SA the ONU's MAC
+address. Offsets count from the first byte of DA.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - frame
+     - opcode
+     - fields from offset 20
+   * - GATE
+     - 0x0002
+     - flags (1): [2:0] grant count 1 to 4, [3] discovery, [7:4] zero; then
+       per grant start time (4, ONU time in TQ) and length (2, TQ); a
+       discovery GATE has one grant and then sync time (2, TQ)
+   * - REPORT
+     - 0x0003
+     - queue sets (1) = 1, bitmap (1) = 0x01, queued bytes (4)
+   * - REGISTER_REQ
+     - 0x0004
+     - flags (1): 0x01 register, 0x03 deregister; pending grants (1)
+   * - REGISTER
+     - 0x0005
+     - assigned port (2, the LLID); flags (1): 0x01 register,
+       0x02 deregister, 0x04 deny; sync time (2); echoed pending grants (1);
+       laser on time (2); laser off time (2)
+   * - REGISTER_ACK
+     - 0x0006
+     - flags (1): 0x01 acknowledge, 0x00 refuse; echoed assigned port (2);
+       echoed sync time (2)
+
+A GATE carries the LLID of its grants in the preamble, or the broadcast LLID
+when it is a discovery GATE. A REGISTER always carries the broadcast LLID in the
+preamble and the ONU's MAC address as DA, whatever its flags. Upstream, an
+ONU sends REGISTER_REQ in a discovery window with the broadcast LLID in its
+preamble, and every other frame with its own LLID. A REPORT's queued bytes count
+each waiting frame's length with FCS plus 20 (8 bytes of preamble and 12 of
+gap).
+
+Timestamps
+~~~~~~~~~~
+
+``localTime`` is a 32-bit count of TQ (16 ns) plus a fraction in fifths of a
+TQ. It advances exactly 4 fifths a cycle, so 4 TQ every 5 cycles, and it starts
+at zero after ``i_rst_n``. A block leaving in slot 0 of a cycle starts at that
+cycle's ``localTime``, and slot 1 starts 2 fifths later. Bit ``i`` of a PMA
+word (either direction) is on the line ``i`` line bits after the cycle's
+``localTime``, with 33 line bits to a fifth and 165 to a TQ.
+
+The timestamp of a GATE or REGISTER is the ``localTime`` of its /S/ block at
+the MAC's output, rounded to the nearest TQ: fifths 0 to 2 round down and 3 and
+4 round up. MPCP frames always start at byte 0 of a slot-0 block. The /S/ block
+reaches ``o_pma_tx_data`` exactly Lds = 10 cycles (8 TQ) later, in slot 0.
+
+An ONU sets its clock to the timestamp when the first bit of that /S/ block
+reaches it. Its timestamps are its ``localTime`` at the first bit of its
+burst's delimiter, a whole TQ.
+
+The OLT measures RTT from every REGISTER_REQ and REPORT as the arrival time of
+the first bit of the burst delimiter at ``i_pma_rx_data``, less the frame's
+timestamp, rounded to the nearest TQ (82 line bits and fewer past a TQ round
+down). RTT therefore includes Lds. The fiber round trip that ranging reports is
+RTT less 8 TQ.
+
+Grant arithmetic
+~~~~~~~~~~~~~~~~
+
+A grant is a start time in ONU time and a length in TQ. An ONU starts its laser
+at the start time. Its burst is laser-on time, the sync pattern, the burst
+delimiter, the codewords and the end delimiter, and its laser goes off after
+the end delimiter. The sync pattern is sent as whole 66-bit blocks
+``SYNC_PATTERN`` that end exactly where the delimiter starts. The delimiter
+starts at ONU time start + ``LASER_ON`` + ``SYNC_TIME``.
+
+A burst that carries ``D`` data blocks occupies ``D + 4C + 2`` blocks after
+the sync pattern, with ``C = ceil(D / 27)`` codewords, and needs a grant of
+``LASER_ON + SYNC_TIME + ceil(2 (D + 4C + 2) / 5)`` TQ. An ONU with ``B``
+queued bytes (REPORT units) needs ``D = ceil((B + 84) / 8)`` data blocks,
+which include its REPORT.
+
+The OLT places a unicast grant at an arrival time ``A`` and sends start
+``A - RTT``. The window's expected delimiter arrival is
+``A + LASER_ON + SYNC_TIME`` and the window ends at ``A + length``. A
+discovery grant is sent with start ``A`` and its window ends at
+``A + length + 12500`` because the ONU's RTT is not known yet.
+
+Burst framing
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - pattern
+     - value (bit 0 first)
+     - distances
+   * - burst delimiter (BD)
+     - 66'h3_522B_AA45_E99C_7E50
+     - at least 29 from every 66-bit window that overlaps the sync pattern
+   * - end delimiter (EBD)
+     - 66'h2_2CE3_79BB_167C_A406
+     - 42 from the BD, at least 29 from every window that overlaps the sync
+       pattern
+   * - sync pattern
+     - 66'h1_5555_5555_5555_5555
+     - alternating, repeated as whole blocks
+
+The receiver accepts a delimiter within ``BD_TOL`` bit errors (0 to 8), which
+keeps it below half of every listed distance.
+
+Codeword mapping
+~~~~~~~~~~~~~~~~
+
+The code is RS(255,223) over GF(2^8) with field polynomial
+x^8 + x^4 + x^3 + x^2 + 1 and primitive element alpha = 0x02. The generator is
+``g(x) = (x - alpha^0)(x - alpha^1)...(x - alpha^31)``. Symbol ``c[0]`` is the
+coefficient of x^254 and is first in the message.
+
+A codeword protects ``k`` data blocks, 27 for every downstream codeword and
+every upstream codeword but a burst's last, which has 1 to 27. Each data block
+is reduced to 65 bits: block bit 0, then block bits 2 to 65. The ``65k`` bits
+are followed by ``pad = 8 S - 65k`` zero bits, where ``S = ceil(65k / 8)``,
+and fill symbols ``223 - S`` to 222 of the message, bit ``j`` of that stream
+going to bit ``j mod 8`` (least significant first) of its symbol. Symbols 0 to
+``222 - S`` are zero. The first transmitted bit therefore always starts a
+symbol, whatever ``k`` is. For ``k = 27``, ``S = 220``, pad is 5 bits and three
+leading symbols are zero.
+
+The 32 parity symbols follow the data blocks as four parity blocks. Parity
+block ``q`` (0 to 3) has sync header 2'b00, 2'b11, 2'b11, 2'b00 for ``q`` = 0
+to 3, and its bits ``2 + 8i + b`` carry bit ``b`` of parity symbol
+``8q + i``. Leading zero symbols and pad bits are never transmitted. A receiver
+finds codeword boundaries from the parity headers, which no data or control
+block carries.
+
+Downstream codeword stream
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Downstream, codewords follow each other without a gap from the first block
+after the sweep. Four parity blocks follow every 27 data blocks. To make room,
+the transmitter deletes all-idle blocks: each codeword's parity adds 4 to a
+deletion deficit, and each all-idle block that meets a non-zero deficit is
+deleted and lowers it by one. The MAC starts a frame only when the deficit will
+be zero at its /S/ block, so every /S/ block has the same latency (Lds) to the
+PMA. Gap blocks are deleted only between frames, never inside one.
+
+MAC Control holds each frame back by ``P = 4 floor((p + N) / 27)`` idle blocks
+after its gap, where ``p`` is the codeword data position (0 to 26) of its /S/
+block and ``N`` is the number of blocks from its /S/ block through its last gap
+block. The gap averages 12 bytes (9 to 15) by a deficit idle count, and frames
+start at byte 0 or 4 of a block (MPCP frames at byte 0 of slot 0).
+
+Upstream burst reception
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A burst is accepted when its delimiter's arrival is within ``WIN_TOL`` TQ of a
+window's expected delimiter arrival. A discovery window accepts any delimiter
+from its start less ``WIN_TOL`` to its end plus ``WIN_TOL``, and any number of
+them. A delimiter outside every window is an unexpected burst: it is discarded
+and counted. A unicast window that ends (``localTime`` past its end plus
+``WIN_TOL``) without a delimiter is a missed burst, counted and reported to
+discovery, unless its GATE was cancelled. A burst with no end delimiter by its
+window's end plus ``WIN_TOL`` is cut there and counted. A burst in the window of
+an LLID that is neither REGISTERING nor REGISTERED is discarded and counted.
+Two bursts that overlap in a discovery window are counted as a collision when
+they show as a delimiter inside a burst or as signal detect without a
+delimiter.
+
+``o_pma_rx_reset`` is high for 8 cycles from the first cycle in which
+``localTime`` reaches a window's start less ``RX_RESET_LEAD`` while no burst is
+being received.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Flop registers complete with no
+wait state. RAM windows (addresses 0x1000 and up) complete within 8 wait states
+whatever the traffic. A read of an undefined address, a write to a read-only
+address and a RAM window access during the sweep complete with PSLVERR and read
+zero. Every field not listed reads zero. Configuration is reset by ``i_rst_n``
+only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 14 50
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0xBA70_0100
+     - block identifier and version
+   * - 0x0004
+     - CTRL
+     - RW
+     - 0
+     - [0] DISC_EN: open discovery windows; [8] CNT_CLEAR: write 1 to clear
+       every port counter, reads zero
+   * - 0x0008
+     - STATUS
+     - RO
+     - 1
+     - [0] SWEEP_BUSY; [1] FEC_FATAL (sticky until ``i_rst_n``); [2]
+       DISC_HOLD: discovery held closed after reset
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] REG_DONE, [1] DEREG, [2] FEC_FATAL, [3] DENY, [4] GATE_CANCEL,
+       [5] BURST_MISSED, [6] BURST_UNEXPECTED, [7] HGRANT_OVERFLOW
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - one enable per IRQ_STATUS bit
+   * - 0x0018
+     - LAST_LLID
+     - RO
+     - 0
+     - [7:0] last LLID registered, [23:16] last LLID deregistered
+   * - 0x001C
+     - LOCAL_TIME
+     - RO
+     - 0
+     - ``localTime`` in TQ
+   * - 0x0020
+     - OLT_MAC_LO
+     - RW
+     - 0x0000_0001
+     - OLT MAC address bits [31:0]
+   * - 0x0024
+     - OLT_MAC_HI
+     - RW
+     - 0x0000_02BA
+     - [15:0] OLT MAC address bits [47:32]
+   * - 0x0030
+     - LASER_ON
+     - RW
+     - 32
+     - [15:0] laser on time, TQ
+   * - 0x0034
+     - LASER_OFF
+     - RW
+     - 32
+     - [15:0] laser off time, TQ
+   * - 0x0038
+     - SYNC_TIME
+     - RW
+     - 50
+     - [15:0] sync pattern time, TQ
+   * - 0x003C
+     - GUARD
+     - RW
+     - 4
+     - [15:0] guard band, TQ
+   * - 0x0040
+     - WIN_TOL
+     - RW
+     - 2
+     - [7:0] arrival tolerance, TQ
+   * - 0x0044
+     - BD_TOL
+     - RW
+     - 4
+     - [3:0] delimiter bit errors tolerated, 0 to 8
+   * - 0x0048
+     - GATE_LEAD
+     - RW
+     - 625
+     - [15:0] least time from a GATE's timestamp to its first start, TQ
+   * - 0x004C
+     - DISC_PERIOD
+     - RW
+     - 1,000,000
+     - discovery window period, TQ
+   * - 0x0050
+     - DISC_LEN
+     - RW
+     - 200
+     - [15:0] discovery grant length, TQ
+   * - 0x0054
+     - ONU_TIMEOUT
+     - RW
+     - 3,125,000
+     - MPCP timeout of the OLT and the ONUs, TQ (50 ms)
+   * - 0x0058
+     - ACK_LEN
+     - RW
+     - 100
+     - [15:0] length of the REGISTER_ACK grant, TQ
+   * - 0x005C
+     - RX_RESET_LEAD
+     - RW
+     - 16
+     - [15:0] receiver reset lead before a window, TQ
+   * - 0x0060
+     - US_SEED_LO
+     - RW
+     - 0xFFFF_FFFF
+     - upstream scrambler seed bits [31:0]
+   * - 0x0064
+     - US_SEED_HI
+     - RW
+     - 0x03FF_FFFF
+     - [25:0] upstream scrambler seed bits [57:32]
+   * - 0x0070
+     - HGRANT
+     - WO
+     - n/a
+     - push a host grant request: [15:0] length TQ, [23:16] link index,
+       [31] last of its GATE group
+   * - 0x0074
+     - HGRANT_STATUS
+     - RO
+     - 0
+     - [4:0] host grant FIFO level, [8] full
+   * - 0x0078
+     - DEREG
+     - WO
+     - n/a
+     - [7:0] link index to deregister
+   * - 0x0100 + 4n
+     - COUNT[n]
+     - RO
+     - 0
+     - port event counter ``n`` (table below), wraps at 2^32
+   * - 0x0180
+     - FEC_SYMBOLS
+     - RO
+     - 0
+     - upstream symbols corrected
+   * - 0x0200 + 4w
+     - REGISTERED[w]
+     - RO
+     - 0
+     - LLIDs 32w to 32w + 31 REGISTERED, one bit each
+   * - 0x0220 + 4w
+     - ACTIVE[w]
+     - RO
+     - 0
+     - LLIDs REGISTERING or REGISTERED
+   * - 0x1000 + 4n
+     - LLID_CFG[n]
+     - RW
+     - 0
+     - [31] admin enable, [30:16] maximum rate, [14:0] guaranteed rate, in
+       16 bytes per allocation cycle (used by the allocator)
+   * - 0x1400 + 4n
+     - LLID_REPORT[n]
+     - RO
+     - 0
+     - queued bytes of the latest REPORT
+   * - 0x1800 + 4n
+     - RTT[n]
+     - RO
+     - 0
+     - [15:0] latest RTT, TQ, Lds included
+   * - 0x1C00 + 4n
+     - ONU_MAC_LO[n]
+     - RO
+     - 0
+     - ONU MAC address bits [31:0]
+   * - 0x2000 + 4n
+     - ONU_MAC_HI[n]
+     - RO
+     - 0
+     - [15:0] ONU MAC address bits [47:32]
+   * - 0x2400 + 4n
+     - LAST_SEEN[n]
+     - RO
+     - 0
+     - time of the latest MPCPDU from the LLID, in the unit kept by the
+       discovery unit
+   * - 0x2800 + 4n
+     - LLID_STATE[n]
+     - RO
+     - 0
+     - [1:0] 0 FREE, 1 REGISTERING, 2 REGISTERED, 3 QUARANTINE
+
+The host grant FIFO is 16 deep. A write to HGRANT when it is full is dropped
+and sets HGRANT_OVERFLOW. A write to DEREG of an LLID that is not REGISTERING
+or REGISTERED has no effect. A host write and a datapath update that meet on
+one LLID_CFG word are applied in APB order. A REPORT that arrives in the cycle
+the host reads LLID_REPORT is seen by the read or by the next read, never lost.
+
+Port counters
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - n
+     - counter
+     - counts
+   * - 0
+     - DS_UNREG_DROP
+     - downstream frames dropped for an LLID not REGISTERED
+   * - 1
+     - DS_OVERSIZE
+     - downstream frames ended early for passing 2,000 bytes
+   * - 2
+     - DS_CLIENT_ERR
+     - downstream frames ended with an error for TUSER error
+   * - 3
+     - DS_UNDERRUN
+     - downstream frames ended with an error for an underrun
+   * - 4
+     - DS_RESET_DISCARD
+     - frames discarded after a reset up to the first TLAST
+   * - 5
+     - DS_FRAME
+     - downstream client frames sent, errored ones included
+   * - 6
+     - DS_GATE_SENT
+     - GATEs sent
+   * - 7
+     - DS_GATE_CANCEL
+     - GATEs cancelled for lateness or for a deregistered LLID
+   * - 8
+     - DS_REG_SENT
+     - REGISTERs sent
+   * - 9
+     - FEC_BUF_FATAL
+     - FEC buffer overflows (at most one per reset)
+   * - 10
+     - BURST_OK
+     - bursts accepted
+   * - 11
+     - BURST_MISSED
+     - windows closed with no burst
+   * - 12
+     - BURST_UNEXPECTED
+     - delimiters outside every window
+   * - 13
+     - BURST_CUT
+     - bursts cut at their window end
+   * - 14
+     - BURST_DEREG
+     - bursts discarded in the window of an inactive LLID
+   * - 15
+     - COLLISION
+     - discovery collisions
+   * - 16
+     - FEC_CW_OK
+     - codewords received without error
+   * - 17
+     - FEC_CW_CORR
+     - codewords corrected
+   * - 18
+     - FEC_CW_FAIL
+     - codewords not correctable
+   * - 19
+     - US_FRAME
+     - upstream client frames delivered
+   * - 20
+     - US_CRC8_DROP
+     - frames dropped for a preamble CRC-8 error
+   * - 21
+     - US_LLID_DROP
+     - frames dropped for an LLID that does not match the window
+   * - 22
+     - US_FCS_DROP
+     - frames dropped for an FCS error
+   * - 23
+     - US_CODE_DROP
+     - frames dropped for a block coding error or a cut burst
+   * - 24
+     - US_FEC_MARKED
+     - frames delivered or passed on marked by the FEC decoder
+   * - 25
+     - US_OVERFLOW_DROP
+     - frames dropped under client backpressure
+   * - 26
+     - US_MPCP
+     - MPCP frames passed to the control plane
+   * - 27
+     - US_MPCP_DROP
+     - MPCP frames dropped (unknown opcode, decoder mark, full queue)
+   * - 28
+     - REG_DONE
+     - LLIDs registered
+   * - 29
+     - DEREG
+     - LLIDs deregistered
+   * - 30
+     - DENY
+     - registrations denied for an empty free list
+   * - 31
+     - HGRANT_OVERFLOW
+     - host grant writes dropped on a full FIFO
+
+Numbers
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - quantity
+     - value
+   * - clock, blocks per cycle
+     - 78.125 MHz, 2
+   * - TQ
+     - 16 ns = 1.25 cycles = 2.5 blocks = 165 line bits
+   * - Lds, /S/ block at the MAC output to ``o_pma_tx_data``
+     - 10 cycles, 8 TQ
+   * - downstream FEC buffer
+     - 64 blocks, high-water mark at most 48
+   * - upstream decoder latency
+     - fixed, under 80 cycles (the measured figure is printed by the tests)
+   * - maximum RTT
+     - 12,500 TQ
+   * - RTT field
+     - 16 bits, TQ
+   * - arrival tolerance default
+     - 2 TQ, and ``LASER_OFF + GUARD`` must be at least twice it
+   * - frame sizes with FCS
+     - 64 to 2,000 bytes
+   * - downstream average gap
+     - 12 bytes, 9 to 15
+   * - REPORT footprint
+     - 84 bytes (64 + preamble + gap)
+   * - FIFO depths
+     - GATE 4, REGISTER 4, MPCP message 8, report 8, host grant 16,
+       expected arrivals 512, upstream output 256 beats
+   * - PREADY wait bound on a RAM window
+     - 8 cycles
+   * - sweep after ``i_rst_n``
+     - 256 cycles

@@ -1,0 +1,209 @@
+Batna-OLT units
+==============
+
+The block is eleven units in one clock domain. The shared types are in
+``bat_pkg``, and ``bat_olt`` connects the units by name. This note gives each
+unit's contract with its neighbours: what crosses each link, when, and what
+happens when requests meet. The ports themselves are those of the instances in
+``bat_olt``.
+
+Common rules
+------------
+
+- Every link between units is valid/ready unless it is listed as a pulse. A
+  pulse link has no ready and its receiver takes every pulse.
+- Every unit drives a full ``evt_vec_t`` with its own events as one-cycle
+  pulses and zero elsewhere. The top ORs them and ``bat_stats_port`` counts
+  them. Each event index belongs to one unit.
+- ``bat_time`` drives ``o_sweep_busy`` for the 256 cycles after ``i_rst_n`` is
+  released, with ``o_sweep_addr`` counting 0 to 255. Each unit that owns a
+  per-LLID RAM writes its reset value at ``sweep_addr`` in those cycles. Host
+  window requests are not issued during the sweep.
+- RAMs are reached only through ``bat_ram_1p`` and ``bat_ram_2p``. Both read
+  with one cycle of latency. ``bat_ram_1p`` leaves ``o_rdata`` undefined after
+  a write. ``bat_ram_2p`` must not be read at the address it writes in the same
+  cycle, and an assertion checks it. Flop FIFOs use ``bat_fifo``, and the signal
+  detect input goes through ``bat_sync``.
+- Host windows (``host_req_t``) are held valid until the unit answers with a
+  one-cycle ``ack`` carrying ``rdata``. A unit answers within 6 cycles of the
+  request, so ``bat_regs`` meets the 8-cycle PREADY bound.
+
+bat_time
+--------
+
+``o_now`` is a register. In the first cycle after ``i_rst_n`` is released it is
+zero with fraction zero, and every later cycle adds 4 fifths. The fraction
+therefore runs 0, 4, 3, 2, 1 and ``tq`` advances by 0, 1, 1, 1, 1. The
+package functions ``time_add``, ``time_round``, ``ltime_round`` and ``tq_diff``
+are the only time arithmetic in the design. Every comparison of two times is a
+signed 32-bit difference.
+
+bat_ds_mac
+----------
+
+Input. Frames from the client pass a small skid buffer and are cut through. At
+the first beat the LLID check, the broadcast bit and the reset discard rule
+apply (see the interface specification, Client streams and Resets).
+
+Output. ``o_xgmii[0]`` and ``o_xgmii[1]`` carry the two blocks of each cycle
+as XGMII characters, slot 0 first, every cycle (idle when there is nothing to
+send). A frame is: /S/ and the seven preamble bytes, DA to pad, FCS, /T/. An
+errored frame ends with a block of eight /E/ characters in place of the rest
+of the frame and its /T/. ``o_side[s].sop`` marks the block holding /S/, with
+the codeword data position that MAC Control predicts for it and the FEC buffer
+bound it computed.
+
+Multiplexer. At each frame boundary the choice is REGISTER, then GATE, then
+client. MPCP frames start at byte 0 of slot 0. ``o_reg_ready`` and
+``o_gate_ready`` pulse when a descriptor is taken. ``o_reg_sent_valid`` pulses
+in the cycle a REGISTER's /S/ block leaves, echoing its descriptor. A GATE is
+checked when it is taken: it is cancelled when its timestamp plus
+``GATE_LEAD`` is later than its first grant's start, or when it is unicast and
+its LLID is not in ``i_llid_active``. ``o_gate_done_valid`` pulses once for
+every GATE taken, with ``cancelled`` set for one not sent.
+
+Timestamp. The timestamp is ``time_round`` of ``i_now`` in the cycle the /S/
+block leaves, written into the frame before the FCS is computed over it.
+
+MAC Control. The unit mirrors the PCS codeword phase ``p`` and deletion
+deficit ``d`` block by block and applies the hold ``P`` of the interface
+specification. No /S/ block leaves while ``d`` is non-zero. The gap is kept at
+an average of 12 bytes by a deficit idle count.
+
+bat_ds_pcs
+----------
+
+The PCS encodes each XGMII block to 64B/66B, deletes all-idle blocks while its
+deficit is non-zero, scrambles, and passes data blocks through the FEC buffer
+(two banks of 32 blocks in flops) while the RS encoder computes parity at 16
+symbols per cycle. The four parity blocks follow every 27th data block. The
+latency from ``i_xgmii`` to ``o_pma_data`` for an /S/ block with zero deficit
+is exactly ``L_DS_CYCLES`` (10) cycles, slot preserved.
+
+If the buffer would overflow, ``o_fatal`` rises and stays high until
+``i_rst_n``, ``EV_FEC_BUF_FATAL`` pulses once, and from then on only idle
+blocks leave. ``o_pma_laser_en`` is low during the sweep and high afterwards.
+Assertions check, at every /S/ block, that the deficit is zero and that the
+codeword position equals ``i_side.phase``, and that occupancy never exceeds
+``i_side.bound``.
+
+bat_us_sync
+-----------
+
+The unit searches all 132 windows that start in the newest 132 bits for the
+burst delimiter within ``BD_TOL`` bit errors, takes the first (earliest)
+match, locks the bit offset and emits two aligned blocks per cycle. It holds
+blocks back far enough that every block leaves with its final kind: the four
+blocks before the end delimiter are ``BK_PARITY``, the block before them is
+``BK_LAST_DATA``, and in a full codeword the 27th data block is
+``BK_LAST_DATA`` and the next four are parity. ``cw_start`` marks the first
+block of each codeword, ``burst_start`` the first block after the delimiter,
+and ``burst_end`` the last parity block. The end delimiter itself is not
+passed on. A burst cut at its window end ends with ``burst_end`` on whatever
+block was last, which then is not a parity block, and the decoder treats that
+unfinished codeword as uncorrectable. ``o_tag`` is valid with the
+``burst_start`` slot and holds the window's LLID, the discovery flag, the
+delimiter's arrival time to the line bit and the seed.
+
+The arrival time is the ``localTime`` of the cycle in which the delimiter's
+first bit was on ``i_pma_data``, plus its bit offset in that word. The window
+check pops ``i_win`` in time order as described in the interface
+specification, Upstream burst reception. ``o_missed_valid`` pulses with the
+LLID of each missed unicast window.
+
+bat_us_fec
+----------
+
+Two decoder lanes take codewords in turn. Each computes syndromes at 16
+symbols per cycle, runs an inversionless Berlekamp-Massey solver at two
+iterations per cycle, and runs Chien search and Forney at 16 positions per
+cycle. Blocks wait in a 64-deep delay RAM. Every block leaves exactly the same
+number of cycles after it entered (the latency, under 80), parity removed.
+Corrections are applied only to a codeword whose root count equals its locator
+degree. Every data block of any other codeword leaves with ``bad`` set.
+``burst_start`` and the tag travel with the first data block, and
+``burst_end`` with the last data block of the burst. Each codeword pulses one
+of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL``, and
+``o_sym_corr`` carries the number of symbols corrected with ``EV_FEC_CW_CORR``
+(zero otherwise).
+
+bat_us_mac
+----------
+
+The descrambler is loaded with the tag's seed at each ``burst_start``. The unit
+decodes 64B/66B, delineates frames, checks the preamble CRC-8, the LLID (the
+window's LLID, or the broadcast LLID in a discovery window) and the FCS, and
+drops and counts each failing frame once, under the first failing check in that
+order. A frame with an invalid block or cut by the burst end is counted as
+``EV_US_CODE_DROP``. A frame with any block marked bad is dropped if it fails
+FCS, and otherwise delivered with TUSER error and counted as
+``EV_US_FEC_MARKED``, except that an MPCP frame with a bad block is dropped.
+
+MPCP frames (EtherType 0x8808) never reach the client. REPORT, REGISTER_REQ
+and REGISTER_ACK leave on ``o_msg`` with the RTT computed from the tag's
+arrival time and the frame's timestamp. A REPORT also leaves on ``o_rpt``.
+When ``i_msg_ready`` or ``i_rpt_ready`` is low the message is dropped and
+counted as ``EV_US_MPCP_DROP``; both queues are sized so that this cannot
+happen at the GATE rate. Other opcodes are dropped and counted the same way.
+
+Client frames pass through a 256-beat output FIFO in RAM. A frame is written as
+it arrives and committed at its end. If the FIFO cannot hold it, or it fails a
+check, it is rolled back and counted.
+
+bat_disc
+--------
+
+bat_disc owns the LLID states (flops), the free list (flops, 256 x 8), the ONU
+MAC and last-seen RAMs and the quarantine FIFO. Its LLID-state pipeline, with
+its slot order, stalls and forwarding, is specified in the protocol model note
+(MPCP protocol models). The handshake is that of the architecture, with these
+rules:
+
+- A discovery window is requested every ``DISC_PERIOD`` while ``DISC_EN`` is
+  set and ``o_disc_hold`` is low. ``o_disc_hold`` is high for ``ONU_TIMEOUT``
+  after the sweep.
+- The REGISTER_ACK grant (length ``ACK_LEN``) is requested only after
+  ``i_reg_sent_valid`` for that LLID's REGISTER. ``i_place_valid`` reports the
+  placed window. With no REGISTER_ACK by the window's end plus 1,000 TQ the
+  LLID is deregistered.
+- Every REPORT and REGISTER_REQ from an LLID refreshes its last-seen time, and
+  every REPORT's RTT is written to the RTT RAM through ``o_rtt_wr`` so that
+  windows placed later follow a drifting fiber.
+- Deregistration sends a REGISTER with the deregister flag and puts the LLID in
+  quarantine until ``now + max(i_horizon, ONU_TIMEOUT)``.
+
+bat_grant
+---------
+
+bat_grant takes requests from bat_disc first, then the allocator, then the host
+FIFO, and places each at ``A = max(next_free, now + GATE_LEAD + RTT + 200)``
+(RTT zero for discovery). 200 TQ bounds the GATE queue's drain time. The window
+ends at ``A + len`` (``A + len + 12500`` for discovery) and ``next_free``
+becomes that end plus ``LASER_OFF + GUARD``. Whenever ``next_free`` falls
+behind ``now`` it is moved up to ``now``, so a stale value never looks like a
+future time after a long idle period. Requests with ``last`` clear are grouped,
+up to four for one LLID, into one GATE. ``o_horizon`` is ``next_free - now``.
+
+Each window is appended to the expected-arrival list (512 entries in RAM) in
+placement order, which is time order. When the list is full no request is
+taken. A cancelled GATE marks its windows cancelled before ``bat_us_sync`` pops
+them. The RTT RAM (256 x 16, single port) is written by ``i_rtt_wr``, read for
+placement and read by the host; a write and a placement read that meet are
+served write first, and placement waits one cycle.
+
+bat_regs
+--------
+
+bat_regs implements the register map of the interface specification. It owns
+the configuration (``o_cfg``), the LLID_CFG and LLID_REPORT RAMs, the host grant
+FIFO, the interrupt and the APB slave. RAM windows of other units go out on
+``o_disc_host`` (``sel`` 0 ONU_MAC_LO, 1 ONU_MAC_HI, 2 LAST_SEEN, 3
+LLID_STATE) and ``o_grant_host`` (``sel`` 0 RTT). Interrupt status bits are set
+by the matching events of ``i_evt`` and by ``i_fatal``.
+
+bat_stats_port
+--------------
+
+One 32-bit counter for each event of ``evt_vec_t``, plus the corrected-symbol
+counter. ``i_clear`` zeroes them all. An event in the clear cycle lands after the
+clear, so that counter then reads one.

@@ -1,0 +1,399 @@
+// Batna-OLT top: downstream, upstream and control plane in one clock domain.
+module bat_olt
+  import bat_pkg::*;
+#(
+    parameter bit DBA_EN   = 1'b0,
+    parameter bit STATS_EN = 1'b0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_presetn,
+
+    // CLIENT DOWNSTREAM
+    input  logic [    AXIS_W-1:0] i_ds_tdata,
+    input  logic [AXIS_KEEP_W-1:0] i_ds_tkeep,
+    input  logic                   i_ds_tlast,
+    input  logic [AXIS_USER_W-1:0] i_ds_tuser,
+    input  logic                   i_ds_tvalid,
+    output logic                   o_ds_tready,
+
+    // CLIENT UPSTREAM
+    output logic [    AXIS_W-1:0] o_us_tdata,
+    output logic [AXIS_KEEP_W-1:0] o_us_tkeep,
+    output logic                   o_us_tlast,
+    output logic [AXIS_USER_W-1:0] o_us_tuser,
+    output logic                   o_us_tvalid,
+    input  logic                   i_us_tready,
+
+    // PMA
+    output logic [PMA_W-1:0] o_pma_tx_data,
+    output logic             o_pma_tx_laser_en,
+    input  logic [PMA_W-1:0] i_pma_rx_data,
+    input  logic             i_pma_rx_sd,
+    output logic             o_pma_rx_reset,
+
+    // APB4
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [15:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+    output logic        o_irq
+);
+
+  // TIME AND CONFIGURATION
+  time_t now;
+  logic sweep_busy;
+  llid_t sweep_addr;
+  cfg_t cfg;
+
+  // EVENTS
+  evt_vec_t evt_ds_mac;
+  evt_vec_t evt_ds_pcs;
+  evt_vec_t evt_us_sync;
+  evt_vec_t evt_us_fec;
+  evt_vec_t evt_us_mac;
+  evt_vec_t evt_disc;
+  evt_vec_t evt_grant;
+  evt_vec_t evt_regs;
+  evt_vec_t evt_all;
+  logic [4:0] fec_sym_corr;
+  logic cnt_clear;
+  logic [EV_N-1:0][31:0] counts;
+  logic [31:0] sym_count;
+  logic fec_fatal;
+
+  // LLID STATE
+  logic [LLID_N-1:0] llid_registered;
+  logic [LLID_N-1:0] llid_active;
+  llid_t last_reg;
+  llid_t last_dereg;
+  logic disc_hold;
+
+  // DOWNSTREAM MAC TO PCS
+  xgmii_blk_t [SLOTS-1:0] ds_xgmii;
+  ds_side_t [SLOTS-1:0] ds_side;
+
+  // REGISTER AND GATE DESCRIPTORS
+  logic reg_valid;
+  reg_desc_t reg_desc;
+  logic reg_ready;
+  logic reg_sent_valid;
+  reg_desc_t reg_sent;
+  logic gate_valid;
+  gate_desc_t gate_desc;
+  logic gate_ready;
+  logic gate_done_valid;
+  gate_done_t gate_done;
+
+  // GRANT REQUESTS
+  logic disc_req_valid;
+  grant_req_t disc_req;
+  logic disc_req_ready;
+  logic dba_req_valid;
+  grant_req_t dba_req;
+  logic dba_req_ready;
+  logic hgrant_valid;
+  grant_req_t hgrant;
+  logic hgrant_ready;
+  logic place_valid;
+  grant_place_t place;
+  tq_t horizon;
+  logic rtt_wr_valid;
+  rtt_wr_t rtt_wr;
+
+  // EXPECTED ARRIVALS
+  logic win_valid;
+  win_t win;
+  logic win_pop;
+  logic missed_valid;
+  llid_t missed_llid;
+
+  // UPSTREAM BLOCKS
+  us_slot_t [SLOTS-1:0] sync_slot;
+  burst_tag_t sync_tag;
+  fec_slot_t [SLOTS-1:0] fec_slot;
+  burst_tag_t fec_tag;
+
+  // MPCP MESSAGES AND REPORTS
+  logic msg_valid;
+  mpcp_msg_t msg;
+  logic msg_ready;
+  logic rpt_valid;
+  report_wr_t rpt;
+  logic rpt_ready;
+
+  // HOST
+  logic hdereg_valid;
+  llid_t hdereg_llid;
+  logic hdereg_ready;
+  logic disc_host_valid;
+  host_req_t disc_host;
+  logic disc_host_ack;
+  logic [31:0] disc_host_rdata;
+  logic grant_host_valid;
+  host_req_t grant_host;
+  logic grant_host_ack;
+  logic [31:0] grant_host_rdata;
+
+  bat_time u_time (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .o_now       (now),
+      .o_sweep_busy(sweep_busy),
+      .o_sweep_addr(sweep_addr)
+  );
+
+  // DOWNSTREAM
+  bat_ds_mac u_ds_mac (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_now            (now),
+      .i_sweep_busy     (sweep_busy),
+      .i_tdata          (i_ds_tdata),
+      .i_tkeep          (i_ds_tkeep),
+      .i_tlast          (i_ds_tlast),
+      .i_tuser          (i_ds_tuser),
+      .i_tvalid         (i_ds_tvalid),
+      .o_tready         (o_ds_tready),
+      .i_llid_registered(llid_registered),
+      .i_llid_active    (llid_active),
+      .i_reg_valid      (reg_valid),
+      .i_reg            (reg_desc),
+      .o_reg_ready      (reg_ready),
+      .o_reg_sent_valid (reg_sent_valid),
+      .o_reg_sent       (reg_sent),
+      .i_gate_valid     (gate_valid),
+      .i_gate           (gate_desc),
+      .o_gate_ready     (gate_ready),
+      .o_gate_done_valid(gate_done_valid),
+      .o_gate_done      (gate_done),
+      .o_xgmii          (ds_xgmii),
+      .o_side           (ds_side),
+      .o_evt            (evt_ds_mac)
+  );
+
+  bat_ds_pcs u_ds_pcs (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sweep_busy  (sweep_busy),
+      .i_xgmii       (ds_xgmii),
+      .i_side        (ds_side),
+      .o_pma_data    (o_pma_tx_data),
+      .o_pma_laser_en(o_pma_tx_laser_en),
+      .o_fatal       (fec_fatal),
+      .o_evt         (evt_ds_pcs)
+  );
+
+  // UPSTREAM
+  bat_us_sync u_us_sync (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (cfg),
+      .i_now         (now),
+      .i_sweep_busy  (sweep_busy),
+      .i_pma_data    (i_pma_rx_data),
+      .i_pma_sd      (i_pma_rx_sd),
+      .o_pma_rx_reset(o_pma_rx_reset),
+      .i_llid_active (llid_active),
+      .i_win_valid   (win_valid),
+      .i_win         (win),
+      .o_win_pop     (win_pop),
+      .o_slot        (sync_slot),
+      .o_tag         (sync_tag),
+      .o_missed_valid(missed_valid),
+      .o_missed_llid (missed_llid),
+      .o_evt         (evt_us_sync)
+  );
+
+  bat_us_fec u_us_fec (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_slot    (sync_slot),
+      .i_tag     (sync_tag),
+      .o_slot    (fec_slot),
+      .o_tag     (fec_tag),
+      .o_sym_corr(fec_sym_corr),
+      .o_evt     (evt_us_fec)
+  );
+
+  bat_us_mac u_us_mac (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sweep_busy(sweep_busy),
+      .i_slot      (fec_slot),
+      .i_tag       (fec_tag),
+      .o_tdata     (o_us_tdata),
+      .o_tkeep     (o_us_tkeep),
+      .o_tlast     (o_us_tlast),
+      .o_tuser     (o_us_tuser),
+      .o_tvalid    (o_us_tvalid),
+      .i_tready    (i_us_tready),
+      .o_msg_valid (msg_valid),
+      .o_msg       (msg),
+      .i_msg_ready (msg_ready),
+      .o_rpt_valid (rpt_valid),
+      .o_rpt       (rpt),
+      .i_rpt_ready (rpt_ready),
+      .o_evt       (evt_us_mac)
+  );
+
+  // CONTROL PLANE
+  bat_disc u_disc (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_now            (now),
+      .i_sweep_busy     (sweep_busy),
+      .i_sweep_addr     (sweep_addr),
+      .i_msg_valid      (msg_valid),
+      .i_msg            (msg),
+      .o_msg_ready      (msg_ready),
+      .i_missed_valid   (missed_valid),
+      .i_missed_llid    (missed_llid),
+      .o_req_valid      (disc_req_valid),
+      .o_req            (disc_req),
+      .i_req_ready      (disc_req_ready),
+      .i_place_valid    (place_valid),
+      .i_place          (place),
+      .i_horizon        (horizon),
+      .o_rtt_wr_valid   (rtt_wr_valid),
+      .o_rtt_wr         (rtt_wr),
+      .o_reg_valid      (reg_valid),
+      .o_reg            (reg_desc),
+      .i_reg_ready      (reg_ready),
+      .i_reg_sent_valid (reg_sent_valid),
+      .i_reg_sent       (reg_sent),
+      .o_llid_registered(llid_registered),
+      .o_llid_active    (llid_active),
+      .o_last_reg       (last_reg),
+      .o_last_dereg     (last_dereg),
+      .o_disc_hold      (disc_hold),
+      .i_hdereg_valid   (hdereg_valid),
+      .i_hdereg_llid    (hdereg_llid),
+      .o_hdereg_ready   (hdereg_ready),
+      .i_host_valid     (disc_host_valid),
+      .i_host           (disc_host),
+      .o_host_ack       (disc_host_ack),
+      .o_host_rdata     (disc_host_rdata),
+      .o_evt            (evt_disc)
+  );
+
+  bat_grant u_grant (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_now            (now),
+      .i_sweep_busy     (sweep_busy),
+      .i_sweep_addr     (sweep_addr),
+      .i_disc_valid     (disc_req_valid),
+      .i_disc_req       (disc_req),
+      .o_disc_ready     (disc_req_ready),
+      .i_dba_valid      (dba_req_valid),
+      .i_dba_req        (dba_req),
+      .o_dba_ready      (dba_req_ready),
+      .i_host_valid     (hgrant_valid),
+      .i_host_req       (hgrant),
+      .o_host_ready     (hgrant_ready),
+      .o_place_valid    (place_valid),
+      .o_place          (place),
+      .o_horizon        (horizon),
+      .i_rtt_wr_valid   (rtt_wr_valid),
+      .i_rtt_wr         (rtt_wr),
+      .o_gate_valid     (gate_valid),
+      .o_gate           (gate_desc),
+      .i_gate_ready     (gate_ready),
+      .i_gate_done_valid(gate_done_valid),
+      .i_gate_done      (gate_done),
+      .o_win_valid      (win_valid),
+      .o_win            (win),
+      .i_win_pop        (win_pop),
+      .i_hwin_valid     (grant_host_valid),
+      .i_hwin           (grant_host),
+      .o_hwin_ack       (grant_host_ack),
+      .o_hwin_rdata     (grant_host_rdata),
+      .o_evt            (evt_grant)
+  );
+
+  // Allocation engine
+  if (DBA_EN) begin : g_dba
+    $error("bat_dba is not part of this release; build with DBA_EN = 0");
+  end else begin : g_no_dba
+    assign dba_req_valid = 1'b0;
+    assign dba_req       = '0;
+  end
+
+  bat_regs u_regs (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_presetn         (i_presetn),
+      .i_psel            (i_psel),
+      .i_penable         (i_penable),
+      .i_pwrite          (i_pwrite),
+      .i_paddr           (i_paddr),
+      .i_pwdata          (i_pwdata),
+      .i_pstrb           (i_pstrb),
+      .i_pprot           (i_pprot),
+      .o_prdata          (o_prdata),
+      .o_pready          (o_pready),
+      .o_pslverr         (o_pslverr),
+      .o_irq             (o_irq),
+      .o_cfg             (cfg),
+      .i_now             (now),
+      .i_sweep_busy      (sweep_busy),
+      .i_sweep_addr      (sweep_addr),
+      .i_evt             (evt_all),
+      .i_fatal           (fec_fatal),
+      .i_disc_hold       (disc_hold),
+      .i_llid_registered (llid_registered),
+      .i_llid_active     (llid_active),
+      .i_last_reg        (last_reg),
+      .i_last_dereg      (last_dereg),
+      .o_hgrant_valid    (hgrant_valid),
+      .o_hgrant          (hgrant),
+      .i_hgrant_ready    (hgrant_ready),
+      .o_hdereg_valid    (hdereg_valid),
+      .o_hdereg_llid     (hdereg_llid),
+      .i_hdereg_ready    (hdereg_ready),
+      .i_rpt_valid       (rpt_valid),
+      .i_rpt             (rpt),
+      .o_rpt_ready       (rpt_ready),
+      .o_disc_host_valid (disc_host_valid),
+      .o_disc_host       (disc_host),
+      .i_disc_host_ack   (disc_host_ack),
+      .i_disc_host_rdata (disc_host_rdata),
+      .o_grant_host_valid(grant_host_valid),
+      .o_grant_host      (grant_host),
+      .i_grant_host_ack  (grant_host_ack),
+      .i_grant_host_rdata(grant_host_rdata),
+      .o_cnt_clear       (cnt_clear),
+      .i_counts          (counts),
+      .i_sym_count       (sym_count),
+      .o_evt             (evt_regs)
+  );
+
+  // STATISTICS
+  assign evt_all = evt_ds_mac | evt_ds_pcs | evt_us_sync | evt_us_fec | evt_us_mac | evt_disc
+      | evt_grant | evt_regs;
+
+  if (STATS_EN) begin : g_stats
+    $error("bat_stats is not part of this release; build with STATS_EN = 0");
+  end else begin : g_stats_port
+    bat_stats_port u_stats_port (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_evt      (evt_all),
+        .i_sym_corr (fec_sym_corr),
+        .i_clear    (cnt_clear),
+        .o_counts   (counts),
+        .o_sym_count(sym_count)
+    );
+  end
+
+endmodule
