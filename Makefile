@@ -1,0 +1,58 @@
+include tools/flow.mk
+
+BUILD = build
+PYTHON = $(CURDIR)/$(BUILD)/venv/bin/python3
+JOBS ?= $(shell nproc)
+
+# SHIPPED BUILDS
+# The full build is linted and elaborated once its file list exists. Each build
+# sets the top's parameters from PARAMS_<file list name>.
+TOP = bat_olt
+BUILDS = rtl/bat_olt_min.f $(wildcard rtl/bat_olt.f)
+PARAMS_bat_olt_min = DBA_EN=0 STATS_EN=0
+PARAMS_bat_olt = DBA_EN=1 STATS_EN=1
+params = $(addprefix -G,$(PARAMS_$(basename $(notdir $(1)))))
+
+.PHONY: builds lint format elab test test-verilator coverage mutants model synth pnr venv
+
+builds:
+	@test -f rtl/bat_olt_min.f || { echo "rtl/bat_olt_min.f is missing"; exit 1; }
+	@echo "builds: $(strip $(BUILDS)) ($(if $(wildcard rtl/bat_olt.f),full build found,rtl/bat_olt.f not present yet, full build skipped))"
+
+# LINT
+define lint_build
+	verilator --lint-only -Wall rtl/lint.vlt -f $(1) --top-module $(TOP) $(call params,$(1))
+	slang --quiet -Wextra -Werror -f $(1) --top $(TOP) $(call params,$(1))
+
+endef
+
+lint: builds
+	$(foreach list,$(BUILDS),$(call lint_build,$(list)))
+	verible-verilog-format --verify --inplace rtl/*.sv
+
+format:
+	verible-verilog-format --inplace rtl/*.sv
+
+# TESTS
+test: venv
+	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS)
+
+test-verilator: venv
+	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --verilator
+
+coverage: venv
+	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --verilator --coverage
+
+mutants: venv
+	BUILD=$(BUILD) JOBS=$(JOBS) PYTHON=$(PYTHON) dv/mutants/run.sh $(MUTANTS)
+
+model:
+	$(MAKE) -C model
+
+venv: $(BUILD)/venv/.installed
+
+$(BUILD)/venv/.installed: dv/scripts/requirements.txt
+	rm -rf $(BUILD)/venv
+	python3 -m venv $(BUILD)/venv
+	PIP_CACHE_DIR=$(CURDIR)/$(BUILD)/pip-cache $(BUILD)/venv/bin/pip install --quiet --disable-pip-version-check -r $<
+	touch $@

@@ -1,0 +1,154 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+table=dv/mutants/mutants.tsv
+folder=${BUILD:-build}/mutants
+python=${PYTHON:-python3}
+: "${SIM:?run this through make mutants}"
+
+rows() {
+  grep -v -e '^#' -e '^id' "$table" || true
+}
+
+test_of() {
+  rows | awk -F'\t' -v id="$1" '$1 == id { print $8 }'
+}
+
+listed() {
+  sed -e 's/#.*//' "$1" | awk 'NF { print $1 }'
+}
+
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  cp -r rtl dv "$1"/
+}
+
+# Exit 0 when the test passes, 1 when it fails and 2 when it cannot run.
+run_test() {
+  local code=0
+  (cd "$1" && "$python" dv/tests/run.py --only "$2" --build build > "run_$2.log" 2>&1) || code=$?
+  return "$code"
+}
+
+finish() {
+  echo "$2" > "$folder/$1/result"
+  echo "$2"
+  exit 0
+}
+
+# ONE MUTANT
+if [[ ${1:-} == --one ]]; then
+  id=$2
+  dir=$folder/$id
+  copy_tree "$dir"
+  IFS=$'\t' read -r _ unit file line _ old new test < <(rows | awk -F'\t' -v id="$id" '$1 == id') || true
+  label="$id $unit $file:$line ($test)"
+  if [[ $file != rtl/* || $file == *..* || ! -f $dir/$file ]]; then
+    finish "$id" "ERROR    $label: no such RTL file"
+  fi
+
+  mapfile -t text < "$dir/$file"
+  current=${text[line - 1]:-}
+  indent=${current%%[![:space:]]*}
+  trimmed=${current#"$indent"}
+  trimmed=${trimmed%"${trimmed##*[![:space:]]}"}
+  if [[ $trimmed != "$old" ]]; then
+    finish "$id" "ERROR    $label: the line no longer holds the old text"
+  fi
+  text[line - 1]=$indent$new
+  printf '%s\n' "${text[@]}" > "$dir/$file"
+
+  code=0
+  run_test "$dir" "$test" || code=$?
+  case $code in
+    0) finish "$id" "SURVIVED $label" ;;
+    1) finish "$id" "KILLED   $label" ;;
+    *) finish "$id" "ERROR    $label: the test did not run, see $dir/run_$test.log" ;;
+  esac
+fi
+
+# SELECTION
+if (($#)); then
+  ids=("$@")
+else
+  mapfile -t units < <(listed dv/mutants/ci_units.txt)
+  ids=()
+  for unit in "${units[@]}"; do
+    mapfile -t found < <(rows | awk -F'\t' -v unit="$unit" '$2 == unit { print $1 }')
+    if ((${#found[@]} == 0)); then
+      echo "mutants: $unit is in dv/mutants/ci_units.txt but has no rows in $table"
+      exit 1
+    fi
+    ids+=("${found[@]}")
+  done
+  if ((${#ids[@]} == 0)); then
+    echo "mutants: no unit is listed in dv/mutants/ci_units.txt yet"
+    exit 0
+  fi
+fi
+
+if awk '!/^#/ && NF == 1 { bad = 1 } END { exit !bad }' dv/mutants/waived.txt; then
+  echo "mutants: every waiver in dv/mutants/waived.txt needs a reason"
+  exit 1
+fi
+if (($(listed dv/mutants/waived.txt | wc -l) > 2)); then
+  echo "mutants: at most two mutants may be waived"
+  exit 1
+fi
+
+# BASELINE
+# Each named test must pass on an unchanged copy, or its kills prove nothing.
+mkdir -p "$folder"
+copy_tree "$folder/base"
+mapfile -t tests < <(for id in "${ids[@]}"; do test_of "$id"; done | sort -u)
+jobs=()
+for test in "${tests[@]}"; do
+  run_test "$folder/base" "$test" &
+  jobs+=($!)
+done
+runnable=()
+for index in "${!tests[@]}"; do
+  test=${tests[index]}
+  if ! wait "${jobs[index]}" || listed dv/tests/known_fail.txt | grep -qx -- "$test"; then
+    echo "mutants: $test does not pass without a mutant, see $folder/base/run_$test.log"
+  else
+    runnable+=("$test")
+  fi
+done
+
+# MUTANTS
+queue=()
+for id in "${ids[@]}"; do
+  rm -rf "${folder:?}/$id"
+  if [[ " ${runnable[*]} " == *" $(test_of "$id") "* ]]; then
+    queue+=("$id")
+  fi
+done
+if ((${#queue[@]})); then
+  printf '%s\n' "${queue[@]}" | xargs -P "${JOBS:-$(nproc)}" -I{} "$0" --one {}
+fi
+
+killed=0
+survived=0
+waived=0
+errors=0
+for id in "${ids[@]}"; do
+  status=ERROR
+  if [[ -f $folder/$id/result ]]; then
+    read -r status _ < "$folder/$id/result"
+  fi
+  case $status in
+    KILLED) killed=$((killed + 1)) ;;
+    SURVIVED)
+      if listed dv/mutants/waived.txt | grep -qx -- "$id"; then
+        waived=$((waived + 1))
+      else
+        survived=$((survived + 1))
+      fi
+      ;;
+    *) errors=$((errors + 1)) ;;
+  esac
+done
+echo "mutants: $killed killed, $survived survived, $waived waived survivors, $errors errors"
+((survived == 0 && errors == 0))

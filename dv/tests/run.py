@@ -1,0 +1,439 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import shutil
+import signal
+import subprocess
+import sys
+import threading
+import time
+from pathlib import Path
+
+OPTION_KEYS = ("model", "gen", "timeout", "random_init")
+DEFAULT_TIMEOUT = 300
+
+
+class ListError(Exception):
+    pass
+
+
+class Test:
+    def __init__(self, name, top, filelist, seeds):
+        self.name = name
+        self.top = top
+        self.filelist = filelist
+        self.seeds = seeds
+        self.models = []
+        self.generator = []
+        self.timeout = DEFAULT_TIMEOUT
+        self.random_init = ""
+        self.plusargs = []
+
+
+# TEST LIST
+
+
+def read_rows(path):
+    if not path.is_file():
+        raise ListError(f"{path} is missing")
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        words = text.split("#", 1)[0].split()
+        if words:
+            yield f"{path}:{number}", words
+
+
+def parse_seeds(text, where):
+    try:
+        seeds = [int(word) for word in text.split(",")]
+    except ValueError:
+        raise ListError(f"{where}: seeds must be integers, got '{text}'")
+    if not seeds or min(seeds) < 1:
+        raise ListError(f"{where}: seeds must be 1 or more")
+    return seeds
+
+
+def parse_tests(path):
+    tests = {}
+    for where, words in read_rows(path):
+        if len(words) < 4:
+            raise ListError(f"{where}: expected name, top, file list and seeds")
+        name, top, filelist = words[:3]
+        test = Test(name, top, filelist, parse_seeds(words[3], where))
+        if name in tests:
+            raise ListError(f"{where}: test {name} is listed twice")
+
+        for word in words[4:]:
+            key, _, value = word.partition("=")
+            if word.startswith("+"):
+                test.plusargs.append(word)
+            elif key == "model":
+                test.models += value.split(",")
+            elif key == "gen":
+                test.generator = value.split(",")
+            elif key == "timeout" and value.isdigit():
+                test.timeout = int(value)
+            elif key == "random_init" and value:
+                test.random_init = value
+            else:
+                raise ListError(f"{where}: cannot read '{word}' (options: {', '.join(OPTION_KEYS)}, +plusarg)")
+        tests[name] = test
+    return tests
+
+
+def parse_known(path, tests):
+    known = {}
+    if not path.exists():
+        return known
+    for where, words in read_rows(path):
+        if len(words) < 2:
+            raise ListError(f"{where}: a known failure needs a reason")
+        if words[0] not in tests:
+            raise ListError(f"{where}: {words[0]} is not in the test list")
+        known[words[0]] = " ".join(words[1:])
+    return known
+
+
+# RUNNING
+
+
+def run_logged(command, log, timeout):
+    with open(log, "w") as out:
+        out.write(" ".join(str(word) for word in command) + "\n\n")
+        out.flush()
+        process = subprocess.Popen(
+            [str(word) for word in command],
+            stdout=out,
+            stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL,
+            start_new_session=True,
+        )
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+class Outcome:
+    def __init__(self, status, reason="", log=None, results=()):
+        self.status = status
+        self.reason = reason
+        self.log = log
+        self.results = list(results)
+        self.binary = None
+        self.seconds = 0.0
+
+
+def missing_inputs(test):
+    needed = [test.filelist] + test.models + test.generator[:1]
+    return [name for name in needed if not Path(name).is_file()]
+
+
+def run_generator(test, seed, folder):
+    if not test.generator:
+        return None
+    log = folder / "gen.log"
+    command = [sys.executable, test.generator[0], "--out", folder, "--seed", seed] + test.generator[1:]
+    code = run_logged(command, log, test.timeout)
+    if code is None:
+        return Outcome("ERROR", f"generator timed out after {test.timeout} s", log)
+    if code != 0:
+        return Outcome("ERROR", f"generator exited with {code}", log)
+    return None
+
+
+def result_lines(log):
+    with open(log, errors="replace") as text:
+        return [line.rstrip() for line in text if line.startswith("RESULT:")]
+
+
+def seed_folder(options, test, seed):
+    folder = (options.build / "test" / test.name / f"seed{seed}").resolve()
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    return folder
+
+
+def run_simulator(options, test, seed):
+    folder = seed_folder(options, test, seed)
+    failed = run_generator(test, seed, folder)
+    if failed:
+        return failed
+
+    log = folder / "sim.log"
+    command = [options.sim, "-f", test.filelist, "--top", test.top, "--seed", seed]
+    if test.random_init:
+        command += ["--random-init", test.random_init]
+    command += test.models + test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
+    code = run_logged(command, log, test.timeout)
+
+    reasons = {1: "the test failed", 2: "the testbench did not build", 3: "the run ended without $finish or crashed"}
+    if code is None:
+        return Outcome("ERROR", f"timed out after {test.timeout} s", log)
+    if code == 0:
+        return Outcome("PASS", log=log, results=result_lines(log))
+    status = "FAIL" if code == 1 else "ERROR"
+    return Outcome(status, reasons.get(code, f"exit {code}"), log, result_lines(log))
+
+
+# VERILATOR
+
+
+class VerilatorBuilds:
+    def __init__(self, options):
+        self.options = options
+        self.lock = threading.Lock()
+        self.builds = {}
+
+    def get(self, test):
+        key = " ".join([test.top, test.filelist] + test.models)
+        with self.lock:
+            entry = self.builds.setdefault(key, [threading.Lock(), None])
+        with entry[0]:
+            if entry[1] is None:
+                digest = hashlib.sha1(key.encode()).hexdigest()[:8]
+                entry[1] = self.build(test, self.options.build / "verilator" / f"{test.top}-{digest}")
+        return entry[1]
+
+    def build(self, test, folder):
+        folder = folder.resolve()
+        folder.mkdir(parents=True, exist_ok=True)
+        log = folder / "build.log"
+        if os.path.exists(log):
+            os.remove(log)
+
+        # The simulator compiles C, Verilator compiles C++, so the model is built here as C.
+        objects = []
+        try:
+            root = subprocess.check_output(["verilator", "--getenv", "VERILATOR_ROOT"], text=True).strip()
+        except (OSError, subprocess.CalledProcessError) as error:
+            return Outcome("ERROR", f"cannot run Verilator: {error}")
+        include = Path(root) / "include" / "vltstd"
+        for index, source in enumerate(test.models):
+            target = folder / f"model{index}_{Path(source).stem}.o"
+            command = ["cc", "-O2", "-std=gnu11", "-I", include, "-c", source, "-o", target]
+            if run_logged(command, folder / f"model{index}.log", 600) != 0:
+                return Outcome("ERROR", "the C model did not compile", folder / f"model{index}.log")
+            objects.append(target)
+
+        command = [
+            "verilator", "--binary", "--timing", "--assert", "--coverage-line",
+            "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+            "--build-jobs", str(self.options.jobs),
+            "-f", test.filelist, "--top-module", test.top, "-Mdir", folder / "obj", "-o", "sim",
+        ] + objects
+        code = run_logged(command, log, 1800)
+        if code != 0:
+            return Outcome("ERROR", "the Verilator build failed", log)
+        built = Outcome("PASS", log=log)
+        built.binary = folder / "obj" / "sim"
+        return built
+
+
+def run_verilator(options, builds, test, seed):
+    built = builds.get(test)
+    if built.status != "PASS":
+        return built
+    folder = seed_folder(options, test, seed)
+    failed = run_generator(test, seed, folder)
+    if failed:
+        return failed
+
+    log = folder / "sim.log"
+    command = [built.binary, f"+verilator+seed+{seed}", f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
+    if test.random_init:
+        command.append("+verilator+rand+reset+2")
+    command += test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
+    code = run_logged(command, log, test.timeout)
+    if code is None:
+        return Outcome("ERROR", f"timed out after {test.timeout} s", log)
+    finished = any("Verilog $finish" in line for line in open(log, errors="replace"))
+    if code == 0 and finished:
+        return Outcome("PASS", log=log, results=result_lines(log))
+    if code == 0:
+        return Outcome("ERROR", "the run ended without $finish", log)
+    status = "FAIL" if code == 1 else "ERROR"
+    return Outcome(status, f"exit {code}", log, result_lines(log))
+
+
+# COVERAGE
+
+
+def coverage_report(options, tests):
+    folder = options.build / "coverage"
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    data = sorted(str(path) for test in tests for path in (options.build / "test" / test.name).glob("seed*/coverage.dat"))
+    if not data:
+        print("coverage: no coverage data was written")
+        return False
+    info = folder / "coverage.info"
+    command = ["verilator_coverage", "--write-info", info, "--annotate", folder / "annotated", "--annotate-all"] + data
+    if run_logged(command, folder / "verilator_coverage.log", 600) != 0:
+        print(f"coverage: verilator_coverage failed, see {folder / 'verilator_coverage.log'}")
+        return False
+
+    files = {}
+    for line in info.read_text().splitlines():
+        key, _, value = line.partition(":")
+        if key == "SF":
+            current = files.setdefault(os.path.relpath(value), {"lines": {}, "branches": {}})
+        elif key == "DA":
+            number, count = value.split(",")[:2]
+            current["lines"][number] = max(current["lines"].get(number, 0), int(count))
+        elif key == "BRDA":
+            number, block, branch, count = value.split(",")
+            place = (number, block, branch)
+            hits = 0 if count == "-" else int(count)
+            current["branches"][place] = max(current["branches"].get(place, 0), hits)
+
+    rows = []
+    totals = [0, 0, 0, 0]
+    for name in sorted(files):
+        if not name.startswith("rtl/"):
+            continue
+        lines = list(files[name]["lines"].values())
+        branches = list(files[name]["branches"].values())
+        counts = [sum(1 for count in lines if count), len(lines), sum(1 for count in branches if count), len(branches)]
+        totals = [total + count for total, count in zip(totals, counts)]
+        rows.append((name, counts))
+    rows.append(("total", totals))
+
+    def percent(hit, total):
+        return f"{100.0 * hit / total:6.1f}%" if total else "     -"
+
+    text = [f"{'file':40} {'lines':17} {'branches':17}"]
+    for name, (line_hit, line_total, branch_hit, branch_total) in rows:
+        text.append(
+            f"{name:40} {percent(line_hit, line_total)} {line_hit:4}/{line_total:<4} "
+            f"{percent(branch_hit, branch_total)} {branch_hit:4}/{branch_total:<4}"
+        )
+    (folder / "summary.txt").write_text("\n".join(text) + "\n")
+    print("\n".join(text))
+    print(f"coverage: annotated sources in {folder / 'annotated'}, summary in {folder / 'summary.txt'}")
+    return True
+
+
+# REPORT
+
+
+def combine(outcomes, build):
+    for status in ("ERROR", "FAIL"):
+        for seed, outcome in outcomes:
+            if outcome.status == status:
+                return Outcome(status, f"seed {seed}: {outcome.reason}", outcome.log)
+    if build and build.status != "PASS":
+        return build
+    return Outcome("PASS")
+
+
+def report(test, outcome, outcomes, known):
+    status = outcome.status
+    if test.name in known:
+        status = "XPASS" if status == "PASS" else "XFAIL"
+    if outcome.status == "PASS":
+        seconds = sum(seed_outcome.seconds for _, seed_outcome in outcomes)
+        detail = f"seeds {','.join(str(seed) for seed in test.seeds)}, {seconds:.1f} s"
+    else:
+        detail = f"{outcome.reason} ({outcome.log})"
+    if test.name in known:
+        detail += f"; known failure: {known[test.name]}"
+    print(f"{status:6} {test.name:28} {detail}")
+    for seed, seed_outcome in outcomes:
+        for line in seed_outcome.results:
+            print(f"       {test.name} seed {seed}: {line}")
+    sys.stdout.flush()
+    return status
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--tests", type=Path, default=Path("dv/tests/tests.txt"))
+    parser.add_argument("--known", type=Path, default=Path("dv/tests/known_fail.txt"))
+    parser.add_argument("--build", type=Path, default=Path("build"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
+    parser.add_argument("--verilator", action="store_true", help="run the tests under Verilator with coverage")
+    parser.add_argument("--coverage", action="store_true", help="with --verilator, write the coverage summary")
+    parser.add_argument("--only", help="run one test, stopping at its first failing seed; exit 0 pass, 1 fail, 2 error")
+    options = parser.parse_args()
+    options.sim = os.environ.get("SIM", "")
+    options.jobs = max(1, options.jobs)
+
+    try:
+        tests = parse_tests(options.tests)
+        known = {} if options.only else parse_known(options.known, tests)
+    except ListError as error:
+        print(f"test: {error}")
+        return 2
+    if options.only:
+        if options.only not in tests:
+            print(f"test: {options.only} is not in {options.tests}")
+            return 2
+        tests = {options.only: tests[options.only]}
+    if not tests:
+        print(f"test: {options.tests} lists no test")
+        return 2
+    if not options.verilator and not os.access(options.sim, os.X_OK):
+        print("test: SIM must name the simulator wrapper; run this through make")
+        return 2
+
+    builds = VerilatorBuilds(options)
+
+    def run_seed(test, seed):
+        start = time.monotonic()
+        if options.verilator:
+            outcome = run_verilator(options, builds, test, seed)
+        else:
+            outcome = run_simulator(options, test, seed)
+        outcome.seconds = time.monotonic() - start
+        return outcome
+
+    if options.only:
+        test = tests[options.only]
+        missing = missing_inputs(test)
+        if missing:
+            print(f"ERROR  {test.name}: missing {' '.join(missing)}")
+            return 2
+        for seed in test.seeds:
+            outcome = run_seed(test, seed)
+            if outcome.status != "PASS":
+                print(f"{outcome.status:6} {test.name} seed {seed}: {outcome.reason} ({outcome.log})")
+                return 1 if outcome.status == "FAIL" else 2
+        print(f"PASS   {test.name} seeds {','.join(str(seed) for seed in test.seeds)}")
+        return 0
+
+    counts = {"PASS": 0, "FAIL": 0, "ERROR": 0, "XFAIL": 0, "XPASS": 0}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        pending = {}
+        for test in tests.values():
+            missing = missing_inputs(test)
+            if missing:
+                outcome = Outcome("ERROR", f"missing {' '.join(missing)}", options.tests)
+                counts[report(test, outcome, [], known)] += 1
+                continue
+            jobs = [(seed, pool.submit(run_seed, test, seed)) for seed in test.seeds]
+            build = None
+            if not options.verilator:
+                build = pool.submit(builds.get, test)
+            pending[test.name] = (test, jobs, build)
+
+        for name, (test, jobs, build) in pending.items():
+            outcomes = [(seed, job.result()) for seed, job in jobs]
+            outcome = combine(outcomes, build.result() if build else None)
+            counts[report(test, outcome, outcomes, known)] += 1
+
+    coverage_ok = True
+    if options.verilator and options.coverage:
+        coverage_ok = coverage_report(options, tests.values())
+
+    print(f"known failures: {counts['XFAIL']} xfail, {counts['XPASS']} xpass")
+    failed = counts["FAIL"] + counts["ERROR"]
+    print(f"test: {counts['PASS'] + counts['XPASS']} passed, {failed} failed")
+    return 0 if failed == 0 and coverage_ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
