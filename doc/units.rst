@@ -172,6 +172,28 @@ rules:
 - Deregistration sends a REGISTER with the deregister flag and puts the LLID in
   quarantine until ``now + max(i_horizon, ONU_TIMEOUT)``.
 
+bat_dba
+-------
+
+The allocator is not part of this release, and the host grant FIFO is the only
+source of unicast grants. The rules below are fixed now so that the
+allocator's tests can be written against them.
+
+- A pass runs at each cycle boundary over the registered LLIDs with admin
+  enable set. Each LLID gets at most one grant per cycle, sized by the byte to
+  TQ arithmetic of the interface specification and charged its whole
+  footprint (grant length plus ``LASER_OFF + GUARD``).
+- Capacity is the cycle length less every window placed since the last pass
+  by anyone else (discovery, REGISTER_ACK and host grants). Any excess is
+  carried into later passes, so the schedule pointer stays within one cycle
+  of the allocator.
+- When the LLIDs with work do not all fit, the pass serves as many as fit
+  with payload, and the next pass starts at the first LLID left out. An LLID
+  left out keeps its guaranteed credit, and no registered LLID waits longer
+  than half of ``ONU_TIMEOUT`` for a grant.
+- An LLID with nothing queued gets a REPORT-only polling grant once per
+  polling interval.
+
 bat_grant
 ---------
 

@@ -1,0 +1,144 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it.
+They worked concrete cases through it by reading and reported only faults they
+could show. A second reading of the plan against the requirements added the
+cases S1 to S6. Each row gives the failing case, its severity, the fix now in
+the specification and the test or run that covers it. Where that test does not
+exist yet the row says so.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - D1
+     - A decoder at 16 symbols per cycle needs 16 cycles per codeword, but
+       codewords arrive every 15.5 cycles, so a long burst falls behind
+       without bound.
+     - high
+     - Two decoder lanes take codewords in turn, each with 31 cycles.
+     - ``us_fec_backtoback`` (200 codewords with errors, lane-busy
+       assertion)
+   * - D2
+     - Two alternating solvers get 31 cycles each, but 32 Berlekamp-Massey
+       iterations at one per cycle take 32.
+     - high
+     - Each riBM solver retires two iterations per cycle.
+     - ``us_fec_backtoback``
+   * - R1
+     - The codeword-phase mirror advanced on idle blocks that the PCS
+       deletes. After 27 idle blocks it ran 4 ahead, P came out 4 short and
+       the next /S/ left with a deficit, its timestamp 1.6 TQ off.
+     - high
+     - MAC Control mirrors the phase and the deletion deficit, and no /S/
+       leaves with a deficit.
+     - ``ds_idle_cross`` under the phase and deficit assertions
+   * - R2
+     - Grants sized from reported bytes alone never fit a frame plus the
+       REPORT, and an idle LLID got too short a grant to report and timed
+       out.
+     - high
+     - Every grant includes the 84-byte REPORT, and idle LLIDs get a
+       polling grant.
+     - allocator not in this release; test planned (``dba_exact_fit``)
+   * - R3
+     - RTT without Lds placed every burst Lds late.
+     - high
+     - RTT is referenced to the PMA pins and includes Lds; ranging reports
+       RTT less 8 TQ.
+     - ``top_ranging``
+   * - R4
+     - Separate guaranteed and excess grants doubled the burst overhead, and
+       uncharged laser-off and guard made the schedule drift.
+     - high
+     - One grant per LLID per cycle, charged its whole footprint.
+     - allocator not in this release; test planned (``dba_efficiency``)
+   * - R5
+     - Timestamp rounding lets a burst land 1.3 TQ from its expected time,
+       and bursts with no slack lost their last codeword at the window end.
+     - high
+     - One 2 TQ tolerance for the delimiter and the window end, and
+       laser-off plus guard at least twice it.
+     - ``us_sync_tolerance`` (every block count mod 5, plus and minus the
+       tolerance, one just past it)
+   * - R6
+     - A sweeper reading the last-seen RAM every cycle held PREADY low
+       forever.
+     - high
+     - The sweeper takes one slot in four and every host window answers
+       within a stated bound.
+     - ``top_apb_windows`` (PREADY bound assertion under traffic)
+   * - R7
+     - After a datapath reset or a lost deregister, an LLID still held by an
+       ONU was handed to another.
+     - high
+     - Discovery is held closed for the ONU timeout after reset, and
+       quarantine lasts the larger of the schedule horizon and the ONU
+       timeout.
+     - ``top_reset_ownership``, ``top_lost_dereg`` and the registration
+       model
+   * - R8
+     - An APB reset cleared the configuration under live traffic.
+     - high
+     - ``i_presetn`` resets only the APB protocol state.
+     - ``top_presetn``
+   * - R9
+     - A 45-cycle decoder latency let a failed codeword's first blocks leave
+       before the decision.
+     - high
+     - Fixed latency covering the whole Chien scan, corrections only on
+       success.
+     - ``us_fec_miscorrect`` (10,000 codewords of 17 to 24 errors)
+   * - S1
+     - A shortened codeword's first block moves within its symbol by
+       (27 - k) mod 8 bits, which the decoder learns only at the end
+       delimiter, so most shortened codewords would fail.
+     - high
+     - The first transmitted bit always starts a symbol. Pad bits follow the
+       last data block and other missing data are whole leading zero
+       symbols.
+     - ``us_fec_shortened`` (every k from 1 to 27)
+   * - S2
+     - RTT measured only at registration lets fiber drift move bursts out of
+       their windows until a healthy ONU times out.
+     - high
+     - Every REPORT's RTT is written to the RTT RAM.
+     - ``top_rtt_drift``
+   * - S3
+     - One grant per LLID per cycle cannot fit 256 LLIDs in a 250 us cycle,
+       and stopping when capacity runs out starves the same LLIDs every
+       cycle.
+     - high
+     - The allocator serves as many LLIDs as fit, resumes at the first one
+       left out, carries its guaranteed credit and bounds the wait below the
+       MPCP timeout.
+     - allocator not in this release; rule in the unit note, test planned
+       (``dba_many_llids``)
+   * - S4
+     - Windows placed outside the allocator advance the schedule pointer
+       without being charged, so it drifts ahead without bound.
+     - high
+     - Every non-allocator window placed since the last pass is subtracted
+       from the next pass's capacity, with any excess carried.
+     - allocator not in this release; rule in the unit note, test planned
+       (``dba_host_mix``)
+   * - S5
+     - A schedule pointer left idle for 34 s looks like a future time under
+       signed comparison and pushes the next window 28 s out.
+     - high
+     - The pointer is moved up to ``localTime`` whenever it falls behind.
+     - ``top_idle_schedule``
+   * - S6
+     - A datapath reset in the middle of a broadcast frame makes the MAC
+       send the rest of the frame as a new, valid frame.
+     - high
+     - After the sweep, input beats are discarded and counted through the
+       first TLAST. The client discards an upstream frame left open by a
+       reset.
+     - ``top_reset_mid_frame``
