@@ -1,1 +1,6 @@
 `verilator_config
+
+// The package states the whole format, so some constants and function
+// argument bits are used only by the testbench or by later units.
+lint_off -rule UNUSEDPARAM -file "*/bat_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/bat_pkg.sv"
