@@ -1,0 +1,5 @@
+rtl/bat_pkg.sv
+rtl/bat_ds_pcs_enc.sv
+rtl/bat_rs_enc.sv
+rtl/bat_ds_pcs.sv
+dv/unit/ds_pcs_smoke/tb_ds_pcs.sv
