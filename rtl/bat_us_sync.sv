@@ -1,0 +1,164 @@
+// Burst receiver: delimiter search, alignment and window check.
+module bat_us_sync
+  import bat_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input cfg_t  i_cfg,
+    input time_t i_now,
+    input logic  i_sweep_busy,
+
+    // PMA receive
+    input  logic [PMA_W-1:0] i_pma_data,
+    input  logic             i_pma_sd,
+    output logic             o_pma_rx_reset,
+
+    input logic [LLID_N-1:0] i_llid_active,
+
+    // Expected-arrival list
+    input  logic i_win_valid,
+    input  win_t i_win,
+    output logic o_win_pop,
+
+    // Aligned blocks to the decoder
+    output us_slot_t   [SLOTS-1:0] o_slot,
+    output burst_tag_t             o_tag,
+
+    output logic     o_missed_valid,
+    output llid_t    o_missed_llid,
+    output evt_vec_t o_evt
+);
+
+  // SIGNAL DETECT
+  logic sd;
+
+  bat_sync u_sd_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_d    (i_pma_sd),
+      .o_q    (sd)
+  );
+
+  // DELIMITER SEARCH
+  logic [PMA_W-1:0] word;
+  time_t word_time;
+  logic hit;
+  logic [7:0] hit_shift;
+  ltime_t bd_time;
+
+  bat_us_sync_search u_search (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_data     (i_pma_data),
+      .i_now      (i_now),
+      .i_tol      (i_cfg.bd_tol),
+      .o_word     (word),
+      .o_word_time(word_time),
+      .o_hit      (hit),
+      .o_shift    (hit_shift),
+      .o_bd_time  (bd_time)
+  );
+
+  // WINDOW CHECK
+  logic busy;
+  logic start;
+  logic [7:0] start_shift;
+  logic [1:0] start_wid;
+  burst_tag_t start_tag;
+  logic close;
+  logic [1:0] close_wid;
+  logic [2:0] close_over;
+  logic evt_ok;
+  logic evt_missed;
+  logic evt_unexpected;
+  logic evt_dereg;
+  logic evt_sd_collision;
+
+  bat_us_sync_win u_win (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_cfg           (i_cfg),
+      .i_now           (i_now),
+      .i_sweep_busy    (i_sweep_busy),
+      .i_word_time     (word_time),
+      .i_hit           (hit),
+      .i_shift         (hit_shift),
+      .i_bd_time       (bd_time),
+      .i_llid_active   (i_llid_active),
+      .i_sd            (sd),
+      .i_busy          (busy),
+      .i_win_valid     (i_win_valid),
+      .i_win           (i_win),
+      .o_win_pop       (o_win_pop),
+      .o_start         (start),
+      .o_start_shift   (start_shift),
+      .o_start_id      (start_wid),
+      .o_start_tag     (start_tag),
+      .o_close         (close),
+      .o_close_id      (close_wid),
+      .o_close_over    (close_over),
+      .o_missed_valid  (o_missed_valid),
+      .o_missed_llid   (o_missed_llid),
+      .o_pma_rx_reset  (o_pma_rx_reset),
+      .o_evt_ok        (evt_ok),
+      .o_evt_missed    (evt_missed),
+      .o_evt_unexpected(evt_unexpected),
+      .o_evt_dereg     (evt_dereg),
+      .o_evt_collision (evt_sd_collision)
+  );
+
+  // ALIGNMENT
+  logic evt_cut;
+  logic evt_overlap;
+
+  bat_us_sync_align u_align (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_word         (word),
+      .i_tol          (i_cfg.bd_tol),
+      .i_start        (start),
+      .i_start_shift  (start_shift),
+      .i_start_wid    (start_wid),
+      .i_start_tag    (start_tag),
+      .i_close        (close),
+      .i_close_wid    (close_wid),
+      .i_close_over   (close_over),
+      .o_busy         (busy),
+      .o_slot         (o_slot),
+      .o_tag          (o_tag),
+      .o_evt_cut      (evt_cut),
+      .o_evt_collision(evt_overlap)
+  );
+
+  // EVENTS
+  // Both collision sources can fire in one cycle, so one of them waits.
+  logic collision_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) collision_held_r <= 1'b0;
+    else collision_held_r <= evt_overlap && evt_sd_collision;
+  end
+
+  always_comb begin
+    o_evt = '0;
+    o_evt[EV_BURST_OK] = evt_ok;
+    o_evt[EV_BURST_MISSED] = evt_missed;
+    o_evt[EV_BURST_UNEXPECTED] = evt_unexpected;
+    o_evt[EV_BURST_CUT] = evt_cut;
+    o_evt[EV_BURST_DEREG] = evt_dereg;
+    o_evt[EV_COLLISION] = evt_overlap || evt_sd_collision || collision_held_r;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_missed_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_missed_valid |-> o_evt[EV_BURST_MISSED])
+  else $error("bat_us_sync: missed window reported without its event");
+
+  a_collision_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      collision_held_r |-> !(evt_overlap || evt_sd_collision))
+  else $error("bat_us_sync: three collisions in two cycles");
+`endif
+
+endmodule
