@@ -1,0 +1,630 @@
+module tb_us_mac;
+  import bat_pkg::*;
+
+  typedef enum int {
+    F_CLIENT,
+    F_REPORT,
+    F_REG_REQ,
+    F_REG_ACK,
+    F_MPCP_OTHER
+  } fkind_e;
+
+  typedef enum int {
+    E_NONE,
+    E_CRC8,
+    E_LLID,
+    E_FCS,
+    E_CODE,  // invalid sync header inside the frame
+    E_BAD,  // decoder mark on one block
+    E_BAD_FCS,
+    E_CRC8_FCS,
+    E_CUT,  // burst ends inside the frame
+    E_RUNT,
+    E_GIANT
+  } ferr_e;
+
+  typedef struct {
+    logic [AXIS_W-1:0] data[$];
+    logic [AXIS_KEEP_W-1:0] keep[$];
+    int link;
+    bit err;
+    longint first_cycle;
+    longint end_cycle;
+  } got_frame_t;
+
+  typedef struct {
+    byte unsigned data[$];
+    int link;
+    bit err;
+  } exp_frame_t;
+
+  typedef struct packed {
+    logic [1:0]  sh;
+    logic [63:0] payload;
+    logic        bad;
+  } line_blk_t;
+
+  // STATE
+  longint unsigned rng_state;
+  int errors;
+  exp_frame_t exp_frames[$];
+  mpcp_msg_t exp_msgs[$];
+  int exp_events[EV_N];
+  fec_slot_t feed[$];
+  burst_tag_t feed_tag[$];
+  int ready_permille;
+  int msg_ready_permille;
+  bit tail_idle;  // idle blocks after the last frame of a burst
+
+  function automatic longint unsigned rand64();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'(rand64() % longint'(hi - lo + 1));
+  endfunction
+
+  // CODES
+  function automatic logic [31:0] crc32(byte unsigned bytes[$]);
+    logic [31:0] c;
+    c = 32'hFFFF_FFFF;
+    foreach (bytes[n]) begin
+      c = c ^ 32'(bytes[n]);
+      for (int i = 0; i < 8; i++) c = c[0] ? (c >> 1) ^ 32'hEDB8_8320 : c >> 1;
+    end
+    return ~c;
+  endfunction
+
+  function automatic byte unsigned crc8(byte unsigned bytes[$]);
+    logic [7:0] c;
+    logic fb;
+    c = 0;
+    foreach (bytes[n]) begin
+      for (int i = 0; i < 8; i++) begin
+        fb = c[7] ^ bytes[n][i];
+        c  = {c[6:0], 1'b0} ^ (fb ? 8'h07 : 8'h00);
+      end
+    end
+    return c;
+  endfunction
+
+  function automatic logic [63:0] scramble(ref logic [57:0] state, input logic [63:0] plain);
+    logic [63:0] out;
+    for (int i = 0; i < 64; i++) begin
+      out[i] = plain[i] ^ state[38] ^ state[57];
+      state  = {state[56:0], out[i]};
+    end
+    return out;
+  endfunction
+
+  // FRAMES
+  function automatic void put16(ref byte unsigned b[$], input logic [15:0] v);
+    b.push_back(v[15:8]);
+    b.push_back(v[7:0]);
+  endfunction
+
+  function automatic void put32(ref byte unsigned b[$], input logic [31:0] v);
+    put16(b, v[31:16]);
+    put16(b, v[15:0]);
+  endfunction
+
+  // Client bytes of a frame, DA to the end of the pad
+  function automatic void frame_body(fkind_e kind, int len, tq_t timestamp, ref mpcp_msg_t msg,
+                                     ref byte unsigned b[$]);
+    logic [47:0] sa;
+    sa = {16'h02AA, 32'(rand64())};
+    b.delete();
+    msg = '0;
+    msg.mac = sa;
+    if (kind == F_CLIENT) begin
+      for (int i = 0; i < 12; i++) b.push_back(8'(rand64()));
+      put16(b, 16'h0800);
+      while (b.size() < len - 4) b.push_back(8'(rand64()));
+      return;
+    end
+    for (int i = 0; i < 6; i++) b.push_back(MPCP_DA[47-8*i-:8]);
+    for (int i = 0; i < 6; i++) b.push_back(sa[47-8*i-:8]);
+    put16(b, ETHERTYPE_MPCP);
+    case (kind)
+      F_REPORT: begin
+        put16(b, OPC_REPORT);
+        put32(b, timestamp);
+        b.push_back(8'h01);
+        b.push_back(8'h01);
+        msg.kind   = MSG_REPORT;
+        msg.report = 32'(rand64());
+        put32(b, msg.report);
+      end
+      F_REG_REQ: begin
+        put16(b, OPC_REG_REQ);
+        put32(b, timestamp);
+        msg.kind = MSG_REG_REQ;
+        msg.flags = REQ_FLAG_REGISTER;
+        msg.pending = 8'(rand_range(0, 4));
+        b.push_back(msg.flags);
+        b.push_back(msg.pending);
+      end
+      F_REG_ACK: begin
+        put16(b, OPC_REG_ACK);
+        put32(b, timestamp);
+        msg.kind  = MSG_REG_ACK;
+        msg.flags = ACK_FLAG_ACK;
+        msg.port  = 16'(rand_range(0, 255));
+        b.push_back(msg.flags);
+        put16(b, msg.port);
+        put16(b, 16'd50);
+      end
+      default: begin
+        put16(b, OPC_GATE);
+        put32(b, timestamp);
+      end
+    endcase
+    while (b.size() < FRAME_MIN - 4) b.push_back(8'h00);
+  endfunction
+
+  // BLOCK ENCODING
+  function automatic line_blk_t ctrl_blk(logic [63:0] payload);
+    return '{sh: SH_CTRL, payload: payload, bad: 1'b0};
+  endfunction
+
+  function automatic line_blk_t idle_blk();
+    return ctrl_blk(64'h1E);
+  endfunction
+
+  // Blocks of one frame from its start block to its terminate block
+  function automatic void encode(byte unsigned pre[8], byte unsigned b[$], bit at4,
+                                 ref line_blk_t blks[$]);
+    byte unsigned rest[$];
+    logic [63:0] pl;
+    int k;
+    if (at4) begin
+      pl = 64'h33;
+      for (int i = 1; i < 4; i++) pl[8*(4+i)+:8] = pre[i];
+      blks.push_back(ctrl_blk(pl));
+      for (int i = 4; i < 8; i++) rest.push_back(pre[i]);
+    end else begin
+      pl = 64'h78;
+      for (int i = 1; i < 8; i++) pl[8*i+:8] = pre[i];
+      blks.push_back(ctrl_blk(pl));
+    end
+    foreach (b[i]) rest.push_back(b[i]);
+    while (rest.size() >= 8) begin
+      for (int i = 0; i < 8; i++) pl[8*i+:8] = rest.pop_front();
+      blks.push_back('{sh: SH_DATA, payload: pl, bad: 1'b0});
+    end
+    k  = rest.size();
+    pl = '0;
+    case (k)
+      0: pl[7:0] = 8'h87;
+      1: pl[7:0] = 8'h99;
+      2: pl[7:0] = 8'hAA;
+      3: pl[7:0] = 8'hB4;
+      4: pl[7:0] = 8'hCC;
+      5: pl[7:0] = 8'hD2;
+      6: pl[7:0] = 8'hE1;
+      default: pl[7:0] = 8'hFF;
+    endcase
+    for (int i = 0; i < k; i++) pl[8*(i+1)+:8] = rest[i];
+    blks.push_back(ctrl_blk(pl));
+  endfunction
+
+  // One frame with its expected outcome
+  function automatic void add_frame(burst_tag_t tag, fkind_e kind, int len, ferr_e fault,
+                                    ref line_blk_t blks[$]);
+    byte unsigned body[$];
+    byte unsigned pre[8];
+    byte unsigned crc_in[$];
+    logic [15:0] llid;
+    logic [31:0] fcs;
+    mpcp_msg_t msg;
+    tq_t timestamp;
+    int first;
+    int pick;
+    exp_frame_t e;
+
+    timestamp = tag.bd_time.tq - tq_t'(rand_range(0, 12600));
+    frame_body(kind, len, timestamp, msg, body);
+    llid = tag.disc ? LLID_BCAST : {8'h00, tag.llid};
+    if (fault == E_LLID) llid = llid ^ 16'h0004;
+    pre = '{8'hFB, 8'h55, 8'hD5, 8'h55, 8'h55, llid[15:8], llid[7:0], 8'h00};
+    crc_in = '{pre[2], pre[3], pre[4], pre[5], pre[6]};
+    pre[7] = crc8(crc_in);
+    if (fault inside {E_CRC8, E_CRC8_FCS}) pre[7] = pre[7] ^ 8'h10;
+    fcs = crc32(body);
+    if (fault inside {E_FCS, E_BAD_FCS, E_CRC8_FCS}) fcs = fcs ^ 32'h0100_0000;
+    for (int i = 0; i < 4; i++) body.push_back(fcs[8*i+:8]);
+
+    first = blks.size();
+    encode(pre, body, rand_range(0, 1) == 1, blks);
+    pick = rand_range(first + 1, blks.size() - 1);
+    if (fault == E_CODE) blks[pick].sh = 2'b11;
+    if (fault inside {E_BAD, E_BAD_FCS}) blks[pick].bad = 1'b1;
+
+    // Expected outcome, checks in order
+    case (fault)
+      E_CODE, E_CUT, E_RUNT, E_GIANT: exp_events[EV_US_CODE_DROP]++;
+      E_CRC8, E_CRC8_FCS: exp_events[EV_US_CRC8_DROP]++;
+      E_LLID: exp_events[EV_US_LLID_DROP]++;
+      E_FCS, E_BAD_FCS: exp_events[EV_US_FCS_DROP]++;
+      default: begin
+        if (kind == F_CLIENT) begin
+          e.data = body;
+          repeat (4) void'(e.data.pop_back());
+          e.link = int'(tag.llid);
+          e.err  = fault == E_BAD;
+          exp_frames.push_back(e);
+          exp_events[EV_US_FRAME]++;
+          if (e.err) exp_events[EV_US_FEC_MARKED]++;
+        end else if (kind == F_MPCP_OTHER || fault == E_BAD) begin
+          exp_events[EV_US_MPCP_DROP]++;
+        end else begin
+          msg.llid = tag.llid;
+          msg.disc = tag.disc;
+          msg.rtt  = 16'(round_arrival(tag.bd_time) - timestamp);
+          exp_msgs.push_back(msg);
+        end
+      end
+    endcase
+  endfunction
+
+  // A burst of frames, scrambled from the tag's seed, queued for the input
+  function automatic tq_t round_arrival(ltime_t t);
+    int bits;
+    bits = 33 * int'(t.fifth) + int'(t.lbit);
+    return t.tq + tq_t'(bits >= 83 ? 1 : 0);
+  endfunction
+
+  function automatic void add_burst(int frames, int fault_permille, bit cut_last, bit client_only);
+    burst_tag_t tag;
+    line_blk_t blks[$];
+    logic [57:0] state;
+    fkind_e kind;
+    ferr_e fault;
+    int len;
+    int r;
+    fec_slot_t s;
+
+    tag.llid = 8'(rand_range(0, 255));
+    tag.disc = rand_range(0, 9) == 0;
+    tag.bd_time = '{tq: 32'(rand64()), fifth: 3'(rand_range(0, 4)), lbit: 6'(rand_range(0, 32))};
+    tag.seed = 58'(rand64());
+
+    repeat (rand_range(0, 3)) blks.push_back(idle_blk());
+    for (int f = 0; f < frames; f++) begin
+      r = rand_range(0, 99);
+      kind = r < 70 ? F_CLIENT : r < 80 ? F_REPORT : r < 87 ? F_REG_REQ : r < 94 ? F_REG_ACK
+          : F_MPCP_OTHER;
+      if (client_only) kind = F_CLIENT;
+      len = kind == F_CLIENT ? (rand_range(0, 3) == 0 ? FRAME_MIN + rand_range(0, 20) :
+                                rand_range(FRAME_MIN, FRAME_MAX)) : FRAME_MIN;
+      fault = E_NONE;
+      if (rand_range(0, 999) < fault_permille) fault = ferr_e'(rand_range(1, 10));
+      if (fault == E_CUT) fault = E_NONE;
+      if (fault == E_RUNT) len = rand_range(20, FRAME_MIN - 1);
+      if (fault == E_GIANT) len = FRAME_MAX + rand_range(1, 40);
+      if (kind != F_CLIENT && fault inside {E_RUNT, E_GIANT}) kind = F_CLIENT;
+      if (cut_last && f == frames - 1) fault = E_CUT;
+      add_frame(tag, kind, len, fault, blks);
+      if (fault == E_CUT) begin
+        repeat (rand_range(1, 3)) void'(blks.pop_back());
+      end else if (tail_idle || f != frames - 1) begin
+        repeat (rand_range(0, 2)) blks.push_back(idle_blk());
+      end
+    end
+
+    state = tag.seed;
+    foreach (blks[i]) begin
+      s.valid = 1'b1;
+      s.blk = {scramble(state, blks[i].payload), blks[i].sh};
+      s.bad = blks[i].bad;
+      s.burst_start = i == 0;
+      s.burst_end = i == blks.size() - 1;
+      feed.push_back(s);
+      feed_tag.push_back(tag);
+    end
+  endfunction
+
+  // DUT
+  logic clk;
+  logic rst_n;
+  logic sweep_busy;
+  fec_slot_t [SLOTS-1:0] slot;
+  burst_tag_t tag;
+  logic [AXIS_W-1:0] tdata;
+  logic [AXIS_KEEP_W-1:0] tkeep;
+  logic tlast;
+  logic [AXIS_USER_W-1:0] tuser;
+  logic tvalid;
+  logic tready;
+  logic msg_valid;
+  mpcp_msg_t msg;
+  logic msg_ready;
+  logic rpt_valid;
+  report_wr_t rpt;
+  logic rpt_ready;
+  evt_vec_t evt;
+
+  bat_us_mac u_dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_sweep_busy(sweep_busy),
+      .i_slot      (slot),
+      .i_tag       (tag),
+      .o_tdata     (tdata),
+      .o_tkeep     (tkeep),
+      .o_tlast     (tlast),
+      .o_tuser     (tuser),
+      .o_tvalid    (tvalid),
+      .i_tready    (tready),
+      .o_msg_valid (msg_valid),
+      .o_msg       (msg),
+      .i_msg_ready (msg_ready),
+      .o_rpt_valid (rpt_valid),
+      .o_rpt       (rpt),
+      .i_rpt_ready (rpt_ready),
+      .o_evt       (evt)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DRIVER
+  // Zero to two blocks a cycle, a new burst only in slot 0 or behind an empty slot 0
+  longint cycle;
+  longint last_in_cycle;
+  int gap;
+
+  function automatic fec_slot_t take_block();
+    void'(feed_tag.pop_front());
+    return feed.pop_front();
+  endfunction
+
+  always @(posedge clk) begin
+    int pattern;
+    fec_slot_t first;
+    fec_slot_t second;
+    if (!rst_n) begin
+      cycle     <= 0;
+      slot      <= '0;
+      tag       <= '0;
+      gap       <= 0;
+      tready    <= 1'b1;
+      msg_ready <= 1'b1;
+      rpt_ready <= 1'b1;
+    end else begin
+      cycle <= cycle + 1;
+      slot  <= '0;
+      pattern = rand_range(0, 99);
+      if (gap != 0) begin
+        gap <= gap - 1;
+      end else if (feed.size() != 0 && pattern >= 10) begin
+        tag <= feed_tag[0];
+        first  = take_block();
+        second = '0;
+        if (pattern < 20) begin
+          slot[1] <= first;
+        end else begin
+          if (!first.burst_end && pattern >= 35 && feed.size() != 0 && !feed[0].burst_start) begin
+            second = take_block();
+          end
+          slot[0] <= first;
+          slot[1] <= second;
+        end
+        if (first.burst_end || (second.valid && second.burst_end)) gap <= rand_range(2, 30);
+        last_in_cycle <= cycle;
+      end
+      tready    <= rand_range(0, 999) < ready_permille;
+      msg_ready <= rand_range(0, 999) < msg_ready_permille;
+      rpt_ready <= rand_range(0, 999) < msg_ready_permille;
+    end
+  end
+
+  // MONITOR
+  got_frame_t got[$];
+  got_frame_t fresh;
+  bit got_open;
+  int got_events[EV_N];
+  int msgs_taken;
+  int msgs_refused;
+  int msg_index;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < EV_N; i++) if (evt[i]) got_events[i]++;
+      if (tvalid && sweep_busy) begin
+        $error("client beat during the sweep");
+        errors++;
+      end
+      if (tvalid && tready) begin
+        if (!got_open) begin
+          fresh.link = int'(tuser[7:0]);
+          fresh.first_cycle = cycle;
+          got.push_back(fresh);
+          got_open = 1'b1;
+        end
+        got[$].data.push_back(tdata);
+        got[$].keep.push_back(tkeep);
+        if (int'(tuser[7:0]) != got[$].link || tuser[8] || (tuser[9] && !tlast)) begin
+          $error("TUSER %h inside a frame of link %0d", tuser, got[$].link);
+          errors++;
+        end
+        if (tlast) begin
+          got[$].err = tuser[9];
+          got[$].end_cycle = cycle;
+          got_open = 1'b0;
+        end
+      end
+      if (msg_valid) begin
+        if (msg_index >= exp_msgs.size()) begin
+          $error("unexpected MPCP message %p", msg);
+          errors++;
+        end else if (msg != exp_msgs[msg_index]) begin
+          $error("MPCP message %0d: %p, expected %p", msg_index, msg, exp_msgs[msg_index]);
+          errors++;
+        end
+        if (rpt_valid != (msg.kind == MSG_REPORT) || (rpt_valid && (rpt.llid != msg.llid
+            || rpt.bytes != msg.report))) begin
+          $error("report write does not follow message %0d", msg_index);
+          errors++;
+        end
+        msg_index++;
+        if (msg_ready && (!rpt_valid || rpt_ready)) msgs_taken++;
+        else msgs_refused++;
+      end
+    end
+  end
+
+  // CHECKS
+  function automatic bit frame_matches(got_frame_t g, exp_frame_t e);
+    int n;
+    int last;
+    if (g.link != e.link || g.err != e.err) return 0;
+    last = g.data.size() - 1;
+    n = 0;
+    foreach (g.data[b]) begin
+      if (b != last && g.keep[b] != '1) return 0;
+      if (b == last && (g.keep[b] == '0 || ((g.keep[b] + 1'b1) & g.keep[b]) != '0)) return 0;
+      for (int i = 0; i < AXIS_KEEP_W; i++) begin
+        if (g.keep[b][i]) begin
+          if (n >= e.data.size() || g.data[b][8*i+:8] != e.data[n]) return 0;
+          n++;
+        end
+      end
+    end
+    return n == e.data.size();
+  endfunction
+
+  task automatic run_until_drained();
+    while (feed.size() != 0) @(posedge clk);
+    repeat (400) @(posedge clk);
+  endtask
+
+  initial begin
+    int skipped;
+    int k;
+    int unstalled;
+    longint latency;
+    bit matched[];
+    if (!$value$plusargs("seed=%d", rng_state)) rng_state = {$urandom(), $urandom()};
+    rng_state = rng_state * 64'h9E37_79B9_7F4A_7C15 + 1;
+    errors = 0;
+    msg_index = 0;
+    ready_permille = 1000;
+    msg_ready_permille = 1000;
+    tail_idle = 1'b1;
+    sweep_busy = 1'b0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Reset in mid-traffic; whatever was in flight is lost
+    add_burst(12, 150, 1'b0, 1'b0);
+    repeat (rand_range(20, 400)) @(posedge clk);
+    rst_n <= 1'b0;
+    sweep_busy <= 1'b1;
+    @(posedge clk);
+    feed.delete();
+    feed_tag.delete();
+    exp_frames.delete();
+    exp_msgs.delete();
+    got.delete();
+    got_open = 1'b0;
+    msg_index = 0;
+    msgs_taken = 0;
+    msgs_refused = 0;
+    foreach (exp_events[i]) exp_events[i] = 0;
+    foreach (got_events[i]) got_events[i] = 0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Client frames that arrive during the sweep wait for its end
+    add_burst(4, 0, 1'b0, 1'b1);
+    repeat (256) @(posedge clk);
+    sweep_busy <= 1'b0;
+    run_until_drained();
+
+    // Latency from the terminate block at the input to the first beat out
+    tail_idle = 1'b0;
+    add_burst(1, 0, 1'b0, 1'b1);
+    run_until_drained();
+    tail_idle = 1'b1;
+    latency   = got[$].first_cycle - (last_in_cycle + 1);
+    $display("tb_us_mac: %0d-byte frame, first beat %0d cycles after its terminate block",
+             exp_frames[$].data.size() + 4, latency);
+
+    // Directed: one frame of every length class at each start position
+    for (int len = FRAME_MIN; len < FRAME_MIN + 20; len++) add_burst(1, 0, 1'b0, 1'b0);
+    run_until_drained();
+
+    // Random traffic with faults, light backpressure and a busy control plane
+    ready_permille = 800;
+    msg_ready_permille = 900;
+    for (int b = 0; b < 60; b++) add_burst(rand_range(1, 12), 250, rand_range(0, 7) == 0, 1'b0);
+    run_until_drained();
+    unstalled = exp_frames.size();
+
+    // Long client stalls, so that whole frames are dropped
+    ready_permille = 30;
+    msg_ready_permille = 1000;
+    for (int b = 0; b < 25; b++) add_burst(rand_range(4, 12), 0, 1'b0, 1'b0);
+    run_until_drained();
+    ready_permille = 1000;
+    repeat (2000) @(posedge clk);
+
+    // Frames delivered in order, whole, each expected one delivered or dropped
+    matched = new[exp_frames.size()];
+    k = 0;
+    foreach (got[i]) begin
+      while (k < exp_frames.size() && !frame_matches(got[i], exp_frames[k])) k++;
+      if (k == exp_frames.size()) begin
+        $error("delivered frame %0d (%0d beats, link %0d) matches no expected frame", i,
+               got[i].data.size(), got[i].link);
+        errors++;
+        break;
+      end
+      matched[k] = 1'b1;
+      k++;
+    end
+    skipped = 0;
+    foreach (matched[i]) begin
+      if (!matched[i]) begin
+        skipped++;
+        exp_events[EV_US_FRAME]--;
+        if (exp_frames[i].err) exp_events[EV_US_FEC_MARKED]--;
+        if (i < unstalled && ready_permille == 1000) begin
+          $error("frame %0d dropped before the client stalls", i);
+          errors++;
+        end
+      end
+    end
+    exp_events[EV_US_OVERFLOW_DROP] = skipped;
+
+    // Control plane
+    if (msg_index != exp_msgs.size()) begin
+      $error("%0d MPCP messages offered, expected %0d", msg_index, exp_msgs.size());
+      errors++;
+    end
+    exp_events[EV_US_MPCP] = msgs_taken;
+    exp_events[EV_US_MPCP_DROP] += msgs_refused;
+
+    foreach (exp_events[i]) begin
+      if (got_events[i] != exp_events[i]) begin
+        $error("event %0d pulsed %0d times, expected %0d", i, got_events[i], exp_events[i]);
+        errors++;
+      end
+    end
+
+    $display("tb_us_mac: events 19..27 %0d %0d %0d %0d %0d %0d %0d %0d %0d", got_events[19],
+             got_events[20], got_events[21], got_events[22], got_events[23], got_events[24],
+             got_events[25], got_events[26], got_events[27]);
+    $display("tb_us_mac: %0d frames delivered, %0d dropped on overflow, %0d messages, %0d errors",
+             got.size(), skipped, msg_index, errors);
+    if (errors != 0) $fatal(1, "tb_us_mac: FAILED");
+    $display("tb_us_mac: PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,111 @@
+// Upstream MAC: descramble, decode, frame checks, MPCP and client output.
+module bat_us_mac
+  import bat_pkg::*;
+  import bat_us_mac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_sweep_busy,
+
+    // Corrected data blocks
+    input fec_slot_t  [SLOTS-1:0] i_slot,
+    input burst_tag_t             i_tag,
+
+    // Client stream
+    output logic [     AXIS_W-1:0] o_tdata,
+    output logic [AXIS_KEEP_W-1:0] o_tkeep,
+    output logic                   o_tlast,
+    output logic [AXIS_USER_W-1:0] o_tuser,
+    output logic                   o_tvalid,
+    input  logic                   i_tready,
+
+    // Control plane
+    output logic       o_msg_valid,
+    output mpcp_msg_t  o_msg,
+    input  logic       i_msg_ready,
+    output logic       o_rpt_valid,
+    output report_wr_t o_rpt,
+    input  logic       i_rpt_ready,
+
+    output evt_vec_t o_evt
+);
+
+  // RECEIVE
+  fblk_t [SLOTS-1:0] fblk;
+  burst_tag_t ftag;
+
+  bat_us_mac_rx u_rx (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_slot (i_slot),
+      .i_tag  (i_tag),
+      .o_blk  (fblk),
+      .o_tag  (ftag)
+  );
+
+  // CHECKS
+  pblk_t [SLOTS-1:0] pblk;
+  logic evt_code;
+  logic evt_crc8;
+  logic evt_llid;
+  logic evt_fcs;
+  logic evt_mpcp;
+  logic evt_mpcp_drop;
+
+  bat_us_mac_frame u_frame (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sweep_busy   (i_sweep_busy),
+      .i_blk          (fblk),
+      .i_tag          (ftag),
+      .o_pblk         (pblk),
+      .o_msg_valid    (o_msg_valid),
+      .o_msg          (o_msg),
+      .i_msg_ready    (i_msg_ready),
+      .o_rpt_valid    (o_rpt_valid),
+      .o_rpt          (o_rpt),
+      .i_rpt_ready    (i_rpt_ready),
+      .o_evt_code     (evt_code),
+      .o_evt_crc8     (evt_crc8),
+      .o_evt_llid     (evt_llid),
+      .o_evt_fcs      (evt_fcs),
+      .o_evt_mpcp     (evt_mpcp),
+      .o_evt_mpcp_drop(evt_mpcp_drop)
+  );
+
+  // OUTPUT BUFFER
+  logic evt_overflow;
+  logic evt_frame;
+  logic evt_marked;
+
+  bat_us_mac_buf u_buf (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sweep_busy  (i_sweep_busy),
+      .i_pblk        (pblk),
+      .o_tdata       (o_tdata),
+      .o_tkeep       (o_tkeep),
+      .o_tlast       (o_tlast),
+      .o_tuser       (o_tuser),
+      .o_tvalid      (o_tvalid),
+      .i_tready      (i_tready),
+      .o_evt_overflow(evt_overflow),
+      .o_evt_frame   (evt_frame),
+      .o_evt_marked  (evt_marked)
+  );
+
+  // EVENTS
+  always_comb begin
+    o_evt = '0;
+    o_evt[EV_US_FRAME] = evt_frame;
+    o_evt[EV_US_CRC8_DROP] = evt_crc8;
+    o_evt[EV_US_LLID_DROP] = evt_llid;
+    o_evt[EV_US_FCS_DROP] = evt_fcs;
+    o_evt[EV_US_CODE_DROP] = evt_code;
+    o_evt[EV_US_FEC_MARKED] = evt_marked;
+    o_evt[EV_US_OVERFLOW_DROP] = evt_overflow;
+    o_evt[EV_US_MPCP] = evt_mpcp;
+    o_evt[EV_US_MPCP_DROP] = evt_mpcp_drop;
+  end
+
+endmodule

@@ -1,0 +1,321 @@
+// Upstream frame checks, FCS and MPCP parsing.
+module bat_us_mac_frame
+  import bat_pkg::*;
+  import bat_us_mac_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_sweep_busy,
+
+    input fblk_t      [SLOTS-1:0] i_blk,
+    // The seed is not needed past the descrambler
+    /* verilator lint_off UNUSEDSIGNAL */
+    input burst_tag_t             i_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output pblk_t [SLOTS-1:0] o_pblk,
+
+    output logic       o_msg_valid,
+    output mpcp_msg_t  o_msg,
+    input  logic       i_msg_ready,
+    output logic       o_rpt_valid,
+    output report_wr_t o_rpt,
+    input  logic       i_rpt_ready,
+
+    output logic o_evt_code,
+    output logic o_evt_crc8,
+    output logic o_evt_llid,
+    output logic o_evt_fcs,
+    output logic o_evt_mpcp,
+    output logic o_evt_mpcp_drop
+);
+
+  localparam int LEN_W = 12;
+  localparam int HEAD_BYTES = 32;  // every MPCP field lies in the first 26 bytes
+  localparam logic [LEN_W-1:0] LEN_MAX = '1;
+
+  // CRC-32 of the FCS, reflected, bytes from byte 0, each from bit 0
+  localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
+  localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam logic [31:0] CRC_RESIDUE = 32'hDEBB_20E3;  // register after a frame and its FCS
+
+  function automatic logic [31:0] crc_word(input logic [31:0] crc, input logic [63:0] data);
+    logic [31:0] c;
+    c = crc;
+    for (int i = 0; i < 64; i++) c = (c >> 1) ^ ((c[0] ^ data[i]) ? CRC_POLY : 32'h0);
+    return c;
+  endfunction
+
+  function automatic logic [31:0] crc_zeros(input logic [31:0] crc, input int bytes);
+    logic [31:0] c;
+    c = crc;
+    for (int i = 0; i < 8 * bytes; i++) c = (c >> 1) ^ (c[0] ? CRC_POLY : 32'h0);
+    return c;
+  endfunction
+
+  // Inverse of crc_zeros: the polynomial's top bit tells whether bit 0 was set
+  function automatic logic [31:0] crc_unzeros(input logic [31:0] crc, input int bytes);
+    logic [31:0] c;
+    c = crc;
+    for (int i = 0; i < 8 * bytes; i++) c = c[31] ? ((c ^ CRC_POLY) << 1) | 32'h1 : c << 1;
+    return c;
+  endfunction
+
+  // A start at byte 4 feeds its first block with four leading zero bytes,
+  // from the register that those zeros turn into the initial value. A
+  // terminate block is padded with zeros after its bytes, so the residue to
+  // compare moves on by the same zeros.
+  localparam logic [31:0] CRC_INIT4 = crc_unzeros(CRC_INIT, 4);
+
+  localparam logic [31:0] CRC_RESIDUE_PAD[BYTES_PER_BLK] = '{
+      crc_zeros(CRC_RESIDUE, 8),
+      crc_zeros(CRC_RESIDUE, 7),
+      crc_zeros(CRC_RESIDUE, 6),
+      crc_zeros(CRC_RESIDUE, 5),
+      crc_zeros(CRC_RESIDUE, 4),
+      crc_zeros(CRC_RESIDUE, 3),
+      crc_zeros(CRC_RESIDUE, 2),
+      crc_zeros(CRC_RESIDUE, 1)
+  };
+
+  // STATUS OF THE OPEN FRAME
+  typedef struct packed {
+    logic                       open;
+    logic                       hdr;
+    logic                       crc8_ok;
+    logic                       llid_ok;
+    logic                       bad;
+    logic [31:0]                crc;
+    logic [LEN_W-1:0]           len;
+    logic [HEAD_BYTES-1:0][7:0] head;
+  } fstat_t;
+
+  typedef enum logic [2:0] {
+    OUT_NONE,
+    OUT_CODE,
+    OUT_CRC8,
+    OUT_LLID,
+    OUT_FCS,
+    OUT_MPCP,
+    OUT_MPCP_DROP,
+    OUT_CLIENT
+  } outcome_e;
+
+  function automatic logic [15:0] head16(input logic [HEAD_BYTES-1:0][7:0] head, input int at);
+    return {head[at], head[at+1]};
+  endfunction
+
+  function automatic logic [31:0] head32(input logic [HEAD_BYTES-1:0][7:0] head, input int at);
+    return {head[at], head[at+1], head[at+2], head[at+3]};
+  endfunction
+
+  fstat_t stat_r;
+  fstat_t stat[SLOTS+1];
+  pblk_t [SLOTS-1:0] pblk;
+  logic [2:0] code_drops;  // a slot can fail two frames
+  outcome_e outcome;  // at most one frame per cycle ends other than on a coding error
+  logic [HEAD_BYTES-1:0][7:0] ended;  // head bytes of the frame that ended
+
+  always_comb begin
+    fblk_t b;
+    logic [31:0] crc_in;
+    logic [63:0] crc_data;
+    logic [31:0] crc_out;
+    logic [LEN_W-1:0] len_out;
+    logic fcs_ok;
+    logic mpcp;
+    logic [15:0] opcode;
+    logic known;
+    logic [LEN_W:0] len_sum;
+
+    stat[0] = stat_r;
+    pblk = '0;
+    code_drops = '0;
+    outcome = OUT_NONE;
+    ended = '0;
+    fcs_ok = 1'b0;
+    mpcp = 1'b0;
+    opcode = '0;
+    known = 1'b0;
+
+    for (int s = 0; s < SLOTS; s++) begin
+      b = i_blk[s];
+      stat[s+1] = stat[s];
+      pblk[s].link = i_tag.llid;
+
+      if (b.kill && stat[s+1].open) begin
+        code_drops = code_drops + 1'b1;
+        stat[s+1].open = 1'b0;
+        pblk[s].reset = 1'b1;
+      end
+
+      if (b.start) begin
+        stat[s+1] = '0;
+        stat[s+1].open = 1'b1;
+        stat[s+1].crc = CRC_INIT;
+        stat[s+1].bad = b.bad;
+        pblk[s].reset = 1'b1;
+      end else if (stat[s+1].open) begin
+        stat[s+1].bad = stat[s+1].bad || b.bad;
+      end
+
+      if (b.hdr && stat[s+1].open) begin
+        stat[s+1].hdr = 1'b1;
+        stat[s+1].crc8_ok = b.crc8_ok;
+        stat[s+1].llid_ok = b.llid_ok;
+      end
+
+      // Client bytes, FCS included
+      crc_in   = b.first4 ? CRC_INIT4 : stat[s+1].crc;
+      crc_data = b.first4 ? {b.data[31:0], 32'h0} : b.data;
+      crc_out  = crc_word(crc_in, crc_data);
+      len_sum  = {1'b0, stat[s+1].len} + (LEN_W + 1)'(b.count);
+      len_out  = len_sum[LEN_W] ? LEN_MAX : len_sum[LEN_W-1:0];
+
+      if (stat[s+1].open && (b.count != '0 || b.last)) begin
+        for (int p = 0; p < HEAD_BYTES; p++) begin
+          for (int i = 0; i < BYTES_PER_BLK; i++) begin
+            if (i < int'(b.count) && int'(stat[s+1].len) + i == p) begin
+              stat[s+1].head[p] = b.data[8*i+:8];
+            end
+          end
+        end
+        stat[s+1].crc = crc_out;
+        stat[s+1].len = len_out;
+        pblk[s].data  = b.data;
+        pblk[s].count = b.count;
+      end
+
+      // Frame end, checks in order
+      if (b.last && stat[s+1].open) begin
+        fcs_ok = crc_out == CRC_RESIDUE_PAD[b.count[2:0]];
+        mpcp = head16(stat[s+1].head, 12) == ETHERTYPE_MPCP;
+        opcode = head16(stat[s+1].head, 14);
+        known = opcode == OPC_REPORT || opcode == OPC_REG_REQ || opcode == OPC_REG_ACK;
+        pblk[s].close = 1'b1;
+        pblk[s].err = stat[s+1].bad;
+        if (b.code_err || !stat[s+1].hdr || stat[s+1].len < LEN_W'(FRAME_MIN)
+            || stat[s+1].len > LEN_W'(FRAME_MAX)) begin
+          code_drops = code_drops + 1'b1;
+        end else begin
+          ended = stat[s+1].head;
+          if (!stat[s+1].crc8_ok) outcome = OUT_CRC8;
+          else if (!stat[s+1].llid_ok) outcome = OUT_LLID;
+          else if (!fcs_ok) outcome = OUT_FCS;
+          else if (mpcp && (!known || stat[s+1].bad)) outcome = OUT_MPCP_DROP;
+          else if (mpcp) outcome = OUT_MPCP;
+          else outcome = OUT_CLIENT;
+          pblk[s].deliver = outcome == OUT_CLIENT;
+        end
+        stat[s+1].open = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stat_r <= '0;
+      o_pblk <= '0;
+    end else begin
+      stat_r <= stat[SLOTS];
+      o_pblk <= pblk;
+    end
+  end
+
+  // MPCP MESSAGE
+  // Offered for one cycle and dropped if the control plane is not ready then
+  logic offer_r;
+  logic report_r;
+  mpcp_msg_t msg;
+  tq_t timestamp;
+
+  assign timestamp = head32(ended, 16);
+
+  always_comb begin
+    logic [15:0] opcode;
+    opcode = head16(ended, 14);
+    msg = '0;
+    msg.llid = i_tag.llid;
+    msg.disc = i_tag.disc;
+    msg.mac = {head32(ended, 6), head16(ended, 10)};
+    msg.rtt = 16'(ltime_round(i_tag.bd_time) - timestamp);
+    if (opcode == OPC_REPORT) begin
+      msg.kind   = MSG_REPORT;
+      msg.report = head32(ended, 22);
+    end else if (opcode == OPC_REG_REQ) begin
+      msg.kind    = MSG_REG_REQ;
+      msg.flags   = ended[20];
+      msg.pending = ended[21];
+    end else begin
+      msg.kind  = MSG_REG_ACK;
+      msg.flags = ended[20];
+      msg.port  = head16(ended, 21);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r  <= 1'b0;
+      report_r <= 1'b0;
+      o_msg    <= '0;
+    end else begin
+      offer_r <= outcome == OUT_MPCP && !i_sweep_busy;
+      if (outcome == OUT_MPCP) begin
+        report_r <= msg.kind == MSG_REPORT;
+        o_msg    <= msg;
+      end
+    end
+  end
+
+  assign o_msg_valid = offer_r;
+  assign o_rpt_valid = offer_r && report_r;
+  assign o_rpt = '{llid: o_msg.llid, bytes: o_msg.report};
+
+  // EVENTS
+  // Only coding errors can end more than one frame in a cycle, so they queue
+  logic [2:0] code_owed_r;
+  logic taken;
+
+  assign taken = i_msg_ready && (!report_r || i_rpt_ready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_owed_r     <= '0;
+      o_evt_code      <= 1'b0;
+      o_evt_crc8      <= 1'b0;
+      o_evt_llid      <= 1'b0;
+      o_evt_fcs       <= 1'b0;
+      o_evt_mpcp      <= 1'b0;
+      o_evt_mpcp_drop <= 1'b0;
+    end else begin
+      code_owed_r <= code_owed_r + code_drops - 3'(code_owed_r != '0 || code_drops != '0);
+      o_evt_code <= code_owed_r != '0 || code_drops != '0;
+      o_evt_crc8 <= outcome == OUT_CRC8;
+      o_evt_llid <= outcome == OUT_LLID;
+      o_evt_fcs <= outcome == OUT_FCS;
+      o_evt_mpcp <= offer_r && taken;
+      o_evt_mpcp_drop <= outcome == OUT_MPCP_DROP || (outcome == OUT_MPCP && i_sweep_busy)
+          || (offer_r && !taken);
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_code_owed_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) code_owed_r < 3'd6)
+  else $error("bat_us_mac_frame: coding error events piling up");
+
+  a_mpcp_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      offer_r |-> !(outcome == OUT_MPCP_DROP || outcome == OUT_MPCP))
+  else $error("bat_us_mac_frame: MPCP frames closer than the offer");
+
+  a_delivered_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_pblk[0].deliver || o_pblk[1].deliver) |-> $past(
+      outcome == OUT_CLIENT
+  ))
+  else $error("bat_us_mac_frame: delivery without a passing frame");
+`endif
+
+endmodule
