@@ -185,11 +185,13 @@ start at byte 0 (0x78) and byte 4 (0x33), terminate at bytes 0 to 7 (0x87,
 0x00 or error 0x1E in each 7-bit field).
 
 Payload bits are scrambled by the self-synchronizing scrambler
-x^58 + x^39 + 1 of 10GBASE-R. Sync headers and parity blocks are never
+x^58 + x^39 + 1 of 10GBASE-R, payload bit 2 of a block first. The state holds
+the last 58 scrambled bits with the newest in state bit 0, and each output bit
+is the input bit XOR state bits 38 and 57. Sync headers and parity blocks are never
 scrambled, and the scrambler state does not advance over them. The downstream
 scrambler starts from all ones after ``i_rst_n``. Upstream, both the ONU's
-scrambler and the OLT's descrambler are loaded with ``US_SEED`` at the first
-payload bit after the burst delimiter.
+scrambler and the OLT's descrambler are loaded with ``US_SEED`` as that state
+at the first payload bit after the burst delimiter.
 
 The downstream transmitter deletes all-idle blocks to make room for parity
 (see `Downstream codeword stream`_). Deletion happens before the scrambler, so

@@ -80,9 +80,20 @@ symbols per cycle. The four parity blocks follow every 27th data block. The
 latency from ``i_xgmii`` to ``o_pma_data`` for an /S/ block with zero deficit
 is exactly ``L_DS_CYCLES`` (10) cycles, slot preserved.
 
+The buffer's constant base is 2 blocks, and ``i_side.bound`` is the number of
+blocks that the frame can displace (its ``P``), so occupancy stays at or below
+2 + bound until the next /S/ block, and at most 42. Within a cycle slot 0 is
+decided before slot 1, so a 27th data block in slot 0 already lets an idle
+block in slot 1 be deleted, and MAC Control's mirror does the same. Blocks
+offered during the sweep are ignored. The codeword position and deficit start
+at the first cycle after the sweep, and ``o_pma_laser_en`` rises with the
+first block of the first codeword, 10 cycles later. Only blocks of eight /I/
+are deleted. A control block mixing /I/ and /E/ is encoded 0x1E with a code
+per lane, and any other block that cannot be encoded becomes eight /E/.
+
 If the buffer would overflow, ``o_fatal`` rises and stays high until
-``i_rst_n``, ``EV_FEC_BUF_FATAL`` pulses once, and from then on only idle
-blocks leave. ``o_pma_laser_en`` is low during the sweep and high afterwards.
+``i_rst_n``, ``EV_FEC_BUF_FATAL`` pulses once, and from then on only scrambled idle
+blocks leave, with no parity and the laser on.
 Assertions check, at every /S/ block, that the deficit is zero and that the
 codeword position equals ``i_side.phase``, and that occupancy never exceeds
 ``i_side.bound``.
@@ -106,7 +117,26 @@ unfinished codeword as uncorrectable. ``o_tag`` is valid with the
 delimiter's arrival time to the line bit and the seed.
 
 The arrival time is the ``localTime`` of the cycle in which the delimiter's
-first bit was on ``i_pma_data``, plus its bit offset in that word. The window
+first bit was on ``i_pma_data``, plus its bit offset in that word. The first
+block after the delimiter leaves on ``o_slot`` 11 cycles after that cycle.
+
+Special cases are settled as follows:
+
+- A cut burst ends on its latest data block that started no later than the
+  window end plus ``WIN_TOL``. Later blocks are dropped, so ``burst_end``
+  never lands on a parity block of a cut burst.
+- A delimiter inside an active discovery burst truncates the old burst the
+  same way, counts ``EV_COLLISION`` and starts the new burst.
+- A second delimiter in a unicast window, or one in a cancelled window, is
+  unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
+  Delimiters during the sweep are ignored.
+- Signal detect that falls inside an open discovery window with no delimiter
+  seen while it was high counts a collision.
+- The receiver reset is pulsed once per window, cancelled windows included,
+  and skipped when that window's delimiter has already arrived.
+- A window is popped 4 TQ plus ``WIN_TOL`` before its earliest accepted
+  delimiter, so ``bat_grant`` must mark a cancelled window before then.
+  ``o_missed_valid`` follows ``localTime`` by about 5 cycles. The window
 check pops ``i_win`` in time order as described in the interface
 specification, Upstream burst reception. ``o_missed_valid`` pulses with the
 LLID of each missed unicast window.
@@ -145,6 +175,15 @@ arrival time and the frame's timestamp. A REPORT also leaves on ``o_rpt``.
 When ``i_msg_ready`` or ``i_rpt_ready`` is low the message is dropped and
 counted as ``EV_US_MPCP_DROP``; both queues are sized so that this cannot
 happen at the GATE rate. Other opcodes are dropped and counted the same way.
+
+Checks run in this order: block coding (an invalid block, a start inside a
+frame, a cut, a length under 64 or over 2,000 bytes with FCS), CRC-8, LLID,
+FCS. Control codes in start-at-byte-4 and terminate blocks are not checked,
+and an all-control block must hold only idle or error codes. Each MPCP message
+is offered for one cycle. A REPORT counts as passed only when both
+``i_msg_ready`` and ``i_rpt_ready`` are high. The RTT is the low 16 bits of the
+rounded difference. ``EV_US_FRAME`` and ``EV_US_FEC_MARKED`` pulse when the
+client takes a frame's last beat.
 
 Client frames pass through a 256-beat output FIFO in RAM. A frame is written as
 it arrives and committed at its end. If the FIFO cannot hold it, or it fails a
