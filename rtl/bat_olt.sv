@@ -10,7 +10,7 @@ module bat_olt
     input logic i_presetn,
 
     // CLIENT DOWNSTREAM
-    input  logic [    AXIS_W-1:0] i_ds_tdata,
+    input  logic [     AXIS_W-1:0] i_ds_tdata,
     input  logic [AXIS_KEEP_W-1:0] i_ds_tkeep,
     input  logic                   i_ds_tlast,
     input  logic [AXIS_USER_W-1:0] i_ds_tuser,
@@ -18,7 +18,7 @@ module bat_olt
     output logic                   o_ds_tready,
 
     // CLIENT UPSTREAM
-    output logic [    AXIS_W-1:0] o_us_tdata,
+    output logic [     AXIS_W-1:0] o_us_tdata,
     output logic [AXIS_KEEP_W-1:0] o_us_tkeep,
     output logic                   o_us_tlast,
     output logic [AXIS_USER_W-1:0] o_us_tuser,

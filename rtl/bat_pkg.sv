@@ -115,7 +115,7 @@ package bat_pkg;
 
   // Add whole TQ and up to four fifths
   function automatic time_t time_add(input time_t t, input tq_t dtq, input fifth_t dfifth);
-    time_t  r;
+    time_t r;
     logic [3:0] f;
     f = {1'b0, t.fifth} + {1'b0, dfifth};
     if (f >= 4'd5) begin
@@ -147,7 +147,11 @@ package bat_pkg;
   function automatic logic signed [39:0] ltime_diff_bits(input ltime_t a, input ltime_t b);
     logic signed [39:0] dtq;
     dtq = 40'($signed(tq_diff(a.tq, b.tq)));
-    return dtq * 40'sd165 + 40'($signed({1'b0, ltime_bits(a)})) - 40'($signed({1'b0, ltime_bits(b)}));
+    return dtq * 40'sd165 + 40'($signed(
+        {1'b0, ltime_bits(a)}
+    )) - 40'($signed(
+        {1'b0, ltime_bits(b)}
+    ));
   endfunction
 
   // CRC-8 of the LLID preamble, x^8+x^2+x+1, bits taken LSB first
@@ -183,9 +187,9 @@ package bat_pkg;
   } blk_kind_e;
 
   typedef struct packed {
-    llid_t       llid;
-    logic        disc;  // discovery window
-    ltime_t      bd_time;  // BD arrival at the PMA receive pins
+    llid_t            llid;
+    logic             disc;     // discovery window
+    ltime_t           bd_time;  // BD arrival at the PMA receive pins
     logic [SCR_W-1:0] seed;
   } burst_tag_t;
 
@@ -194,32 +198,32 @@ package bat_pkg;
     logic             valid;
     logic [BLK_W-1:0] blk;
     blk_kind_e        kind;
-    logic             cw_start;  // first block of a codeword
+    logic             cw_start;     // first block of a codeword
     logic             burst_start;  // first block after the BD
-    logic             burst_end;  // last parity block of the burst
+    logic             burst_end;    // last parity block of the burst
   } us_slot_t;
 
   // One corrected data block from bat_us_fec to bat_us_mac
   typedef struct packed {
     logic             valid;
-    logic [BLK_W-1:0] blk;  // still scrambled
-    logic             bad;  // codeword uncorrectable
+    logic [BLK_W-1:0] blk;          // still scrambled
+    logic             bad;          // codeword uncorrectable
     logic             burst_start;
-    logic             burst_end;  // last data block of the burst
+    logic             burst_end;    // last data block of the burst
   } fec_slot_t;
 
   // CONTROL PLANE DESCRIPTORS
   typedef struct packed {
     tq_t         start;  // ONU time
-    logic [15:0] len;  // TQ
+    logic [15:0] len;    // TQ
   } grant_t;
 
   typedef struct packed {
-    logic        disc;
-    llid_t       llid;
-    logic [2:0]  count;  // 1..4
-    grant_t [GATE_GRANTS_MAX-1:0] grants;  // [0] first
-    logic [8:0]  win_idx;  // arrival list index of grants[0]
+    logic                         disc;
+    llid_t                        llid;
+    logic [2:0]                   count;    // 1..4
+    grant_t [GATE_GRANTS_MAX-1:0] grants;   // [0] first
+    logic [8:0]                   win_idx;  // arrival list index of grants[0]
   } gate_desc_t;
 
   typedef struct packed {
@@ -229,7 +233,7 @@ package bat_pkg;
   } gate_done_t;
 
   typedef struct packed {
-    logic [47:0] mac;  // DA
+    logic [47:0] mac;      // DA
     llid_t       llid;
     logic [7:0]  flags;
     logic [7:0]  pending;
@@ -238,7 +242,7 @@ package bat_pkg;
   typedef struct packed {
     logic        disc;  // discovery window request
     llid_t       llid;
-    logic [15:0] len;  // TQ, ONU-time length
+    logic [15:0] len;   // TQ, ONU-time length
     logic        last;  // closes a GATE group
   } grant_req_t;
 
@@ -247,17 +251,17 @@ package bat_pkg;
     logic  disc;
     llid_t llid;
     tq_t   start;  // OLT arrival time of the window start
-    tq_t   stop;  // OLT arrival time of the window end
+    tq_t   stop;   // OLT arrival time of the window end
   } grant_place_t;
 
   // Expected-arrival list entry
   typedef struct packed {
-    tq_t   start;  // window start, OLT arrival time
-    tq_t   bd;  // expected BD arrival
-    tq_t   stop;  // window end
+    tq_t start;  // window start, OLT arrival time
+    tq_t bd;  // expected BD arrival
+    tq_t stop;  // window end
     llid_t llid;
-    logic  disc;
-    logic  cancelled;  // its GATE was not sent
+    logic disc;
+    logic cancelled;  // its GATE was not sent
   } win_t;
 
   typedef enum logic [1:0] {
@@ -268,14 +272,14 @@ package bat_pkg;
 
   typedef struct packed {
     mpcp_kind_e  kind;
-    llid_t       llid;  // window's LLID
-    logic        disc;  // arrived in a discovery window
-    logic [47:0] mac;  // SA
-    logic [15:0] rtt;  // TQ, Lds included
+    llid_t       llid;     // window's LLID
+    logic        disc;     // arrived in a discovery window
+    logic [47:0] mac;      // SA
+    logic [15:0] rtt;      // TQ, Lds included
     logic [7:0]  flags;
     logic [7:0]  pending;
-    logic [15:0] port;  // REGISTER_ACK echoed assigned port
-    logic [31:0] report;  // REPORT queue bytes
+    logic [15:0] port;     // REGISTER_ACK echoed assigned port
+    logic [31:0] report;   // REPORT queue bytes
   } mpcp_msg_t;
 
   typedef struct packed {
@@ -291,65 +295,65 @@ package bat_pkg;
   // Host window into a unit's per-LLID RAM
   typedef struct packed {
     logic        write;
-    logic [1:0]  sel;  // which table of the unit
+    logic [1:0]  sel;    // which table of the unit
     llid_t       llid;
     logic [31:0] wdata;
   } host_req_t;
 
   // CONFIGURATION
   typedef struct packed {
-    logic        disc_en;
-    logic [47:0] olt_mac;
-    logic [15:0] laser_on;  // TQ
-    logic [15:0] laser_off;
-    logic [15:0] sync_time;
-    logic [15:0] guard;
-    logic [7:0]  win_tol;  // TQ
-    logic [3:0]  bd_tol;  // bit errors
-    logic [15:0] gate_lead;  // TQ
-    tq_t         disc_period;
-    logic [15:0] disc_len;
-    tq_t         onu_timeout;
-    logic [15:0] ack_len;
-    logic [15:0] rx_reset_lead;  // TQ ahead of the expected BD
+    logic             disc_en;
+    logic [47:0]      olt_mac;
+    logic [15:0]      laser_on;       // TQ
+    logic [15:0]      laser_off;
+    logic [15:0]      sync_time;
+    logic [15:0]      guard;
+    logic [7:0]       win_tol;        // TQ
+    logic [3:0]       bd_tol;         // bit errors
+    logic [15:0]      gate_lead;      // TQ
+    tq_t              disc_period;
+    logic [15:0]      disc_len;
+    tq_t              onu_timeout;
+    logic [15:0]      ack_len;
+    logic [15:0]      rx_reset_lead;  // TQ ahead of the expected BD
     logic [SCR_W-1:0] us_seed;
   } cfg_t;
 
   // PORT EVENTS
   // Each unit drives its own bits of an event vector; bat_stats_port counts them.
   typedef enum int {
-    EV_DS_UNREG_DROP   = 0,
-    EV_DS_OVERSIZE     = 1,
-    EV_DS_CLIENT_ERR   = 2,
-    EV_DS_UNDERRUN     = 3,
+    EV_DS_UNREG_DROP    = 0,
+    EV_DS_OVERSIZE      = 1,
+    EV_DS_CLIENT_ERR    = 2,
+    EV_DS_UNDERRUN      = 3,
     EV_DS_RESET_DISCARD = 4,
-    EV_DS_FRAME        = 5,
-    EV_DS_GATE_SENT    = 6,
-    EV_DS_GATE_CANCEL  = 7,
-    EV_DS_REG_SENT     = 8,
-    EV_FEC_BUF_FATAL   = 9,
-    EV_BURST_OK        = 10,
-    EV_BURST_MISSED    = 11,
+    EV_DS_FRAME         = 5,
+    EV_DS_GATE_SENT     = 6,
+    EV_DS_GATE_CANCEL   = 7,
+    EV_DS_REG_SENT      = 8,
+    EV_FEC_BUF_FATAL    = 9,
+    EV_BURST_OK         = 10,
+    EV_BURST_MISSED     = 11,
     EV_BURST_UNEXPECTED = 12,
-    EV_BURST_CUT       = 13,
-    EV_BURST_DEREG     = 14,
-    EV_COLLISION       = 15,
-    EV_FEC_CW_OK       = 16,
-    EV_FEC_CW_CORR     = 17,
-    EV_FEC_CW_FAIL     = 18,
-    EV_US_FRAME        = 19,
-    EV_US_CRC8_DROP    = 20,
-    EV_US_LLID_DROP    = 21,
-    EV_US_FCS_DROP     = 22,
-    EV_US_CODE_DROP    = 23,
-    EV_US_FEC_MARKED   = 24,
+    EV_BURST_CUT        = 13,
+    EV_BURST_DEREG      = 14,
+    EV_COLLISION        = 15,
+    EV_FEC_CW_OK        = 16,
+    EV_FEC_CW_CORR      = 17,
+    EV_FEC_CW_FAIL      = 18,
+    EV_US_FRAME         = 19,
+    EV_US_CRC8_DROP     = 20,
+    EV_US_LLID_DROP     = 21,
+    EV_US_FCS_DROP      = 22,
+    EV_US_CODE_DROP     = 23,
+    EV_US_FEC_MARKED    = 24,
     EV_US_OVERFLOW_DROP = 25,
-    EV_US_MPCP         = 26,
-    EV_US_MPCP_DROP    = 27,
-    EV_REG_DONE        = 28,
-    EV_DEREG           = 29,
-    EV_DENY            = 30,
-    EV_HGRANT_OVERFLOW = 31
+    EV_US_MPCP          = 26,
+    EV_US_MPCP_DROP     = 27,
+    EV_REG_DONE         = 28,
+    EV_DEREG            = 29,
+    EV_DENY             = 30,
+    EV_HGRANT_OVERFLOW  = 31
   } evt_e;
   localparam int EV_N = 32;
   typedef logic [EV_N-1:0] evt_vec_t;
