@@ -1,0 +1,8 @@
+rtl/bat_pkg.sv
+rtl/bat_ram_1p.sv
+rtl/bat_ram_2p.sv
+rtl/bat_fifo.sv
+rtl/bat_grant_rtt.sv
+rtl/bat_grant_list.sv
+rtl/bat_grant.sv
+dv/unit/ctrl_smoke/tb_grant.sv

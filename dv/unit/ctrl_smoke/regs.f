@@ -1,0 +1,8 @@
+rtl/bat_pkg.sv
+rtl/bat_ram_1p.sv
+rtl/bat_fifo.sv
+rtl/bat_regs_pkg.sv
+rtl/bat_regs_win.sv
+rtl/bat_regs.sv
+dv/unit/ctrl_smoke/tb_host_unit.sv
+dv/unit/ctrl_smoke/tb_regs.sv

@@ -1,0 +1,3 @@
+rtl/bat_pkg.sv
+rtl/bat_stats_port.sv
+dv/unit/ctrl_smoke/tb_stats_port.sv

@@ -1,0 +1,863 @@
+// Smoke test of bat_regs through its APB port, against the software register header.
+module tb_regs;
+  import bat_pkg::*;
+
+  import "DPI-C" function int hdr_reg_count();
+  import "DPI-C" function int hdr_reg_addr(input int i);
+  import "DPI-C" function int hdr_reg_reset(input int i);
+  import "DPI-C" function int hdr_reg_writable(input int i);
+  import "DPI-C" function int hdr_reg_kind(input int i);
+  import "DPI-C" function int hdr_addr(input int which);
+
+  localparam int KIND_RO = 0;
+  localparam int KIND_RW = 1;
+  localparam int KIND_W1C = 2;
+  localparam int RPT_LLIDS = 16;
+
+  // CLOCK AND RESETS
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic presetn;
+  logic sweep_busy;
+  llid_t sweep_addr;
+  time_t now;
+  longint cycle;
+  int errors;
+
+  logic [63:0] rng_state;
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR tb_regs: %s (cycle %0d)", msg, cycle);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      now        <= '0;
+      sweep_busy <= 1'b1;
+      sweep_addr <= '0;
+    end else begin
+      now.tq <= now.tq + 1;
+      if (sweep_busy) begin
+        sweep_addr <= sweep_addr + 1'b1;
+        if (sweep_addr == 8'hFF) sweep_busy <= 1'b0;
+      end
+    end
+  end
+
+  // DUT
+  logic psel, penable, pwrite;
+  logic [15:0] paddr;
+  logic [31:0] pwdata, prdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready, pslverr, irq;
+  cfg_t cfg;
+  evt_vec_t evt_in, evt_out;
+  logic fatal, disc_hold;
+  logic [LLID_N-1:0] registered, active;
+  llid_t last_reg, last_dereg;
+  logic hgrant_valid, hgrant_ready;
+  grant_req_t hgrant;
+  logic hdereg_valid, hdereg_ready;
+  llid_t hdereg_llid;
+  logic rpt_valid, rpt_ready;
+  report_wr_t rpt;
+  logic disc_host_valid, disc_host_ack, grant_host_valid, grant_host_ack;
+  host_req_t disc_host, grant_host;
+  logic [31:0] disc_host_rdata, grant_host_rdata;
+  logic cnt_clear;
+  logic [EV_N-1:0][31:0] counts;
+  logic [31:0] sym_count;
+
+  bat_regs u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_presetn         (presetn),
+      .i_psel            (psel),
+      .i_penable         (penable),
+      .i_pwrite          (pwrite),
+      .i_paddr           (paddr),
+      .i_pwdata          (pwdata),
+      .i_pstrb           (pstrb),
+      .i_pprot           (pprot),
+      .o_prdata          (prdata),
+      .o_pready          (pready),
+      .o_pslverr         (pslverr),
+      .o_irq             (irq),
+      .o_cfg             (cfg),
+      .i_now             (now),
+      .i_sweep_busy      (sweep_busy),
+      .i_sweep_addr      (sweep_addr),
+      .i_evt             (evt_in),
+      .i_fatal           (fatal),
+      .i_disc_hold       (disc_hold),
+      .i_llid_registered (registered),
+      .i_llid_active     (active),
+      .i_last_reg        (last_reg),
+      .i_last_dereg      (last_dereg),
+      .o_hgrant_valid    (hgrant_valid),
+      .o_hgrant          (hgrant),
+      .i_hgrant_ready    (hgrant_ready),
+      .o_hdereg_valid    (hdereg_valid),
+      .o_hdereg_llid     (hdereg_llid),
+      .i_hdereg_ready    (hdereg_ready),
+      .i_rpt_valid       (rpt_valid),
+      .i_rpt             (rpt),
+      .o_rpt_ready       (rpt_ready),
+      .o_disc_host_valid (disc_host_valid),
+      .o_disc_host       (disc_host),
+      .i_disc_host_ack   (disc_host_ack),
+      .i_disc_host_rdata (disc_host_rdata),
+      .o_grant_host_valid(grant_host_valid),
+      .o_grant_host      (grant_host),
+      .i_grant_host_ack  (grant_host_ack),
+      .i_grant_host_rdata(grant_host_rdata),
+      .o_cnt_clear       (cnt_clear),
+      .i_counts          (counts),
+      .i_sym_count       (sym_count),
+      .o_evt             (evt_out)
+  );
+
+  // REMOTE UNITS
+  // Table contents as the stand-in units give them
+  function automatic logic [31:0] remote_value(input bit grant_unit, input host_req_t r);
+    if (grant_unit) return (r.sel == 2'd0) ? {16'd0, 8'hA5, r.llid} : '0;
+    return {6'h2B, r.sel, r.llid, ~r.llid, 6'h15, r.sel};
+  endfunction
+
+  int disc_latency;
+  int grant_latency;
+  int disc_requests;
+  int grant_requests;
+  int disc_faults;
+  int grant_faults;
+
+  tb_host_unit #(
+      .GRANT_UNIT(1'b0)
+  ) u_disc_unit (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_latency (disc_latency),
+      .i_valid   (disc_host_valid),
+      .i_req     (disc_host),
+      .o_ack     (disc_host_ack),
+      .o_rdata   (disc_host_rdata),
+      .o_requests(disc_requests),
+      .o_faults  (disc_faults)
+  );
+
+  tb_host_unit #(
+      .GRANT_UNIT(1'b1)
+  ) u_grant_unit (
+      .i_clk     (clk),
+      .i_rst_n   (rst_n),
+      .i_latency (grant_latency),
+      .i_valid   (grant_host_valid),
+      .i_req     (grant_host),
+      .o_ack     (grant_host_ack),
+      .o_rdata   (grant_host_rdata),
+      .o_requests(grant_requests),
+      .o_faults  (grant_faults)
+  );
+
+  // REPORTS
+  // Latest REPORT per LLID, with the values before it and the cycle each was taken
+  logic [31:0] rpt_model[RPT_LLIDS];
+  logic [31:0] rpt_hist_value[RPT_LLIDS][$];
+  longint rpt_hist_cycle[RPT_LLIDS][$];
+  int rpt_pct;
+  int reports_taken;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rpt_valid <= 1'b0;
+      for (int i = 0; i < RPT_LLIDS; i++) begin
+        rpt_model[i] = '0;
+        rpt_hist_value[i].delete();
+        rpt_hist_cycle[i].delete();
+      end
+    end else begin
+      if (rpt_valid && rpt_ready) begin
+        rpt_hist_value[rpt.llid].push_back(rpt_model[rpt.llid]);
+        rpt_hist_cycle[rpt.llid].push_back(cycle);
+        if (rpt_hist_value[rpt.llid].size() > 8) begin
+          void'(rpt_hist_value[rpt.llid].pop_front());
+          void'(rpt_hist_cycle[rpt.llid].pop_front());
+        end
+        rpt_model[rpt.llid] = rpt.bytes;
+        reports_taken++;
+      end
+      if (!sweep_busy && !rpt_ready) fail("REPORT refused outside the sweep");
+      if (!(rpt_valid && !rpt_ready)) begin
+        rpt_valid <= !sweep_busy && rnd() % 100 < rpt_pct;
+        rpt.llid  <= llid_t'(rnd() % RPT_LLIDS);
+        rpt.bytes <= rnd();
+      end
+    end
+  end
+
+  // HOST GRANT AND DEREGISTRATION CONSUMERS
+  grant_req_t hgrant_expect[$];
+  llid_t dereg_seen[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hgrant_expect.delete();
+    end else begin
+      if (hgrant_valid && hgrant_ready) begin
+        if (hgrant_expect.size() == 0) fail("host grant with none written");
+        else if (hgrant != hgrant_expect.pop_front()) fail("host grant differs from the write");
+      end
+      if (hdereg_valid && hdereg_ready) dereg_seen.push_back(hdereg_llid);
+    end
+  end
+
+  // COUNTER CLEAR MONITOR
+  int clear_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n && cnt_clear) clear_pulses++;
+  end
+
+  // APB MASTER
+  logic [31:0] rd;
+  bit err;
+  int waits;
+
+  // Test code drives inputs one time unit after an edge and samples DUT
+  // outputs at the edge, so drives and samples never race the DUT.
+  task automatic tick(input int cycles = 1);
+    repeat (cycles) @(posedge clk);
+    #1;
+  endtask
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit slverr,
+                     output int wait_cycles);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = wdata;
+    pstrb   = strb;
+    pprot   = 3'(rnd());
+    tick();
+    penable = 1'b1;
+    wait_cycles = 0;
+    rdata = 'x;
+    slverr = 1'b0;
+    forever begin
+      @(posedge clk);
+      if (pready) begin
+        rdata  = prdata;
+        slverr = pslverr;
+        break;
+      end
+      wait_cycles++;
+      if (wait_cycles > 40) begin
+        fail($sformatf("PREADY never came for 0x%04h", addr));
+        break;
+      end
+    end
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic rd_check(input logic [15:0] addr, input logic [31:0] expect_value,
+                          input bit expect_err = 1'b0, input int max_waits = 0);
+    apb(1'b0, addr, '0, '0, rd, err, waits);
+    if (err != expect_err)
+      fail($sformatf("read 0x%04h PSLVERR %0b, expected %0b", addr, err, expect_err));
+    if (rd !== expect_value)
+      fail($sformatf("read 0x%04h gave 0x%08h, expected 0x%08h", addr, rd, expect_value));
+    if (waits > max_waits) fail($sformatf("read 0x%04h took %0d wait states", addr, waits));
+  endtask
+
+  task automatic wr_check(input logic [15:0] addr, input logic [31:0] value,
+                          input logic [3:0] strb = 4'hF, input bit expect_err = 1'b0,
+                          input int max_waits = 0);
+    apb(1'b1, addr, value, strb, rd, err, waits);
+    if (err != expect_err)
+      fail($sformatf("write 0x%04h PSLVERR %0b, expected %0b", addr, err, expect_err));
+    if (waits > max_waits) fail($sformatf("write 0x%04h took %0d wait states", addr, waits));
+  endtask
+
+  // REGISTER MODEL
+  logic [31:0] reg_model[int];
+  logic [31:0] lcfg_model[LLID_N];
+  int ram_wait_max;
+
+  function automatic logic [31:0] strobe_merge(input logic [31:0] old, input logic [31:0] value,
+                                               input logic [3:0] strb);
+    logic [31:0] mask;
+    mask = {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+    return (old & ~mask) | (value & mask);
+  endfunction
+
+  task automatic load_reset_model();
+    for (int i = 0; i < hdr_reg_count(); i++) reg_model[hdr_reg_addr(i)] = hdr_reg_reset(i);
+  endtask
+
+  task automatic check_cfg();
+    cfg_t c;
+    c               = '0;
+    c.disc_en       = reg_model[32'h0004][0];
+    c.olt_mac       = {reg_model[32'h0024][15:0], reg_model[32'h0020]};
+    c.laser_on      = reg_model[32'h0030][15:0];
+    c.laser_off     = reg_model[32'h0034][15:0];
+    c.sync_time     = reg_model[32'h0038][15:0];
+    c.guard         = reg_model[32'h003C][15:0];
+    c.win_tol       = reg_model[32'h0040][7:0];
+    c.bd_tol        = reg_model[32'h0044][3:0];
+    c.gate_lead     = reg_model[32'h0048][15:0];
+    c.disc_period   = reg_model[32'h004C];
+    c.disc_len      = reg_model[32'h0050][15:0];
+    c.onu_timeout   = reg_model[32'h0054];
+    c.ack_len       = reg_model[32'h0058][15:0];
+    c.rx_reset_lead = reg_model[32'h005C][15:0];
+    c.us_seed       = {reg_model[32'h0064][25:0], reg_model[32'h0060]};
+    if (cfg != c) fail("configuration output differs from the registers");
+  endtask
+
+  task automatic check_all_flops();
+    for (int i = 0; i < hdr_reg_count(); i++) begin
+      if (hdr_reg_addr(i) == hdr_addr(3) + 4) continue;  // HGRANT_STATUS moves with the FIFO
+      rd_check(16'(hdr_reg_addr(i)), reg_model[hdr_reg_addr(i)]);
+    end
+  endtask
+
+  // RESETS
+  task automatic datapath_reset(input int cycles);
+    rst_n = 1'b0;
+    tick(cycles);
+    rst_n = 1'b1;
+    load_reset_model();
+    for (int i = 0; i < LLID_N; i++) lcfg_model[i] = '0;
+  endtask
+
+  task automatic wait_sweep();
+    while (sweep_busy) tick();
+  endtask
+
+  // TESTS
+  task automatic test_reset_values();
+    logic [31:0] status;
+    $display("tb_regs: reset values during the sweep");
+    check_all_flops();
+    status = hdr_addr(17);
+    rd_check(16'(hdr_addr(0)), status);
+    rd_check(16'(hdr_addr(9)) + 16'd8, '0, 1'b1);
+    rd_check(16'(hdr_addr(12)), '0, 1'b1);
+    wr_check(16'(hdr_addr(9)), 32'h1234, 4'hF, 1'b1);
+    check_cfg();
+  endtask
+
+  task automatic test_rw_registers();
+    logic [31:0] value;
+    logic [3:0] strb;
+    int idx;
+    int addr;
+    $display("tb_regs: read/write registers with strobes");
+    repeat (300) begin
+      idx  = int'(rnd() % hdr_reg_count());
+      addr = hdr_reg_addr(idx);
+      if (hdr_reg_kind(idx) != KIND_RW) continue;
+      value = rnd();
+      strb  = 4'(rnd());
+      wr_check(16'(addr), value, strb);
+      value = strobe_merge(reg_model[addr], value, strb) & hdr_reg_writable(idx);
+      if (addr == 32'h0044 && value > hdr_addr(22)) value = hdr_addr(22);
+      reg_model[addr] = value;
+      rd_check(16'(addr), value);
+      check_cfg();
+    end
+    check_all_flops();
+  endtask
+
+  task automatic test_errors();
+    logic [15:0] undefined[] = '{
+        16'h000C,
+        16'h0028,
+        16'h002C,
+        16'h0068,
+        16'h006C,
+        16'h007C,
+        16'h0184,
+        16'h01FC,
+        16'h0240,
+        16'h0800,
+        16'h0FFC,
+        16'h2C00,
+        16'h3000,
+        16'hFFFC
+    };
+    logic [15:0] read_only[] = '{
+        16'h0000,
+        16'h0008,
+        16'h0018,
+        16'h001C,
+        16'h0074,
+        16'h010C,
+        16'h0180,
+        16'h0204,
+        16'h023C,
+        16'h1404,
+        16'h180C,
+        16'h1C00,
+        16'h2010,
+        16'h2404,
+        16'h2BFC
+    };
+    int requests_before;
+    $display("tb_regs: PSLVERR cases");
+    foreach (undefined[i]) begin
+      rd_check(undefined[i], '0, 1'b1);
+      wr_check(undefined[i], rnd(), 4'hF, 1'b1);
+    end
+    requests_before = disc_requests + grant_requests;
+    foreach (read_only[i]) wr_check(read_only[i], rnd(), 4'hF, 1'b1);
+    if (disc_requests + grant_requests != requests_before)
+      fail("write to a read-only window reached a unit");
+    rd_check(16'(hdr_addr(3)), '0);
+    rd_check(16'(hdr_addr(4)), '0);
+    // Address bits [1:0] are ignored
+    rd_check(16'h0001, hdr_reg_reset(0));
+    rd_check(16'h0003, hdr_reg_reset(0));
+    check_all_flops();
+  endtask
+
+  task automatic test_status_inputs();
+    $display("tb_regs: status, counters and LLID bitmaps");
+    for (int n = 0; n < EV_N; n++) counts[n] = rnd();
+    sym_count = rnd();
+    for (int w = 0; w < LLID_N / 32; w++) begin
+      registered[32*w+:32] = rnd();
+      active[32*w+:32] = rnd();
+    end
+    last_reg   = llid_t'(rnd());
+    last_dereg = llid_t'(rnd());
+    disc_hold  = 1'b1;
+    tick();
+    for (int n = 0; n < EV_N; n++) rd_check(16'(hdr_addr(5) + 4 * n), counts[n]);
+    rd_check(16'(hdr_addr(6)), sym_count);
+    for (int w = 0; w < LLID_N / 32; w++) begin
+      rd_check(16'(hdr_addr(7) + 4 * w), registered[32*w+:32]);
+      rd_check(16'(hdr_addr(8) + 4 * w), active[32*w+:32]);
+    end
+    rd_check(16'(hdr_addr(1)), {8'd0, last_dereg, 8'd0, last_reg});
+    rd_check(16'(hdr_addr(0)), hdr_addr(19));
+    disc_hold = 1'b0;
+    tick();
+    rd_check(16'(hdr_addr(0)), '0);
+    apb(1'b0, 16'(hdr_addr(2)), '0, '0, rd, err, waits);
+    // Read data is taken in the setup cycle, two edges before this point
+    if (err || rd != now.tq - 32'd2) fail($sformatf("LOCAL_TIME %0d, now %0d", rd, now.tq));
+  endtask
+
+  task automatic pulse_event(input int ev);
+    evt_in = '0;
+    evt_in[ev] = 1'b1;
+    tick();
+    evt_in = '0;
+    tick();
+  endtask
+
+  task automatic test_irq();
+    int ev_of[IRQ_N];
+    logic [31:0] irq_addr;
+    irq_addr = 32'h0010;
+    $display("tb_regs: interrupt status, enables and W1C");
+    ev_of[IRQ_REG_DONE] = EV_REG_DONE;
+    ev_of[IRQ_DEREG] = EV_DEREG;
+    ev_of[IRQ_FEC_BUF_FATAL] = EV_FEC_BUF_FATAL;
+    ev_of[IRQ_DENY] = EV_DENY;
+    ev_of[IRQ_GATE_CANCEL] = EV_DS_GATE_CANCEL;
+    ev_of[IRQ_BURST_MISSED] = EV_BURST_MISSED;
+    ev_of[IRQ_BURST_UNEXPECTED] = EV_BURST_UNEXPECTED;
+    ev_of[IRQ_HGRANT_OVERFLOW] = EV_HGRANT_OVERFLOW;
+    wr_check(16'h0014, '0);
+    reg_model[32'h0014] = '0;
+    // Events that are not interrupts set nothing
+    for (int ev = 0; ev < EV_N; ev++) begin
+      bit is_irq = 1'b0;
+      for (int b = 0; b < IRQ_N; b++) if (ev_of[b] == ev) is_irq = 1'b1;
+      if (!is_irq) pulse_event(ev);
+    end
+    rd_check(16'(irq_addr), '0);
+    for (int b = 0; b < IRQ_N; b++) begin
+      pulse_event(ev_of[b]);
+      rd_check(16'(irq_addr), 32'(1) << b);
+      if (irq) fail("interrupt raised with its enable clear");
+      wr_check(16'h0014, 32'(1) << b);
+      tick();
+      if (!irq) fail($sformatf("interrupt %0d not raised", b));
+      wr_check(16'(irq_addr), 32'(1) << b);
+      tick();
+      if (irq) fail($sformatf("interrupt %0d still raised after W1C", b));
+      rd_check(16'(irq_addr), '0);
+    end
+    // An event in the cycle of the W1C write keeps its bit
+    wr_check(16'h0014, 32'hFF);
+    reg_model[32'h0014] = 32'hFF;
+    pulse_event(EV_DENY);
+    fork
+      wr_check(16'(irq_addr), 32'(1) << IRQ_DENY);
+      begin
+        tick();
+        evt_in[EV_DENY] = 1'b1;
+        tick();
+        evt_in[EV_DENY] = 1'b0;
+      end
+    join
+    rd_check(16'(irq_addr), 32'(1) << IRQ_DENY);
+    wr_check(16'(irq_addr), 32'hFF);
+    rd_check(16'(irq_addr), '0);
+    // Clear writes honour the strobes
+    pulse_event(EV_DEREG);
+    wr_check(16'(irq_addr), 32'hFF, 4'b1110);
+    rd_check(16'(irq_addr), 32'(1) << IRQ_DEREG);
+    wr_check(16'(irq_addr), 32'hFF);
+    // The fatal input holds its bit and STATUS until the datapath reset
+    fatal = 1'b1;
+    tick();
+    fatal = 1'b0;
+    tick();
+    rd_check(16'(hdr_addr(0)), hdr_addr(18));
+    rd_check(16'(irq_addr), 32'(1) << IRQ_FEC_BUF_FATAL);
+    if (!irq) fail("fatal interrupt not raised");
+    wr_check(16'(irq_addr), 32'hFF);
+    rd_check(16'(irq_addr), '0);
+    rd_check(16'(hdr_addr(0)), hdr_addr(18));
+    wr_check(16'h0014, '0);
+    reg_model[32'h0014] = '0;
+  endtask
+
+  task automatic test_hgrant();
+    int depth;
+    grant_req_t g;
+    logic [31:0] word;
+    depth = hdr_addr(21);
+    $display("tb_regs: host grant FIFO and overflow");
+    hgrant_ready = 1'b0;
+    for (int i = 0; i < depth; i++) begin
+      word   = rnd();
+      g.disc = 1'b0;
+      g.llid = word[23:16];
+      g.len  = word[15:0];
+      g.last = word[31];
+      hgrant_expect.push_back(g);
+      wr_check(16'(hdr_addr(3)), word, 4'(rnd()));
+      rd_check(16'(hdr_addr(3) + 4), (i + 1 == depth) ? (hdr_addr(20) | (i + 1)) : i + 1);
+    end
+    fork
+      wr_check(16'(hdr_addr(3)), 32'hDEAD_BEEF);
+      begin
+        bit seen = 1'b0;
+        repeat (5) begin
+          @(posedge clk);
+          if (evt_out[EV_HGRANT_OVERFLOW]) seen = 1'b1;
+          if ((evt_out & ~(evt_vec_t'(1) << EV_HGRANT_OVERFLOW)) != '0)
+            fail("register file drove another unit's event");
+        end
+        if (!seen) fail("no overflow event for a write to a full FIFO");
+        #1;
+      end
+    join
+    rd_check(16'h0010, 32'(1) << IRQ_HGRANT_OVERFLOW);
+    wr_check(16'h0010, 32'hFF);
+    hgrant_ready = 1'b1;
+    tick(depth + 4);
+    if (hgrant_expect.size() != 0) fail("host grants left in the FIFO");
+    rd_check(16'(hdr_addr(3) + 4), '0);
+    // Pushes while the consumer takes them
+    hgrant_ready = 1'b0;
+    repeat (6) begin
+      word = rnd();
+      hgrant_expect.push_back('{1'b0, word[23:16], word[15:0], word[31]});
+      wr_check(16'(hdr_addr(3)), word);
+    end
+    hgrant_ready = 1'b1;
+    tick(10);
+    if (hgrant_expect.size() != 0) fail("host grants left in the FIFO");
+  endtask
+
+  task automatic test_dereg_and_clear();
+    int pulses;
+    $display("tb_regs: DEREG and CNT_CLEAR");
+    hdereg_ready = 1'b0;
+    dereg_seen.delete();
+    wr_check(16'(hdr_addr(4)), 32'h0000_0155);
+    tick();
+    if (!hdereg_valid || hdereg_llid != 8'h55) fail("DEREG request not offered");
+    wr_check(16'(hdr_addr(4)), 32'h0000_0066, 4'hF, 1'b1);
+    hdereg_ready = 1'b1;
+    tick();
+    hdereg_ready = 1'b0;
+    tick();
+    if (hdereg_valid) fail("DEREG request still offered after it was taken");
+    wr_check(16'(hdr_addr(4)), 32'h0000_0077);
+    hdereg_ready = 1'b1;
+    tick(2);
+    if (dereg_seen.size() != 2 || dereg_seen[0] != 8'h55 || dereg_seen[1] != 8'h77)
+      fail("DEREG requests taken wrong");
+
+    pulses = clear_pulses;
+    wr_check(16'h0004, hdr_addr(16) | 32'h1);
+    reg_model[32'h0004] = 32'h1;
+    tick(3);
+    if (clear_pulses != pulses + 1) fail("CNT_CLEAR did not pulse once");
+    rd_check(16'h0004, 32'h1);
+    wr_check(16'h0004, hdr_addr(16), 4'b0001);
+    reg_model[32'h0004] = '0;
+    tick(3);
+    if (clear_pulses != pulses + 1) fail("CNT_CLEAR pulsed without its byte strobe");
+    check_cfg();
+  endtask
+
+  task automatic test_llid_cfg();
+    int llid;
+    logic [31:0] value;
+    $display("tb_regs: LLID_CFG window");
+    for (int i = 0; i < 200; i++) begin
+      llid  = int'(rnd() % LLID_N);
+      value = rnd();
+      wr_check(16'(hdr_addr(9) + 4 * llid), value, 4'(rnd()), 1'b0, ram_wait_max);
+      lcfg_model[llid] = value;
+      llid = int'(rnd() % LLID_N);
+      rd_check(16'(hdr_addr(9) + 4 * llid), lcfg_model[llid], 1'b0, ram_wait_max);
+    end
+  endtask
+
+  task automatic test_reports();
+    int llid;
+    bit seen;
+    longint start;
+    $display("tb_regs: LLID_REPORT window under REPORT traffic");
+    rpt_pct = 40;
+    for (int i = 0; i < 300; i++) begin
+      llid  = int'(rnd() % RPT_LLIDS);
+      start = cycle;
+      apb(1'b0, 16'(hdr_addr(10) + 4 * llid), '0, '0, rd, err, waits);
+      if (err || waits > ram_wait_max) fail("LLID_REPORT read error or too slow");
+      // A REPORT taken shortly before or during the read may be seen by this
+      // read or the next, so any value replaced since the setup cycle passes
+      seen = rd == rpt_model[llid];
+      foreach (rpt_hist_value[llid][h]) begin
+        if (rpt_hist_cycle[llid][h] >= start - 2 && rd == rpt_hist_value[llid][h]) seen = 1'b1;
+      end
+      if (!seen)
+        fail($sformatf("LLID_REPORT[%0d] 0x%08h, expected 0x%08h", llid, rd, rpt_model[llid]));
+    end
+    rpt_pct = 0;
+    tick(4);
+    for (int n = 0; n < RPT_LLIDS; n++)
+      rd_check(16'(hdr_addr(10) + 4 * n), rpt_model[n], 1'b0, ram_wait_max);
+  endtask
+
+  task automatic test_remote_windows();
+    host_req_t r;
+    int table_idx;
+    logic [31:0] expect_value;
+    $display("tb_regs: remote windows at each answer latency");
+    for (int latency = 1; latency <= 6; latency++) begin
+      disc_latency  = latency;
+      grant_latency = latency;
+      repeat (20) begin
+        table_idx = int'(rnd() % 5);
+        r = '0;
+        r.llid = llid_t'(rnd());
+        if (table_idx == 0) begin
+          expect_value = remote_value(1'b1, r);
+          rd_check(16'(hdr_addr(11) + 4 * r.llid), expect_value, 1'b0, ram_wait_max);
+        end else begin
+          r.sel = 2'(table_idx - 1);
+          expect_value = remote_value(1'b0, r);
+          rd_check(16'(hdr_addr(12 + table_idx - 1) + 4 * r.llid), expect_value, 1'b0,
+                   ram_wait_max);
+        end
+      end
+    end
+    disc_latency  = 2;
+    grant_latency = 2;
+  endtask
+
+  task automatic test_presetn();
+    host_req_t r;
+    $display("tb_regs: i_presetn in mid-access");
+    wr_check(16'h004C, 32'd777);
+    reg_model[32'h004C] = 32'd777;
+    hgrant_ready = 1'b0;
+    wr_check(16'(hdr_addr(3)), 32'h8003_0010);
+    hgrant_expect.push_back('{1'b0, 8'h03, 16'h0010, 1'b1});
+    disc_latency = 6;
+
+    // Abandon a remote read after three wait states
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = 16'(hdr_addr(12) + 4 * 5);
+    tick();
+    penable = 1'b1;
+    tick(3);
+    presetn = 1'b0;
+    psel    = 1'b0;
+    penable = 1'b0;
+    tick();
+    presetn = 1'b1;
+
+    // The next window access starts in the first cycle after the reset
+    r = '0;
+    r.sel = 2'd2;
+    r.llid = 8'd9;
+    fork
+      rd_check(16'(hdr_addr(14) + 4 * 9), remote_value(1'b0, r), 1'b0, 2 * ram_wait_max);
+      begin
+        @(posedge clk);
+        if (pready || pslverr) fail("PREADY or PSLVERR not idle after i_presetn");
+        #1;
+      end
+    join
+
+    // A flop access in the first cycle after the reset
+    presetn = 1'b0;
+    tick();
+    presetn = 1'b1;
+    rd_check(16'h004C, 32'd777);
+    rd_check(16'(hdr_addr(3) + 4), 32'd1);
+    check_cfg();
+    disc_latency = 2;
+    hgrant_ready = 1'b1;
+    tick(3);
+    if (hgrant_expect.size() != 0) fail("host grant lost across i_presetn");
+  endtask
+
+  task automatic test_datapath_reset();
+    $display("tb_regs: i_rst_n in mid-access and the sweep");
+    disc_latency = 6;
+    fork
+      begin
+        apb(1'b0, 16'(hdr_addr(13) + 4 * 7), '0, '0, rd, err, waits);
+        if (!err) fail("access cut by i_rst_n did not end in PSLVERR");
+      end
+      begin
+        tick(3);
+        rst_n = 1'b0;
+        tick(2);
+      end
+    join
+    // Any access while the datapath is held in reset ends in error
+    rd_check(16'h0000, '0, 1'b1);
+    wr_check(16'h0030, 32'd99, 4'hF, 1'b1);
+    datapath_reset(1);
+    disc_latency = 2;
+    // First cycle after the reset: a flop register answers, a window errs
+    rd_check(16'(hdr_addr(0)), hdr_addr(17));
+    rd_check(16'(hdr_addr(9)), '0, 1'b1);
+    check_all_flops();
+    check_cfg();
+    wait_sweep();
+    for (int n = 0; n < LLID_N; n += 17) begin
+      rd_check(16'(hdr_addr(9) + 4 * n), '0, 1'b0, ram_wait_max);
+      rd_check(16'(hdr_addr(10) + 4 * n), '0, 1'b0, ram_wait_max);
+    end
+  endtask
+
+  task automatic test_back_to_back();
+    logic [31:0] value;
+    $display("tb_regs: back-to-back mixed accesses");
+    repeat (200) begin
+      case (rnd() % 4)
+        0: rd_check(16'h0048, reg_model[32'h0048]);
+        1: begin
+          value = rnd() & 32'hFFFF;
+          wr_check(16'h0048, value);
+          reg_model[32'h0048] = value;
+        end
+        2: begin
+          value = rnd();
+          wr_check(16'(hdr_addr(9) + 4 * 33), value, 4'hF, 1'b0, ram_wait_max);
+          lcfg_model[33] = value;
+        end
+        default: rd_check(16'(hdr_addr(9) + 4 * 33), lcfg_model[33], 1'b0, ram_wait_max);
+      endcase
+    end
+    check_cfg();
+  endtask
+
+  initial begin
+    longint seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    errors = 0;
+    cycle = 0;
+    reports_taken = 0;
+    clear_pulses = 0;
+    ram_wait_max = hdr_addr(23);
+    disc_latency = 2;
+    grant_latency = 2;
+    rpt_pct = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    evt_in = '0;
+    fatal = 1'b0;
+    disc_hold = 1'b0;
+    registered = '0;
+    active = '0;
+    last_reg = '0;
+    last_dereg = '0;
+    counts = '0;
+    sym_count = '0;
+    hgrant_ready = 1'b1;
+    hdereg_ready = 1'b1;
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    tick(3);
+    rst_n   = 1'b1;
+    presetn = 1'b1;
+    load_reset_model();
+    for (int i = 0; i < LLID_N; i++) lcfg_model[i] = '0;
+
+    test_reset_values();
+    wait_sweep();
+    for (int n = 0; n < LLID_N; n += 51) rd_check(16'(hdr_addr(9) + 4 * n), '0, 1'b0, ram_wait_max);
+    test_rw_registers();
+    test_errors();
+    test_status_inputs();
+    test_irq();
+    test_hgrant();
+    test_dereg_and_clear();
+    test_llid_cfg();
+    test_reports();
+    test_remote_windows();
+    test_back_to_back();
+    test_presetn();
+    test_datapath_reset();
+    test_rw_registers();
+
+    $display("tb_regs: %0d remote requests, %0d reports taken", disc_requests + grant_requests,
+             reports_taken);
+    errors += disc_faults + grant_faults;
+    $display("tb_regs: %0d errors", errors);
+    if (errors == 0) $display("tb_regs: PASS");
+    else $error("tb_regs: FAIL");
+    $finish;
+  end
+
+endmodule

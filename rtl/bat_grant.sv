@@ -1,0 +1,508 @@
+// Grant placement in upstream arrival time, GATE building and the expected-arrival list.
+module bat_grant
+  import bat_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    // Only the burst overheads and the lead are read, and now in whole TQ
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t  i_cfg,
+    input time_t i_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  i_sweep_busy,
+    input llid_t i_sweep_addr,
+
+    // Grant requests, discovery first, then the allocator, then the host
+    input  logic       i_disc_valid,
+    input  grant_req_t i_disc_req,
+    output logic       o_disc_ready,
+    input  logic       i_dba_valid,
+    input  grant_req_t i_dba_req,
+    output logic       o_dba_ready,
+    input  logic       i_host_valid,
+    input  grant_req_t i_host_req,
+    output logic       o_host_ready,
+
+    // Placement of discovery requests
+    output logic         o_place_valid,
+    output grant_place_t o_place,
+    output tq_t          o_horizon,
+
+    input logic    i_rtt_wr_valid,
+    input rtt_wr_t i_rtt_wr,
+
+    // GATEs to the downstream MAC
+    output logic       o_gate_valid,
+    output gate_desc_t o_gate,
+    input  logic       i_gate_ready,
+    input  logic       i_gate_done_valid,
+    input  gate_done_t i_gate_done,
+
+    // Expected arrivals to the burst receiver
+    output logic o_win_valid,
+    output win_t o_win,
+    input  logic i_win_pop,
+
+    // Host window
+    input  logic             i_hwin_valid,
+    input  host_req_t        i_hwin,
+    output logic             o_hwin_ack,
+    output logic      [31:0] o_hwin_rdata,
+
+    output evt_vec_t o_evt
+);
+
+  localparam tq_t DRAIN_TQ = 32'd200;  // GATE queue drain bound
+  localparam tq_t DISC_SPAN_TQ = 32'd12500;  // maximum RTT added to a discovery window
+  localparam int GROUP_WAIT = 8;  // cycles an open GATE group waits for its next request
+  localparam int IDX_W = $clog2(WIN_LIST_DEPTH);
+  localparam int CNT_W = $clog2(WIN_LIST_DEPTH + 1);
+  localparam int GCNT_W = $clog2(GATE_GRANTS_MAX + 1);
+  localparam int GCREDIT_W = $clog2(GATE_FIFO_DEPTH + 1);
+  localparam int GATE_W = $bits(gate_desc_t);
+
+  typedef enum logic [1:0] {
+    SRC_DISC = 2'd0,
+    SRC_DBA  = 2'd1,
+    SRC_HOST = 2'd2
+  } src_e;
+
+  // ARBITRATION AND GROUPING
+  grant_req_t req;
+  src_e req_src;
+  logic req_valid;
+  logic req_fits;
+  logic req_closes;
+  logic run;
+  logic rtt_free;
+  logic accept;
+  logic flush;
+  logic group_open_r;
+  llid_t group_llid_r;
+  logic [GCNT_W-1:0] group_count_r;
+  logic [$clog2(GROUP_WAIT)-1:0] group_wait_r;
+  logic group_wait_done;
+  logic [CNT_W-1:0] list_credit_r;
+  logic [GCREDIT_W-1:0] gate_credit_r;
+  logic list_popped;
+  logic gate_popped;
+
+  // PIPELINE
+  logic s1_valid_r;
+  logic s1_flush_r;
+  logic s1_close_r;
+  src_e s1_src_r;
+  logic s1_disc_r;
+  llid_t s1_llid_r;
+  logic [15:0] s1_len_r;
+  logic [15:0] ram_rtt;
+  tq_t s1_rtt;
+
+  logic s2_valid_r;
+  logic s2_flush_r;
+  logic s2_close_r;
+  src_e s2_src_r;
+  logic s2_disc_r;
+  llid_t s2_llid_r;
+  logic [15:0] s2_len_r;
+  tq_t s2_rtt_r;
+  tq_t s2_earliest_r;
+  tq_t s2_span_stop_r;
+  tq_t s2_span_free_r;
+  tq_t s2_bd_off_r;
+  logic s2_place;
+  tq_t arrival;
+  tq_t next_free_r;
+
+  logic s3_valid_r;
+  logic s3_flush_r;
+  logic s3_close_r;
+  src_e s3_src_r;
+  logic s3_disc_r;
+  llid_t s3_llid_r;
+  logic [15:0] s3_len_r;
+  tq_t s3_start_r;
+  tq_t s3_bd_r;
+  tq_t s3_stop_r;
+  tq_t s3_onu_start_r;
+  tq_t horizon_r;
+
+  // GATE ASSEMBLY
+  logic [IDX_W-1:0] tail_idx;
+  logic [CNT_W-1:0] list_count;
+  win_t s3_entry;
+  logic s3_append;
+  gate_desc_t gate_r;
+  gate_desc_t gate_nxt;
+  logic gate_open_r;
+  logic gate_push;
+  gate_desc_t gate_push_desc;
+  logic [GCREDIT_W-1:0] gate_level;
+  logic gate_fifo_ready;
+
+  assign run = i_rst_n && !i_sweep_busy;
+
+  always_comb begin
+    req_valid = 1'b1;
+    if (i_disc_valid) begin
+      req     = i_disc_req;
+      req_src = SRC_DISC;
+    end else if (i_dba_valid) begin
+      req     = i_dba_req;
+      req_src = SRC_DBA;
+    end else begin
+      req       = i_host_req;
+      req_src   = SRC_HOST;
+      req_valid = i_host_valid;
+    end
+  end
+
+  // A discovery window always has a GATE of its own. A unicast request joins
+  // the open group only when it is for the same LLID.
+  assign req_fits = !group_open_r || (!req.disc && req.llid == group_llid_r);
+  assign req_closes = req.disc || req.last || group_count_r == GCNT_W'(GATE_GRANTS_MAX - 1);
+  assign group_wait_done = group_wait_r == $bits(group_wait_r)'(GROUP_WAIT - 1);
+
+  assign accept = run && req_valid && req_fits && (req.disc || rtt_free) && list_credit_r != '0
+      && (!req_closes || gate_credit_r != '0);
+  assign flush = run && group_open_r && !accept && gate_credit_r != '0
+      && ((req_valid && !req_fits) || group_wait_done);
+
+  assign o_disc_ready = accept && req_src == SRC_DISC;
+  assign o_dba_ready = accept && req_src == SRC_DBA;
+  assign o_host_ready = accept && req_src == SRC_HOST;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      group_open_r  <= 1'b0;
+      group_llid_r  <= '0;
+      group_count_r <= '0;
+      group_wait_r  <= '0;
+    end else if (accept) begin
+      group_open_r  <= !req_closes;
+      group_llid_r  <= req.llid;
+      group_count_r <= req_closes ? '0 : group_count_r + 1'b1;
+      group_wait_r  <= '0;
+    end else if (flush) begin
+      group_open_r  <= 1'b0;
+      group_count_r <= '0;
+      group_wait_r  <= '0;
+    end else if (group_open_r && !group_wait_done) begin
+      group_wait_r <= group_wait_r + 1'b1;
+    end
+  end
+
+  // CREDITS
+  // A list slot is taken at accept and a GATE FIFO slot at every token that
+  // will push a GATE, so neither can overflow once the token is in flight.
+  assign gate_popped = o_gate_valid && i_gate_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      list_credit_r <= CNT_W'(WIN_LIST_DEPTH);
+      gate_credit_r <= GCREDIT_W'(GATE_FIFO_DEPTH);
+    end else begin
+      list_credit_r <= list_credit_r - CNT_W'(accept) + CNT_W'(list_popped);
+      gate_credit_r <= gate_credit_r - GCREDIT_W'((accept && req_closes) || flush)
+          + GCREDIT_W'(gate_popped);
+    end
+  end
+
+  // RTT READ
+  bat_grant_rtt u_rtt (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_sweep_busy(i_sweep_busy),
+      .i_sweep_addr(i_sweep_addr),
+      .i_wr_valid  (i_rtt_wr_valid),
+      .i_wr        (i_rtt_wr),
+      .o_rd_free   (rtt_free),
+      .i_rd_en     (accept && !req.disc),
+      .i_rd_llid   (req.llid),
+      .o_rd_rtt    (ram_rtt),
+      .i_hwin_valid(i_hwin_valid),
+      .i_hwin      (i_hwin),
+      .o_hwin_ack  (o_hwin_ack),
+      .o_hwin_rdata(o_hwin_rdata)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_flush_r <= 1'b0;
+      s1_close_r <= 1'b0;
+    end else begin
+      s1_valid_r <= accept || flush;
+      s1_flush_r <= flush;
+      s1_close_r <= flush || req_closes;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      s1_src_r  <= req_src;
+      s1_disc_r <= req.disc;
+      s1_llid_r <= req.llid;
+      s1_len_r  <= req.len;
+    end
+  end
+
+  // EARLIEST ARRIVAL AND SPANS
+  assign s1_rtt = s1_disc_r ? '0 : tq_t'(ram_rtt);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_flush_r <= 1'b0;
+      s2_close_r <= 1'b0;
+    end else begin
+      s2_valid_r <= s1_valid_r;
+      s2_flush_r <= s1_flush_r;
+      s2_close_r <= s1_close_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && !s1_flush_r) begin
+      s2_src_r <= s1_src_r;
+      s2_disc_r <= s1_disc_r;
+      s2_llid_r <= s1_llid_r;
+      s2_len_r <= s1_len_r;
+      s2_rtt_r <= s1_rtt;
+      s2_earliest_r <= i_now.tq + tq_t'(i_cfg.gate_lead) + s1_rtt + DRAIN_TQ;
+      s2_span_stop_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0);
+      s2_span_free_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0)
+          + tq_t'(i_cfg.laser_off) + tq_t'(i_cfg.guard);
+      s2_bd_off_r <= tq_t'(i_cfg.laser_on) + tq_t'(i_cfg.sync_time);
+    end
+  end
+
+  // PLACEMENT
+  // next_free is pulled up to now whenever it falls behind. A value left
+  // behind for 2^31 TQ would otherwise read as a future time.
+  assign s2_place = s2_valid_r && !s2_flush_r;
+  assign arrival  = tq_before(next_free_r, s2_earliest_r) ? s2_earliest_r : next_free_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      next_free_r <= '0;
+      horizon_r   <= '0;
+    end else begin
+      if (s2_place) next_free_r <= arrival + s2_span_free_r;
+      else if (tq_before(next_free_r, i_now.tq)) next_free_r <= i_now.tq;
+      horizon_r <= tq_before(next_free_r, i_now.tq) ? '0 : next_free_r - i_now.tq;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s3_valid_r <= 1'b0;
+      s3_flush_r <= 1'b0;
+      s3_close_r <= 1'b0;
+    end else begin
+      s3_valid_r <= s2_valid_r;
+      s3_flush_r <= s2_flush_r;
+      s3_close_r <= s2_close_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_place) begin
+      s3_src_r       <= s2_src_r;
+      s3_disc_r      <= s2_disc_r;
+      s3_llid_r      <= s2_llid_r;
+      s3_len_r       <= s2_len_r;
+      s3_start_r     <= arrival;
+      s3_bd_r        <= arrival + s2_bd_off_r;
+      s3_stop_r      <= arrival + s2_span_stop_r;
+      s3_onu_start_r <= arrival - s2_rtt_r;
+    end
+  end
+
+  assign o_horizon = horizon_r;
+
+  // LIST APPEND AND GATE ASSEMBLY
+  assign s3_append = s3_valid_r && !s3_flush_r;
+
+  always_comb begin
+    s3_entry           = '0;
+    s3_entry.start     = s3_start_r;
+    s3_entry.bd        = s3_bd_r;
+    s3_entry.stop      = s3_stop_r;
+    s3_entry.llid      = s3_llid_r;
+    s3_entry.disc      = s3_disc_r;
+    s3_entry.cancelled = 1'b0;
+  end
+
+  bat_grant_list u_list (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_append    (s3_append),
+      .i_entry     (s3_entry),
+      .o_tail_idx  (tail_idx),
+      .o_count     (list_count),
+      .i_done_valid(i_gate_done_valid),
+      .i_done      (i_gate_done),
+      .o_win_valid (o_win_valid),
+      .o_win       (o_win),
+      .i_win_pop   (i_win_pop)
+  );
+
+  assign list_popped = i_win_pop && o_win_valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_place_valid <= 1'b0;
+      o_place       <= '0;
+    end else begin
+      o_place_valid <= s3_append && s3_src_r == SRC_DISC;
+      o_place.disc  <= s3_disc_r;
+      o_place.llid  <= s3_llid_r;
+      o_place.start <= s3_start_r;
+      o_place.stop  <= s3_stop_r;
+    end
+  end
+
+  // The grants of one group are consecutive list entries, so the GATE keeps
+  // only the index of its first one.
+  always_comb begin
+    gate_nxt = gate_r;
+    if (!gate_open_r) begin
+      gate_nxt         = '0;
+      gate_nxt.disc    = s3_disc_r;
+      gate_nxt.llid    = s3_llid_r;
+      gate_nxt.win_idx = tail_idx;
+    end
+    gate_nxt.grants[gate_nxt.count[1:0]].start = s3_disc_r ? s3_start_r : s3_onu_start_r;
+    gate_nxt.grants[gate_nxt.count[1:0]].len = s3_len_r;
+    gate_nxt.count = gate_nxt.count + 3'd1;
+  end
+
+  assign gate_push = s3_valid_r && s3_close_r;
+  assign gate_push_desc = s3_flush_r ? gate_r : gate_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gate_open_r <= 1'b0;
+      gate_r      <= '0;
+    end else if (s3_valid_r) begin
+      gate_open_r <= !s3_close_r;
+      gate_r      <= s3_close_r ? '0 : gate_nxt;
+    end
+  end
+
+  bat_fifo #(
+      .WIDTH(GATE_W),
+      .DEPTH(GATE_FIFO_DEPTH)
+  ) u_gate_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(gate_push),
+      .i_data (gate_push_desc),
+      .o_ready(gate_fifo_ready),
+      .o_valid(o_gate_valid),
+      .o_data (o_gate),
+      .i_ready(i_gate_ready),
+      .o_level(gate_level)
+  );
+
+  assign o_evt = '0;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reference for the non-overlap check: the end of the previous window plus
+  // laser off and guard, dropped once now passes it.
+  tq_t  prev_end_r;
+  logic prev_valid_r;
+  logic overlap_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+      prev_end_r   <= '0;
+    end else if (s2_place) begin
+      prev_valid_r <= 1'b1;
+      prev_end_r   <= arrival + s2_span_free_r;
+    end else if (tq_before(prev_end_r, i_now.tq)) begin
+      prev_valid_r <= 1'b0;
+    end
+  end
+
+  assign overlap_ok = !i_rst_n || !s2_place || !prev_valid_r || $signed(arrival - prev_end_r) >= 0;
+
+  // One expression, so that the formal flow can take it as it is
+  a_no_overlap_clocked :
+  assert property (@(posedge i_clk) overlap_ok);
+
+`ifndef FORMAL
+  tq_t now_past;
+  logic arrival_after_prev;
+  logic arrival_after_now;
+  logic next_free_ahead;
+  logic [CNT_W:0] list_inflight;
+  logic [GCREDIT_W:0] gate_inflight;
+
+  always_ff @(posedge i_clk) now_past <= i_now.tq;
+
+  assign arrival_after_prev = !tq_before(arrival, prev_end_r);
+  assign arrival_after_now = !tq_before(arrival, i_now.tq);
+  assign next_free_ahead = !tq_before(next_free_r, now_past);
+
+  a_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_place && prev_valid_r |-> arrival_after_prev)
+  else $error("bat_grant: window placed before the previous window's end plus gap");
+
+  a_not_in_past :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_place |-> arrival_after_now)
+  else $error("bat_grant: window placed in the past");
+
+  a_next_free_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $past(i_rst_n) |-> next_free_ahead)
+  else $error("bat_grant: next_free left behind now");
+
+  assign list_inflight = (CNT_W + 1)'(s1_valid_r && !s1_flush_r) + (CNT_W + 1)'(s2_place)
+      + (CNT_W + 1)'(s3_append);
+  assign gate_inflight = (GCREDIT_W + 1)'(s1_valid_r && s1_close_r)
+      + (GCREDIT_W + 1)'(s2_valid_r && s2_close_r) + (GCREDIT_W + 1)'(gate_push);
+
+  a_list_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (CNT_W + 1)'(list_credit_r) + list_inflight + (CNT_W + 1)'(list_count)
+      == (CNT_W + 1)'(WIN_LIST_DEPTH))
+  else $error("bat_grant: list credit lost");
+
+  a_gate_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (GCREDIT_W + 1)'(gate_credit_r) + gate_inflight + (GCREDIT_W + 1)'(gate_level)
+      == (GCREDIT_W + 1)'(GATE_FIFO_DEPTH))
+  else $error("bat_grant: GATE FIFO credit lost");
+
+  a_gate_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gate_push |-> gate_fifo_ready)
+  else $error("bat_grant: GATE FIFO overflow");
+
+  a_flush_has_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r && s3_flush_r |-> gate_open_r)
+  else $error("bat_grant: flush with no open GATE");
+
+  a_group_llid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s3_append && gate_open_r |-> !s3_disc_r && s3_llid_r == gate_r.llid)
+  else $error("bat_grant: grant joined a GATE of another LLID");
+
+  a_group_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      gate_push |-> gate_push_desc.count >= 3'd1 && gate_push_desc.count <= 3'(GATE_GRANTS_MAX))
+  else $error("bat_grant: GATE with a bad grant count");
+
+  a_host_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_host_valid && !o_host_ready |=> i_host_valid && $stable(
+      i_host_req
+  ))
+  else $error("bat_grant: host request changed before it was taken");
+`endif  // FORMAL
+`endif
+
+endmodule

@@ -1,0 +1,12 @@
+// Types shared by the register file and its RAM-window engine.
+package bat_regs_pkg;
+
+  // Table behind a RAM window, in address order of the first three
+  typedef enum logic [1:0] {
+    WIN_CFG    = 2'd0,  // LLID_CFG, held here
+    WIN_REPORT = 2'd1,  // LLID_REPORT, held here
+    WIN_GRANT  = 2'd2,  // RTT, in the grant unit
+    WIN_DISC   = 2'd3   // ONU_MAC_LO/HI, LAST_SEEN, LLID_STATE, in the discovery unit
+  } win_target_e;
+
+endpackage
