@@ -630,11 +630,25 @@ only.
      - 0
      - [1:0] 0 FREE, 1 REGISTERING, 2 REGISTERED, 3 QUARANTINE
 
+Read data of a flop register is taken in the setup cycle, and a write takes
+effect at the end of the completing cycle. ``o_pready``, ``o_pslverr`` and
+``o_prdata`` are zero outside the completing cycle. LLID_CFG and LLID_REPORT
+complete with 2 wait states and the other windows with at most 7. If
+``i_presetn`` cuts a window access short, the window still finishes it, so an
+access that starts right after such a reset can wait up to 16 cycles. While
+``i_rst_n`` is asserted every access completes with PSLVERR and writes are
+ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
+DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores 8.
+A DEREG write while the previous one has not been taken completes with PSLVERR
+and is dropped. An event in the cycle of the W1C write of its bit leaves the
+bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.
+
 The host grant FIFO is 16 deep. A write to HGRANT when it is full is dropped
 and sets HGRANT_OVERFLOW. A write to DEREG of an LLID that is not REGISTERING
 or REGISTERED has no effect. A host write and a datapath update that meet on
-one LLID_CFG word are applied in APB order. A REPORT that arrives in the cycle
-the host reads LLID_REPORT is seen by the read or by the next read, never lost.
+one LLID_CFG word are applied in APB order. A read of LLID_REPORT may miss a
+REPORT that arrived up to 2 cycles before its setup cycle, and the next read
+returns it. No REPORT is lost.
 
 Port counters
 ~~~~~~~~~~~~~

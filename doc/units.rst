@@ -245,12 +245,21 @@ behind ``now`` it is moved up to ``now``, so a stale value never looks like a
 future time after a long idle period. Requests with ``last`` clear are grouped,
 up to four for one LLID, into one GATE. ``o_horizon`` is ``next_free - now``.
 
+A request with ``last`` clear opens or extends a GATE group. The group closes
+with the request that has ``last`` set, with its fourth grant, when the next
+request is a discovery request or for another LLID, or when no request joins
+it for 8 cycles. A discovery request always has a GATE of its own. One request
+is taken per cycle, and ``now`` in the placement rule is ``localTime`` one
+cycle after the request is taken. ``o_horizon`` is registered and zero when
+``next_free`` is not ahead of ``now``.
+
 Each window is appended to the expected-arrival list (512 entries in RAM) in
 placement order, which is time order. When the list is full no request is
 taken. A cancelled GATE marks its windows cancelled before ``bat_us_sync`` pops
-them. The RTT RAM (256 x 16, single port) is written by ``i_rtt_wr``, read for
-placement and read by the host; a write and a placement read that meet are
-served write first, and placement waits one cycle.
+them. A cancel that arrives after its windows were popped is ignored. The RTT
+RAM (256 x 16, single port) serves the sweep, then ``i_rtt_wr``, then a host
+read, then a placement read. A host read is answered 2 cycles after the
+request, or 3 when an RTT write meets it.
 
 bat_regs
 --------
@@ -260,7 +269,10 @@ the configuration (``o_cfg``), the LLID_CFG and LLID_REPORT RAMs, the host grant
 FIFO, the interrupt and the APB slave. RAM windows of other units go out on
 ``o_disc_host`` (``sel`` 0 ONU_MAC_LO, 1 ONU_MAC_HI, 2 LAST_SEEN, 3
 LLID_STATE) and ``o_grant_host`` (``sel`` 0 RTT). Interrupt status bits are set
-by the matching events of ``i_evt`` and by ``i_fatal``.
+by the matching events of ``i_evt`` and by ``i_fatal``. REPORTs from
+``bat_us_mac`` wait in an 8-deep FIFO and are written to LLID_REPORT in cycles
+the host does not use.
+
 
 bat_stats_port
 --------------
