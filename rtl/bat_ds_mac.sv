@@ -1,0 +1,251 @@
+// Downstream MAC and MAC Control: client ingress, MPCP frames, FEC-exact transmit.
+module bat_ds_mac
+  import bat_pkg::*;
+  import bat_ds_mac_pkg::*;
+(
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input cfg_t  i_cfg,
+    input time_t i_now,
+    input logic  i_sweep_busy,
+
+    // AXI4-Stream from the client
+    input  logic [     AXIS_W-1:0] i_tdata,
+    input  logic [AXIS_KEEP_W-1:0] i_tkeep,
+    input  logic                   i_tlast,
+    input  logic [AXIS_USER_W-1:0] i_tuser,
+    input  logic                   i_tvalid,
+    output logic                   o_tready,
+
+    input logic [LLID_N-1:0] i_llid_registered,
+    input logic [LLID_N-1:0] i_llid_active,
+
+    // REGISTER and GATE descriptors
+    input  logic       i_reg_valid,
+    input  reg_desc_t  i_reg,
+    output logic       o_reg_ready,
+    output logic       o_reg_sent_valid,
+    output reg_desc_t  o_reg_sent,
+    input  logic       i_gate_valid,
+    input  gate_desc_t i_gate,
+    output logic       o_gate_ready,
+    output logic       o_gate_done_valid,
+    output gate_done_t o_gate_done,
+
+    // To the PCS
+    output xgmii_blk_t [SLOTS-1:0] o_xgmii,
+    output ds_side_t   [SLOTS-1:0] o_side,
+
+    output evt_vec_t o_evt
+);
+
+  localparam int FIFO_DEPTH = 8;
+  localparam int LEVEL_W = $clog2(FIFO_DEPTH + 1);
+
+  // INGRESS
+  logic push_valid;
+  beat_t push;
+  logic push_ready;
+  logic [LEVEL_W-1:0] level;
+  logic head_valid;
+  beat_t head;
+  logic pop;
+  evt_vec_t evt_ingress;
+
+  bat_ds_mac_ingress #(
+      .FIFO_DEPTH(FIFO_DEPTH)
+  ) u_ingress (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sweep_busy     (i_sweep_busy),
+      .i_tdata          (i_tdata),
+      .i_tkeep          (i_tkeep),
+      .i_tlast          (i_tlast),
+      .i_tuser          (i_tuser),
+      .i_tvalid         (i_tvalid),
+      .o_tready         (o_tready),
+      .i_llid_registered(i_llid_registered),
+      .o_push_valid     (push_valid),
+      .o_push           (push),
+      .i_level          (level),
+      .o_evt            (evt_ingress)
+  );
+
+  bat_fifo #(
+      .WIDTH($bits(beat_t)),
+      .DEPTH(FIFO_DEPTH)
+  ) u_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(push_valid),
+      .i_data (push),
+      .o_ready(push_ready),
+      .o_valid(head_valid),
+      .o_data (head),
+      .i_ready(pop),
+      .o_level(level)
+  );
+
+  // MPCP FRAMES
+  logic cand_valid;
+  logic cand_reg;
+  logic cand_cancel;
+  logic [15:0] cand_llid;
+  logic take;
+  logic [8*MPCP_BYTES-1:0] mpcp_frame;
+  logic [31:0] mpcp_fcs;
+  tq_t mpcp_ts;
+  evt_vec_t evt_mpcp;
+
+  bat_ds_mac_mpcp u_mpcp (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_now            (i_now),
+      .i_llid_active    (i_llid_active),
+      .i_reg_valid      (i_reg_valid),
+      .i_reg            (i_reg),
+      .o_reg_ready      (o_reg_ready),
+      .i_gate_valid     (i_gate_valid),
+      .i_gate           (i_gate),
+      .o_gate_ready     (o_gate_ready),
+      .o_gate_done_valid(o_gate_done_valid),
+      .o_gate_done      (o_gate_done),
+      .o_cand_valid     (cand_valid),
+      .o_cand_reg       (cand_reg),
+      .o_cand_cancel    (cand_cancel),
+      .o_cand_llid      (cand_llid),
+      .i_take           (take),
+      .o_frame          (mpcp_frame),
+      .o_fcs            (mpcp_fcs),
+      .o_ts             (mpcp_ts),
+      .o_reg_taken      (o_reg_sent),
+      .o_evt            (evt_mpcp)
+  );
+
+  // TRANSMIT
+  cyc_t cyc;
+  logic sent_client;
+  logic sent_gate;
+  logic sent_reg;
+
+  bat_ds_mac_sched u_sched (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sweep_busy (i_sweep_busy),
+      .i_head_valid (head_valid),
+      .i_head       (head),
+      .o_pop        (pop),
+      .i_cand_valid (cand_valid),
+      .i_cand_reg   (cand_reg),
+      .i_cand_cancel(cand_cancel),
+      .i_cand_llid  (cand_llid),
+      .o_take       (take),
+      .o_cyc        (cyc)
+  );
+
+  bat_ds_mac_tx u_tx (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cyc        (cyc),
+      .i_pop        (pop),
+      .i_head_data  (head.data),
+      .i_mpcp_frame (mpcp_frame),
+      .i_mpcp_fcs   (mpcp_fcs),
+      .i_mpcp_ts    (mpcp_ts),
+      .o_xgmii      (o_xgmii),
+      .o_side       (o_side),
+      .o_sent_client(sent_client),
+      .o_sent_gate  (sent_gate),
+      .o_sent_reg   (sent_reg)
+  );
+
+  // EVENTS
+  always_comb begin
+    o_evt = evt_ingress | evt_mpcp;
+    o_evt[EV_DS_FRAME] = sent_client;
+    o_evt[EV_DS_GATE_SENT] = sent_gate;
+    o_evt[EV_DS_REG_SENT] = sent_reg;
+  end
+
+  assign o_reg_sent_valid = sent_reg;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_fifo_push :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_valid |-> push_ready)
+  else $error("bat_ds_mac: ingress FIFO overflow");
+
+  a_reg_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_ready |-> i_reg_valid)
+  else $error("bat_ds_mac: REGISTER ready without valid");
+
+  a_gate_handshake :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_ready |-> i_gate_valid)
+  else $error("bat_ds_mac: GATE ready without valid");
+
+  a_one_mpcp_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_reg_ready && o_gate_ready))
+  else $error("bat_ds_mac: REGISTER and GATE taken together");
+
+  a_gate_done_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_ready |=> o_gate_done_valid)
+  else $error("bat_ds_mac: GATE taken without an outcome");
+
+  a_timestamp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sent_gate || sent_reg |-> mpcp_ts == time_round(
+      i_now
+  ))
+  else $error("bat_ds_mac: MPCP timestamp is not localTime of its /S/ block");
+
+  a_mpcp_slot0 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      sent_gate || sent_reg |-> o_side[0].sop && o_xgmii[0].ctrl[0] && o_xgmii[0].data[7:0] == XC_START)
+  else $error("bat_ds_mac: MPCP /S/ not at byte 0 of slot 0");
+
+  // The PCS contract checked on the output: mirror the phase and deficit of
+  // the blocks as they leave and compare with the sideband at every /S/.
+  logic [4:0] line_phase_r;
+  logic [DEFICIT_W-1:0] line_deficit_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [4:0] phase;
+    logic [DEFICIT_W-1:0] deficit;
+    logic idle;
+    if (!i_rst_n || i_sweep_busy) begin
+      line_phase_r   <= '0;
+      line_deficit_r <= '0;
+    end else begin
+      phase   = line_phase_r;
+      deficit = line_deficit_r;
+      for (int s = 0; s < SLOTS; s++) begin
+        idle = o_xgmii[s].ctrl == '1 && o_xgmii[s].data == {8{XC_IDLE}};
+        if (o_side[s].sop) begin
+          a_side_phase :
+          assert (deficit == '0 && phase == o_side[s].phase)
+          else
+            $error(
+                "bat_ds_mac: /S/ leaves at phase %0d deficit %0d, sideband says %0d",
+                phase,
+                deficit,
+                o_side[s].phase
+            );
+          a_side_start :
+          assert (o_xgmii[s].ctrl[0] && o_xgmii[s].data[7:0] == XC_START
+                  || o_xgmii[s].ctrl[4] && o_xgmii[s].data[39:32] == XC_START)
+          else $error("bat_ds_mac: sideband /S/ without a start character");
+        end
+        if (idle && deficit != '0) deficit = deficit - 1'b1;
+        else if (phase == 5'(CW_DATA - 1)) begin
+          phase   = '0;
+          deficit = deficit + DEFICIT_W'(CW_PAR);
+        end else phase = phase + 1'b1;
+      end
+      line_phase_r   <= phase;
+      line_deficit_r <= deficit;
+    end
+  end
+`endif
+
+endmodule
