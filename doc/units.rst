@@ -65,10 +65,39 @@ every GATE taken, with ``cancelled`` set for one not sent.
 Timestamp. The timestamp is ``time_round`` of ``i_now`` in the cycle the /S/
 block leaves, written into the frame before the FCS is computed over it.
 
+Timing. A descriptor takes part in the choice from the second cycle after it
+is presented. An MPCP frame's /S/ block leaves exactly 4 cycles after its
+``o_reg_ready`` or ``o_gate_ready``, and ``o_gate_done_valid`` follows one
+cycle after the ready. While an MPCP frame is eligible, client frames wait for
+its start. Configuration fields in an MPCP frame are sampled when its
+descriptor is taken. A GATE carries only ``count`` grants, and a discovery GATE
+carries grant 0 and then the sync time. ``EV_DS_FRAME``, ``EV_DS_GATE_SENT``
+and ``EV_DS_REG_SENT`` pulse in the cycle the /S/ block leaves, and ingress
+events and ``EV_DS_GATE_CANCEL`` one cycle after their cause.
+
+Errors. An error block fills the whole block where the missing or errored beat
+would have started, and may replace up to four bytes already begun. The gap is
+measured as if /T/ were in the first lane after it. With TUSER error the last
+beat's data is not sent. An oversize frame is cut at byte 1,984. An underrun
+is any cycle inside a frame with TVALID low. ``EV_DS_RESET_DISCARD`` pulses at
+the first discarded beat. Note that the first frame after every sweep is
+discarded, even from a client that was reset at the same time.
+
 MAC Control. The unit mirrors the PCS codeword phase ``p`` and deletion
 deficit ``d`` block by block and applies the hold ``P`` of the interface
-specification. No /S/ block leaves while ``d`` is non-zero. The gap is kept at
-an average of 12 bytes by a deficit idle count.
+specification. The first block in a cycle with ``i_sweep_busy`` low takes
+codeword position 0. ``N`` counts blocks from the /S/ block up to, not
+including, the block in which the next frame could start by Deference, so when
+a start at byte 4 is possible the block holding the last gap bytes belongs to
+the next frame. No /S/ block leaves while ``d`` is non-zero. The gap is kept at
+an average of 12 bytes by a deficit idle count, which changes only at a
+nominal start, so extra idle from a hold or from MPCP alignment leaves it
+alone.
+
+A client frame's length is not known at its /S/ block, so ``o_side.bound`` is
+``4 floor((p + 253) / 27)`` for a client frame, the largest ``P`` any frame can
+have from position ``p``, and ``max(4 floor((p + 10) / 27), 4)`` for an MPCP
+frame. The hold always uses the exact ``P``.
 
 bat_ds_pcs
 ----------
@@ -80,8 +109,8 @@ symbols per cycle. The four parity blocks follow every 27th data block. The
 latency from ``i_xgmii`` to ``o_pma_data`` for an /S/ block with zero deficit
 is exactly ``L_DS_CYCLES`` (10) cycles, slot preserved.
 
-The buffer's constant base is 2 blocks, and ``i_side.bound`` is the number of
-blocks that the frame can displace (its ``P``), so occupancy stays at or below
+The buffer's constant base is 2 blocks, and ``i_side.bound`` is at least the
+number of blocks that the frame can displace, so occupancy stays at or below
 2 + bound until the next /S/ block, and at most 42. Within a cycle slot 0 is
 decided before slot 1, so a 27th data block in slot 0 already lets an idle
 block in slot 1 be deleted, and MAC Control's mirror does the same. Blocks
