@@ -4,3 +4,6 @@
 // argument bits are used only by the testbench or by later units.
 lint_off -rule UNUSEDPARAM -file "*/bat_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bat_pkg.sv"
+
+// Without the allocator nothing takes bat_grant's allocator ready.
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*dba_req_ready*"

@@ -1,0 +1,595 @@
+// Smoke test of bat_disc with simple models of the grant placer and the MAC.
+module tb_disc;
+  import bat_pkg::*;
+
+  localparam int HOST_WAIT_MAX = 6;
+  localparam longint TIMEOUT_TQ = 40_000;
+  localparam longint UNIT_TQ = 4096;
+  localparam longint PASS_CYCLES = 1030;  // one sweeper pass and the pipeline
+
+  // CLOCK, RESET, TIME
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  logic rst_n;
+  logic sweep_busy;
+  llid_t sweep_addr;
+  int sweep_count;
+  cfg_t cfg;
+  time_t now;
+  longint now64;  // TQ without wrap
+  int jump_tq;  // extra TQ per cycle to reach timeouts sooner
+  longint cycle;
+  int errors;
+
+  logic [63:0] rng_state;
+
+  // Latest deregistration past its rule: the unit's rounding plus one sweeper
+  // pass, which is longer in TQ while the test speeds time up.
+  function automatic longint timeout_slack();
+    return 3 * UNIT_TQ + PASS_CYCLES * (jump_tq + 1);
+  endfunction
+
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("ERROR tb_disc: %s (cycle %0d, TQ %0d)", msg, cycle, now64);
+  endtask
+
+  // DUT
+  logic msg_valid, msg_ready;
+  mpcp_msg_t msg;
+  logic req_valid, req_ready;
+  grant_req_t req;
+  logic place_valid;
+  grant_place_t place;
+  tq_t horizon;
+  logic rtt_wr_valid;
+  rtt_wr_t rtt_wr;
+  logic reg_valid, reg_ready;
+  reg_desc_t reg_desc;
+  logic reg_sent_valid;
+  reg_desc_t reg_sent;
+  logic [LLID_N-1:0] llid_registered, llid_active;
+  llid_t last_reg, last_dereg;
+  logic disc_hold;
+  logic hdereg_valid, hdereg_ready;
+  llid_t hdereg_llid;
+  logic host_valid, host_ack;
+  host_req_t host;
+  logic [31:0] host_rdata;
+  evt_vec_t evt;
+
+  bat_disc u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_now            (now),
+      .i_sweep_busy     (sweep_busy),
+      .i_sweep_addr     (sweep_addr),
+      .i_msg_valid      (msg_valid),
+      .i_msg            (msg),
+      .o_msg_ready      (msg_ready),
+      .i_missed_valid   (1'b0),
+      .i_missed_llid    ('0),
+      .o_req_valid      (req_valid),
+      .o_req            (req),
+      .i_req_ready      (req_ready),
+      .i_place_valid    (place_valid),
+      .i_place          (place),
+      .i_horizon        (horizon),
+      .o_rtt_wr_valid   (rtt_wr_valid),
+      .o_rtt_wr         (rtt_wr),
+      .o_reg_valid      (reg_valid),
+      .o_reg            (reg_desc),
+      .i_reg_ready      (reg_ready),
+      .i_reg_sent_valid (reg_sent_valid),
+      .i_reg_sent       (reg_sent),
+      .o_llid_registered(llid_registered),
+      .o_llid_active    (llid_active),
+      .o_last_reg       (last_reg),
+      .o_last_dereg     (last_dereg),
+      .o_disc_hold      (disc_hold),
+      .i_hdereg_valid   (hdereg_valid),
+      .i_hdereg_llid    (hdereg_llid),
+      .o_hdereg_ready   (hdereg_ready),
+      .i_host_valid     (host_valid),
+      .i_host           (host),
+      .o_host_ack       (host_ack),
+      .o_host_rdata     (host_rdata),
+      .o_evt            (evt)
+  );
+
+  // TIME BASE AND SWEEP
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      now         <= '0;
+      now64       <= 0;
+      sweep_busy  <= 1'b1;
+      sweep_addr  <= '0;
+      sweep_count <= 0;
+    end else begin
+      now   <= time_add(now, tq_t'(jump_tq), 3'd4);
+      now64 <= now64 + jump_tq + ((now.fifth == 3'd0) ? 0 : 1);
+      if (sweep_busy) begin
+        sweep_addr  <= sweep_addr + 1'b1;
+        sweep_count <= sweep_count + 1;
+        if (sweep_count == LLID_N - 1) sweep_busy <= 1'b0;
+      end
+    end
+  end
+
+  // GRANT PLACER MODEL
+  grant_req_t req_seen[$];
+  int place_ahead;  // TQ from now to a placed window's end
+  int place_delay;
+  logic place_due;
+  grant_req_t place_req;
+  longint place_stop64[LLID_N];
+  logic place_align;  // end windows 500 TQ short of a last-seen unit boundary
+  longint ack_time64[LLID_N];
+
+  always @(posedge clk) begin
+    place_valid <= 1'b0;
+    if (!rst_n) begin
+      req_ready   <= 1'b0;
+      place_due   <= 1'b0;
+      place_delay <= 0;
+    end else begin
+      req_ready <= (rnd() % 4) != 0;
+      if (req_valid && req_ready) begin
+        if (place_due) fail("second request before the first was placed");
+        req_seen.push_back(req);
+        place_req   <= req;
+        place_due   <= 1'b1;
+        place_delay <= 2 + rnd() % 5;
+      end else if (place_due) begin
+        if (place_delay == 0) begin
+          place_valid <= 1'b1;
+          place.disc  <= place_req.disc;
+          place.llid  <= place_req.llid;
+          place.start <= now.tq + tq_t'(place_ahead) - tq_t'(place_req.len);
+          place.stop  <= now.tq + tq_t'(place_ahead + place_pad(now64 + place_ahead));
+          if (!place_req.disc)
+            place_stop64[place_req.llid] <= now64 + place_ahead + place_pad(now64 + place_ahead);
+          place_due <= 1'b0;
+        end else begin
+          place_delay <= place_delay - 1;
+        end
+      end
+    end
+  end
+
+  function automatic longint place_pad(input longint stop);
+    if (!place_align) return 0;
+    return (stop / UNIT_TQ + 1) * UNIT_TQ - 500 - stop;
+  endfunction
+
+  // MAC MODEL: takes REGISTERs and reports them sent a few cycles later
+  reg_desc_t reg_seen[$];
+  reg_desc_t sent_q[$];
+  int sent_delay[$];
+  int reg_ready_pct;
+
+  always @(posedge clk) begin
+    reg_sent_valid <= 1'b0;
+    if (!rst_n) begin
+      reg_ready <= 1'b0;
+      sent_q.delete();
+      sent_delay.delete();
+    end else begin
+      reg_ready <= (rnd() % 100) < reg_ready_pct;
+      if (reg_valid && reg_ready) begin
+        reg_seen.push_back(reg_desc);
+        sent_q.push_back(reg_desc);
+        sent_delay.push_back(3 + rnd() % 8);
+      end
+      foreach (sent_delay[i]) sent_delay[i]--;
+      if (sent_q.size() > 0 && sent_delay[0] <= 0) begin
+        reg_sent_valid <= 1'b1;
+        reg_sent       <= sent_q.pop_front();
+        void'(sent_delay.pop_front());
+      end
+    end
+  end
+
+  // EVENT COUNTS
+  int n_reg_done, n_dereg, n_deny;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      n_reg_done += int'(evt[EV_REG_DONE]);
+      n_dereg += int'(evt[EV_DEREG]);
+      n_deny += int'(evt[EV_DENY]);
+      if ((evt & ~(evt_vec_t'(1) << EV_REG_DONE | evt_vec_t'(1) << EV_DEREG
+          | evt_vec_t'(1) << EV_DENY)) != '0)
+        fail("event outside the unit's own bits");
+    end
+  end
+
+  // STIMULUS TASKS
+  // The drivers change inputs at the falling edge and look at ready or ack
+  // there, so no simulator sees a race with the rising edge.
+  task automatic send(input mpcp_kind_e kind, input llid_t llid, input logic disc,
+                      input logic [47:0] mac, input logic [7:0] flags, input logic [15:0] port,
+                      input logic [15:0] rtt);
+    @(negedge clk);
+    msg = '0;
+    msg.kind = kind;
+    msg.llid = llid;
+    msg.disc = disc;
+    msg.mac = mac;
+    msg.flags = flags;
+    msg.port = port;
+    msg.rtt = rtt;
+    msg.pending = 8'(llid);
+    msg_valid = 1'b1;
+    while (!msg_ready) @(negedge clk);
+    @(negedge clk);
+    msg_valid = 1'b0;
+  endtask
+
+  task automatic host_read(input llid_t llid, input logic [1:0] sel, output logic [31:0] data);
+    int waited;
+    @(negedge clk);
+    host.write = 1'b0;
+    host.sel = sel;
+    host.llid = llid;
+    host.wdata = '0;
+    host_valid = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+    end while (!host_ack && waited < 20);
+    if (waited > HOST_WAIT_MAX) fail($sformatf("host read took %0d cycles", waited));
+    if ($isunknown(host_rdata)) fail("host read data unknown");
+    data = host_rdata;
+    host_valid = 1'b0;
+  endtask
+
+  task automatic host_dereg(input llid_t llid);
+    @(negedge clk);
+    hdereg_llid  = llid;
+    hdereg_valid = 1'b1;
+    while (!hdereg_ready) @(negedge clk);
+    @(negedge clk);
+    hdereg_valid = 1'b0;
+  endtask
+
+  function automatic logic [47:0] onu_mac(input int i);
+    return 48'h02_00_5E_00_00_00 + 48'(i * 7 + 1);
+  endfunction
+
+  // Wait for the next REGISTER that the MAC model takes
+  task automatic expect_reg(input logic [7:0] flags, input llid_t llid, input logic [47:0] mac,
+                            input int limit);
+    reg_desc_t d;
+    int waited = 0;
+    while (reg_seen.size() == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reg_seen.size() == 0) begin
+      fail($sformatf("no REGISTER with flags %0h for LLID %0d", flags, llid));
+      return;
+    end
+    d = reg_seen.pop_front();
+    if (d.flags != flags || d.mac != mac || (flags != REG_FLAG_DENY && d.llid != llid))
+      fail($sformatf(
+           "REGISTER flags %0h LLID %0d MAC %h, expected %0h %0d %h",
+           d.flags,
+           d.llid,
+           d.mac,
+           flags,
+           llid,
+           mac
+           ));
+  endtask
+
+  task automatic expect_no_reg(input int cycles);
+    repeat (cycles) @(posedge clk);
+    if (reg_seen.size() != 0) fail("unexpected REGISTER");
+  endtask
+
+  // Wait for the ACK grant request of an LLID
+  task automatic expect_ack_req(input llid_t llid, input int limit);
+    grant_req_t r;
+    int waited = 0;
+    while (req_seen.size() == 0 && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (req_seen.size() == 0) begin
+      fail($sformatf("no ACK grant request for LLID %0d", llid));
+      return;
+    end
+    r = req_seen.pop_front();
+    if (r.disc || r.llid != llid || r.len != cfg.ack_len || !r.last)
+      fail($sformatf(
+           "grant request disc %0b LLID %0d len %0d, expected ACK grant for %0d",
+           r.disc,
+           r.llid,
+           r.len,
+           llid
+           ));
+  endtask
+
+  task automatic drop_disc_reqs();
+    grant_req_t q[$];
+    foreach (req_seen[i]) if (!req_seen[i].disc) q.push_back(req_seen[i]);
+    req_seen = q;
+  endtask
+
+  // Full registration of one ONU; the new LLID is expected to be llid
+  task automatic register(input int onu, input llid_t llid);
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(onu), REQ_FLAG_REGISTER, '0, 16'(100 + onu));
+    expect_reg(REG_FLAG_REGISTER, llid, onu_mac(onu), 200);
+    repeat (15) @(posedge clk);
+    drop_disc_reqs();
+    expect_ack_req(llid, 200);
+    repeat (10) @(posedge clk);
+    send(MSG_REG_ACK, llid, 1'b0, onu_mac(onu), ACK_FLAG_ACK, 16'(llid), 16'(100 + onu));
+    ack_time64[llid] = now64;
+    repeat (6) @(posedge clk);
+    if (!llid_registered[llid]) fail($sformatf("LLID %0d not REGISTERED after its ACK", llid));
+    if (last_reg != llid) fail("LAST_LLID does not show the new registration");
+  endtask
+
+  task automatic wait_inactive(input llid_t llid, input longint limit_tq, output longint at64);
+    longint start = now64;
+    while (llid_active[llid] && now64 - start < limit_tq) @(posedge clk);
+    at64 = now64;
+    if (llid_active[llid]) fail($sformatf("LLID %0d still active after %0d TQ", llid, limit_tq));
+  endtask
+
+  task automatic do_reset();
+    rst_n <= 1'b0;
+    msg_valid <= 1'b0;
+    host_valid <= 1'b0;
+    hdereg_valid <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    reg_seen.delete();
+    req_seen.delete();
+    @(posedge clk);
+    while (sweep_busy) begin
+      if (req_valid || reg_valid || llid_active != '0) fail("outputs not idle during the sweep");
+      @(posedge clk);
+    end
+  endtask
+
+  // TEST
+  initial begin
+    longint seed;
+    logic [31:0] data;
+    longint t0, t1, td;
+    longint last_report[4];
+    int free_left;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng_state = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    errors = 0;
+    cycle = 0;
+    jump_tq = 0;
+    n_reg_done = 0;
+    n_dereg = 0;
+    n_deny = 0;
+    place_ahead = 3000;
+    place_align = 1'b0;
+    reg_ready_pct = 60;
+    horizon = tq_t'(20_000);
+    cfg = '0;
+    cfg.disc_en = 1'b1;
+    cfg.disc_period = 32'd20_000;
+    cfg.disc_len = 16'd200;
+    cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
+    cfg.ack_len = 16'd100;
+    msg_valid = 1'b0;
+    host_valid = 1'b0;
+    host = '0;
+    hdereg_valid = 1'b0;
+    hdereg_llid = '0;
+    msg = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (sweep_busy) @(posedge clk);
+
+    // RESET HOLD
+    $display("tb_disc: reset hold");
+    if (!disc_hold) fail("discovery not held after reset");
+    jump_tq = 20;
+    t0 = now64;
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(9), REQ_FLAG_REGISTER, '0, 16'd50);
+    expect_no_reg(40);
+    while (disc_hold && now64 - t0 < 2 * TIMEOUT_TQ) begin
+      if (req_valid) fail("discovery requested during the hold");
+      @(posedge clk);
+    end
+    if (now64 - t0 < TIMEOUT_TQ - 400) fail($sformatf("hold ended after %0d TQ", now64 - t0));
+    if (disc_hold) fail("hold did not end");
+    repeat (20) @(posedge clk);
+    if (req_seen.size() == 0 || !req_seen[0].disc || req_seen[0].len != cfg.disc_len)
+      fail("no discovery request after the hold");
+    jump_tq = 0;
+    for (int i = 0; i < LLID_N; i++) begin
+      host_read(llid_t'(i), 2'd3, data);
+      if (data != 0) fail($sformatf("LLID %0d not FREE after reset", i));
+    end
+
+    // REGISTRATION
+    $display("tb_disc: registration");
+    for (int i = 0; i < 4; i++) register(i, llid_t'(i));
+    for (int i = 0; i < 4; i++) begin
+      host_read(llid_t'(i), 2'd0, data);
+      if (data != onu_mac(i) [31:0]) fail($sformatf("ONU_MAC_LO[%0d] %h", i, data));
+      host_read(llid_t'(i), 2'd1, data);
+      if (data != {16'h0, onu_mac(i) [47:32]}) fail($sformatf("ONU_MAC_HI[%0d] %h", i, data));
+      host_read(llid_t'(i), 2'd3, data);
+      if (data != 2) fail($sformatf("LLID_STATE[%0d] %0d", i, data));
+    end
+    if (n_reg_done != 4) fail($sformatf("REG_DONE counted %0d", n_reg_done));
+
+    // MPCP TIMEOUT: LLIDs 0 to 2 report, LLID 3 goes quiet
+    $display("tb_disc: MPCP timeout");
+    jump_tq = 2;
+    for (int i = 0; i < 4; i++) last_report[i] = now64;
+    t0 = now64;
+    while (llid_active[3] && now64 - t0 < TIMEOUT_TQ + 2 * timeout_slack()) begin
+      for (int i = 0; i < 3; i++) begin
+        send(MSG_REPORT, llid_t'(i), 1'b0, onu_mac(i), '0, '0, 16'(200 + i));
+        last_report[i] = now64;
+      end
+      for (int k = 0; k < 1000 && llid_active[3]; k++) @(posedge clk);
+      drop_disc_reqs();
+    end
+    // Deregistered at the first sweep once localTime[27:12] passes the unit of
+    // its last MPCPDU by ONU_TIMEOUT / 4096 + 2.
+    td = (ack_time64[3] / UNIT_TQ + TIMEOUT_TQ / UNIT_TQ + 2) * UNIT_TQ;
+    if (llid_active[3]) fail("silent LLID not deregistered");
+    else if (now64 < td || now64 > td + PASS_CYCLES * (jump_tq + 1) + 20)
+      fail($sformatf("silent LLID deregistered at %0d TQ, rule gives %0d", now64, td));
+    if (now64 - ack_time64[3] <= TIMEOUT_TQ) fail("silent LLID deregistered before ONU_TIMEOUT");
+    for (int i = 0; i < 3; i++)
+    if (!llid_registered[i]) fail($sformatf("reporting LLID %0d lost", i));
+    expect_reg(REG_FLAG_DEREGISTER, 8'd3, onu_mac(3), 200);
+    if (last_dereg != 3) fail("LAST_LLID does not show the deregistration");
+    host_read(8'd0, 2'd2, data);
+    if (data != 32'(16'((last_report[0] - 100) / UNIT_TQ))
+        && data != 32'(16'((last_report[0] + 100) / UNIT_TQ)))
+      fail($sformatf("LAST_SEEN[0] %0d, last REPORT at unit %0d", data, last_report[0] / UNIT_TQ));
+
+    // HOST DEREGISTRATION AND QUARANTINE
+    $display("tb_disc: host deregistration and quarantine");
+    horizon = tq_t'(60_000);
+    host_dereg(8'd1);
+    t0 = now64;
+    repeat (8) @(posedge clk);
+    if (llid_active[1]) fail("host deregistration not applied");
+    expect_reg(REG_FLAG_DEREGISTER, 8'd1, onu_mac(1), 200);
+    host_read(8'd1, 2'd3, data);
+    if (data != 3) fail($sformatf("LLID_STATE[1] %0d after deregistration", data));
+    host_dereg(8'd1);
+    expect_no_reg(30);
+    jump_tq = 20;
+    do begin
+      repeat (40) @(posedge clk);
+      send(MSG_REPORT, 8'd0, 1'b0, onu_mac(0), '0, '0, 16'd200);
+      send(MSG_REPORT, 8'd2, 1'b0, onu_mac(2), '0, '0, 16'd202);
+      host_read(8'd1, 2'd3, data);
+      drop_disc_reqs();
+    end while (data == 3 && now64 - t0 < 60_000 + 3 * UNIT_TQ + 20_000);
+    // Released once localTime[27:12] reaches ((t + max(horizon, timeout)) >> 12) + 1
+    td = ((t0 + 60_000) / UNIT_TQ + 1) * UNIT_TQ;
+    if (data != 0) fail("quarantined LLID not released");
+    else if (now64 < td || now64 > td + 3000)
+      fail($sformatf("LLID released by %0d TQ, rule gives %0d", now64, td));
+    horizon = tq_t'(20_000);
+
+    // ONU DEREGISTER REQUEST, REFUSED ACK, MISSING ACK
+    $display("tb_disc: ONU requests");
+    jump_tq = 0;
+    send(MSG_REG_REQ, 8'd0, 1'b0, onu_mac(0), REQ_FLAG_DEREGISTER, '0, '0);
+    expect_reg(REG_FLAG_DEREGISTER, 8'd0, onu_mac(0), 200);
+    if (llid_active[0]) fail("ONU deregister request not applied");
+
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(5), REQ_FLAG_REGISTER, '0, 16'd70);
+    expect_reg(REG_FLAG_REGISTER, 8'd4, onu_mac(5), 200);
+    repeat (15) @(posedge clk);
+    drop_disc_reqs();
+    expect_ack_req(8'd4, 200);
+    repeat (10) @(posedge clk);
+    send(MSG_REG_ACK, 8'd4, 1'b0, onu_mac(5), ACK_FLAG_NACK, 16'd4, 16'd70);
+    expect_reg(REG_FLAG_DEREGISTER, 8'd4, onu_mac(5), 200);
+    if (llid_active[4]) fail("refused ACK did not deregister");
+
+    place_align = 1'b1;
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(6), REQ_FLAG_REGISTER, '0, 16'd70);
+    expect_reg(REG_FLAG_REGISTER, 8'd5, onu_mac(6), 200);
+    repeat (15) @(posedge clk);
+    drop_disc_reqs();
+    expect_ack_req(8'd5, 200);
+    repeat (10) @(posedge clk);
+    jump_tq = 5;
+    place_align = 1'b0;
+    // The deadline unit is (end + 1,000) / 4096, and the LLID goes at the
+    // first sweep in a later unit.
+    t0 = ((place_stop64[5] + 1000) / UNIT_TQ + 1) * UNIT_TQ;
+    wait_inactive(8'd5, 3 * TIMEOUT_TQ, t1);
+    if (t1 < t0 || t1 > t0 + PASS_CYCLES * (jump_tq + 1) + 20)
+      fail($sformatf("missing ACK deregistered at %0d TQ, rule gives %0d", t1, t0));
+    if (t1 <= place_stop64[5] + 1000) fail("missing ACK deregistered before the end plus 1,000");
+    expect_reg(REG_FLAG_DEREGISTER, 8'd5, onu_mac(6), 200);
+
+    // DENY WHEN NO LLID IS FREE
+    $display("tb_disc: deny");
+    jump_tq = 0;
+    place_ahead = 30_000;
+    begin
+      free_left = 0;
+      for (int i = 0; i < LLID_N; i++) begin
+        host_read(llid_t'(i), 2'd3, data);
+        if (data == 0) free_left++;
+      end
+      for (int i = 0; i < free_left; i++) begin
+        send(MSG_REG_REQ, '0, 1'b1, onu_mac(100 + i), REQ_FLAG_REGISTER, '0, 16'd10);
+        if (i % 16 == 15) begin
+          repeat (60) @(posedge clk);
+          reg_seen.delete();
+          drop_disc_reqs();
+          req_seen.delete();
+        end
+      end
+      repeat (300) @(posedge clk);
+      reg_seen.delete();
+      req_seen.delete();
+      if (llid_active != ({LLID_N{1'b1}} ^ (LLID_N'(1) << 0 | LLID_N'(1) << 4 | LLID_N'(1) << 5)))
+        fail("free LLIDs were not all handed out");
+      send(MSG_REG_REQ, '0, 1'b1, onu_mac(99), REQ_FLAG_REGISTER, '0, 16'd10);
+      expect_reg(REG_FLAG_DENY, '0, onu_mac(99), 200);
+      if (n_deny != 1) fail($sformatf("DENY counted %0d", n_deny));
+    end
+
+    // RESET IN MID-TRAFFIC
+    $display("tb_disc: reset under traffic");
+    fork
+      send(MSG_REPORT, 8'd2, 1'b0, onu_mac(2), '0, '0, 16'd5);
+      begin
+        repeat (2) @(posedge clk);
+        do_reset();
+      end
+    join
+    for (int i = 0; i < LLID_N; i += 37) begin
+      host_read(llid_t'(i), 2'd0, data);
+      if (data != 0) fail("ONU_MAC not cleared by the sweep");
+      host_read(llid_t'(i), 2'd2, data);
+      if (data != 0) fail("LAST_SEEN not cleared by the sweep");
+      host_read(llid_t'(i), 2'd3, data);
+      if (data != 0) fail("LLID_STATE not cleared by reset");
+    end
+    if (!disc_hold) fail("discovery not held after the second reset");
+
+    $display("tb_disc: %0d registrations, %0d deregistrations, %0d denials", n_reg_done, n_dereg,
+             n_deny);
+    $display("tb_disc: %0d errors", errors);
+    if (errors == 0) $display("tb_disc: PASS");
+    else $error("tb_disc: FAIL");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #20ms;
+    $error("tb_disc: watchdog");
+    $finish;
+  end
+
+endmodule

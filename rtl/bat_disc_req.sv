@@ -1,0 +1,244 @@
+// Discovery timer, reset hold and grant requests of the discovery unit.
+module bat_disc_req
+  import bat_pkg::*;
+#(
+    parameter int UNIT_W   = 16,
+    parameter int UNIT_LSB = 12,
+    parameter int WAIT_MAX = 4
+) (
+    input logic  i_clk,
+    input logic  i_rst_n,
+    // Only the discovery and timeout fields are read, and now in whole TQ
+    /* verilator lint_off UNUSEDSIGNAL */
+    input cfg_t  i_cfg,
+    input time_t i_now,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic  i_sweep_busy,
+
+    // REGISTRATIONS
+    input  logic                   i_alloc,
+    output logic                   o_wait_full,
+    input  logic                   i_reg_sent_valid,
+    // Only the LLID and the flags of a sent REGISTER matter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  reg_desc_t              i_reg_sent,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [LLID_N-1:0] i_registering,
+
+    // GRANT REQUESTS
+    output logic         o_req_valid,
+    output grant_req_t   o_req,
+    input  logic         i_req_ready,
+    input  logic         i_place_valid,
+    // The window start is not needed, only its end
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  grant_place_t i_place,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // ACK DEADLINE
+    output logic               o_deadline_valid,
+    output llid_t              o_deadline_llid,
+    output logic  [UNIT_W-1:0] o_deadline,
+    input  logic               i_deadline_taken,
+
+    output logic o_disc_hold
+);
+
+  localparam int WAIT_W = $clog2(WAIT_MAX + 1);
+  localparam tq_t ACK_MARGIN = 32'd1000;  // TQ past the ACK window's end
+
+  // RESET HOLD
+  logic hold_r;
+  logic hold_started_r;
+  tq_t hold_start_r;
+  tq_t hold_elapsed;
+
+  // ACK REQUEST QUEUE
+  logic ack_push;
+  logic ack_room;
+  logic ack_valid;
+  llid_t ack_llid;
+  logic ack_pop;
+  logic ack_drop;
+  logic [$clog2(WAIT_MAX+1)-1:0] ack_level;
+  logic [WAIT_W-1:0] wait_count_r;
+  logic sent_unused;
+
+  // REQUEST STAGE
+  logic req_valid_r;
+  grant_req_t req_r;
+  logic req_fire;
+  logic outstanding_r;
+  logic load_ack;
+  logic load_disc;
+  logic disc_due;
+  tq_t disc_next_r;
+  logic deadline_valid_r;
+  llid_t deadline_llid_r;
+  logic [UNIT_W-1:0] deadline_r;
+
+  // RESET HOLD
+  // Discovery stays closed for ONU_TIMEOUT after the sweep. The live register
+  // value is compared, so a timeout written during the hold still applies.
+  assign hold_elapsed = i_now.tq - hold_start_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r         <= 1'b1;
+      hold_started_r <= 1'b0;
+      hold_start_r   <= '0;
+    end else if (!i_sweep_busy) begin
+      if (!hold_started_r) begin
+        hold_started_r <= 1'b1;
+        hold_start_r   <= i_now.tq;
+      end else if (hold_r && hold_elapsed >= i_cfg.onu_timeout) begin
+        hold_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_disc_hold = hold_r;
+
+  // ACK REQUEST QUEUE
+  // Each REGISTER that leaves for a REGISTERING LLID asks for its ACK grant.
+  // Registrations are admitted only while fewer than WAIT_MAX are between
+  // their REGISTER_REQ and their ACK request, so the queue never overflows.
+  assign ack_push = i_reg_sent_valid && i_reg_sent.flags == REG_FLAG_REGISTER
+      && i_registering[i_reg_sent.llid];
+  assign sent_unused = i_reg_sent_valid && i_reg_sent.flags == REG_FLAG_REGISTER && !ack_push;
+
+  bat_fifo #(
+      .WIDTH(LLID_W),
+      .DEPTH(WAIT_MAX)
+  ) u_ack_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(ack_push),
+      .i_data (i_reg_sent.llid),
+      .o_ready(ack_room),
+      .o_valid(ack_valid),
+      .o_data (ack_llid),
+      .i_ready(ack_pop),
+      .o_level(ack_level)
+  );
+
+  // An LLID deregistered while it waited gets no grant.
+  assign ack_drop = ack_valid && !i_registering[ack_llid];
+  assign load_ack = ack_valid && !ack_drop && !req_valid_r && !outstanding_r && !deadline_valid_r;
+  assign ack_pop  = ack_drop || load_ack;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_count_r <= '0;
+    end else begin
+      wait_count_r <= wait_count_r + WAIT_W'(i_alloc) - WAIT_W'(ack_pop) - WAIT_W'(sent_unused);
+    end
+  end
+
+  assign o_wait_full = wait_count_r == WAIT_W'(WAIT_MAX);
+
+  // DISCOVERY TIMER
+  // The next window is held at now while discovery is closed, so it is due
+  // at once when discovery opens and never wraps into the future.
+  assign disc_due = i_cfg.disc_en && !hold_r && !tq_before(i_now.tq, disc_next_r);
+  assign load_disc = disc_due && !ack_valid && !req_valid_r && !outstanding_r
+      && !deadline_valid_r && !i_sweep_busy;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disc_next_r <= '0;
+    end else if (!i_cfg.disc_en || hold_r) begin
+      disc_next_r <= i_now.tq;
+    end else if (load_disc) begin
+      disc_next_r <= i_now.tq + i_cfg.disc_period;
+    end
+  end
+
+  // REQUEST STAGE
+  // One request is outstanding at a time, from its offer until bat_grant
+  // reports its placement.
+  assign req_fire = req_valid_r && i_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r   <= 1'b0;
+      req_r         <= '0;
+      outstanding_r <= 1'b0;
+    end else begin
+      if (load_ack) begin
+        req_valid_r <= 1'b1;
+        req_r.disc  <= 1'b0;
+        req_r.llid  <= ack_llid;
+        req_r.len   <= i_cfg.ack_len;
+        req_r.last  <= 1'b1;
+      end else if (load_disc) begin
+        req_valid_r <= 1'b1;
+        req_r.disc  <= 1'b1;
+        req_r.llid  <= '0;
+        req_r.len   <= i_cfg.disc_len;
+        req_r.last  <= 1'b1;
+      end else if (req_fire) begin
+        req_valid_r <= 1'b0;
+      end
+
+      if (req_fire) outstanding_r <= 1'b1;
+      else if (i_place_valid) outstanding_r <= 1'b0;
+    end
+  end
+
+  assign o_req_valid = req_valid_r;
+  assign o_req = req_r;
+
+  // ACK DEADLINE
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deadline_valid_r <= 1'b0;
+      deadline_llid_r  <= '0;
+      deadline_r       <= '0;
+    end else if (i_place_valid && !i_place.disc) begin
+      deadline_valid_r <= 1'b1;
+      deadline_llid_r  <= i_place.llid;
+      deadline_r       <= UNIT_W'((i_place.stop + ACK_MARGIN) >> UNIT_LSB);
+    end else if (i_deadline_taken) begin
+      deadline_valid_r <= 1'b0;
+    end
+  end
+
+  assign o_deadline_valid = deadline_valid_r;
+  assign o_deadline_llid = deadline_llid_r;
+  assign o_deadline = deadline_r;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_req_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_valid_r && !i_req_ready |=> req_valid_r && $stable(
+      req_r
+  ))
+  else $error("bat_disc_req: request changed before it was taken");
+
+  a_place_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_place_valid |-> outstanding_r)
+  else $error("bat_disc_req: placement without an outstanding request");
+
+  a_place_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_place_valid |-> i_place.disc == req_r.disc && (req_r.disc || i_place.llid == req_r.llid))
+  else $error("bat_disc_req: placement does not match the request");
+
+  a_wait_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wait_count_r <= WAIT_W'(WAIT_MAX) && ack_level <= wait_count_r)
+  else $error("bat_disc_req: registrations waiting for an ACK grant past the bound");
+
+  a_ack_fifo_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_push |-> ack_room)
+  else $error("bat_disc_req: ACK request queue overflow");
+
+  a_no_req_in_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_disc |-> !hold_r)
+  else $error("bat_disc_req: discovery requested during the reset hold");
+`endif
+
+endmodule
