@@ -622,8 +622,9 @@ only.
      - LAST_SEEN[n]
      - RO
      - 0
-     - time of the latest MPCPDU from the LLID, in the unit kept by the
-       discovery unit
+     - [15:0] ``localTime[27:12]`` (units of 4,096 TQ) of the latest MPCPDU
+       from a REGISTERED LLID, or the REGISTER_ACK deadline of a REGISTERING
+       one
    * - 0x2800 + 4n
      - LLID_STATE[n]
      - RO

@@ -238,7 +238,16 @@ rules:
   every REPORT's RTT is written to the RTT RAM through ``o_rtt_wr`` so that
   windows placed later follow a drifting fiber.
 - Deregistration sends a REGISTER with the deregister flag and puts the LLID in
-  quarantine until ``now + max(i_horizon, ONU_TIMEOUT)``.
+  quarantine until ``now + max(i_horizon, ONU_TIMEOUT)``. An LLID is released
+  only after its deregister REGISTER has been queued.
+- An MPCP timeout deregisters an LLID between ``ONU_TIMEOUT`` and
+  ``ONU_TIMEOUT`` + 13,200 TQ after its last MPCPDU. A missing REGISTER_ACK
+  deregisters it between 1,000 and 9,100 TQ after the window end. A refused
+  REGISTER_ACK, or one that echoes another port, deregisters the LLID at once.
+  ``ONU_TIMEOUT`` values above 2^27 - 2^14 TQ act as that maximum.
+- A REGISTER_REQ during the reset hold is dropped without a count.
+- ``i_missed_valid`` is counted by the port counters only. A missed
+  REGISTER_ACK window is found by its deadline.
 
 bat_dba
 -------
