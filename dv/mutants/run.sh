@@ -49,13 +49,25 @@ if [[ ${1:-} == --one ]]; then
   fi
 
   mapfile -t text < "$dir/$file"
-  current=${text[line - 1]:-}
-  indent=${current%%[![:space:]]*}
-  trimmed=${current#"$indent"}
-  trimmed=${trimmed%"${trimmed##*[![:space:]]}"}
-  if [[ $trimmed != "$old" ]]; then
-    finish "$id" "ERROR    $label: the line no longer holds the old text"
+  trim() {
+    local value=${1#"${1%%[![:space:]]*}"}
+    printf '%s' "${value%"${value##*[![:space:]]}"}"
+  }
+
+  # An edit above the line moves it: take the one line that still holds the
+  # old text, and report the row as gone when none or several do.
+  if [[ $(trim "${text[line - 1]:-}") != "$old" ]]; then
+    matches=()
+    for index in "${!text[@]}"; do
+      [[ $(trim "${text[index]}") == "$old" ]] && matches+=($((index + 1)))
+    done
+    if ((${#matches[@]} != 1)); then
+      finish "$id" "ERROR    $label: the line no longer holds the old text"
+    fi
+    line=${matches[0]}
   fi
+  current=${text[line - 1]}
+  indent=${current%%[![:space:]]*}
   text[line - 1]=$indent$new
   printf '%s\n' "${text[@]}" > "$dir/$file"
 
