@@ -182,9 +182,22 @@ Corrections are applied only to a codeword whose root count equals its locator
 degree. Every data block of any other codeword leaves with ``bad`` set.
 ``burst_start`` and the tag travel with the first data block, and
 ``burst_end`` with the last data block of the burst. Each codeword pulses one
-of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL``, and
-``o_sym_corr`` carries the number of symbols corrected with ``EV_FEC_CW_CORR``
-(zero otherwise).
+of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` at its verdict,
+before its blocks leave, and ``o_sym_corr`` carries the number of symbols
+corrected (parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
+
+The latency is 56 cycles. A codeword passes when the locator degree equals
+the solver's length, every root lies in a transmitted position, and no
+correction sets a pad bit. In a codeword that passes, bit 1 of every data block
+is rebuilt as the inverse of the corrected bit 0. A failed codeword's blocks
+leave exactly as received. Blocks outside any codeword, such as those after a
+reset in mid-burst, leave marked bad. The delay RAM is 64 x 144 because each
+slot's control fields are stored with its block.
+
+A lane can take a new codeword 17 cycles after its previous one, and the tag
+FIFO holds 8 bursts. A codeword must therefore start at least 35 blocks after
+the one two places before it. The smallest legal grant and gap
+(``LASER_ON + SYNC_TIME + LASER_OFF + GUARD`` of at least 5 TQ) keep to this.
 
 bat_us_mac
 ----------
