@@ -1,0 +1,16 @@
+rtl/bat_pkg.sv
+rtl/bat_ds_mac_pkg.sv
+rtl/bat_fifo.sv
+rtl/bat_time.sv
+rtl/bat_ds_mac_crc.sv
+rtl/bat_ds_mac_ingress.sv
+rtl/bat_ds_mac_mpcp.sv
+rtl/bat_ds_mac_sched.sv
+rtl/bat_ds_mac_tx.sv
+rtl/bat_ds_mac.sv
+rtl/bat_rs_enc.sv
+rtl/bat_ds_pcs_enc.sv
+rtl/bat_ds_pcs.sv
++incdir+dv/unit/ds
+dv/unit/ds/tb_ds_pkg.sv
+dv/unit/ds/tb_ds.sv
