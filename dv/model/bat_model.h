@@ -1,0 +1,223 @@
+#ifndef BAT_MODEL_H
+#define BAT_MODEL_H
+
+#include <stddef.h>
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* LINE CONSTANTS */
+#define BM_CW_DATA 27
+#define BM_CW_PAR 4
+#define BM_RS_N 255
+#define BM_RS_K 223
+#define BM_RS_PAR 32
+#define BM_BITS_PER_TQ 165
+#define BM_BITS_PER_CYCLE 132
+#define BM_LDS_TQ 8
+#define BM_LLID_BCAST 0x7FFF
+#define BM_FRAME_MAX 2000
+#define BM_REPORT_FOOTPRINT 84
+#define BM_MAX_ONUS 128
+#define BM_MAX_LINKS 2
+#define BM_ONU_LOOKAHEAD (4 * BM_BITS_PER_CYCLE)
+
+#define BM_OPC_GATE 0x0002
+#define BM_OPC_REPORT 0x0003
+#define BM_OPC_REG_REQ 0x0004
+#define BM_OPC_REGISTER 0x0005
+#define BM_OPC_REG_ACK 0x0006
+
+/* A 66-bit block: sync header in bits [1:0], payload in bits [65:2] */
+typedef struct {
+  uint8_t sh;
+  uint64_t pl;
+} bm_blk_t;
+
+/* CHECKSUMS */
+uint8_t bm_crc8(const uint8_t *data, size_t len);
+uint32_t bm_crc32(const uint8_t *data, size_t len);
+uint8_t bm_preamble_crc8(uint16_t llid);
+
+/* SCRAMBLER x^58+x^39+1, state bit 0 is the newest output bit */
+uint64_t bm_scramble(uint64_t *state, uint64_t payload);
+uint64_t bm_descramble(uint64_t *state, uint64_t payload);
+
+/* RS(255,223) */
+void bm_rs_init(void);
+void bm_rs_encode(const uint8_t msg[BM_RS_K], uint8_t parity[BM_RS_PAR]);
+/* Corrects cw in place; first is the first transmitted symbol index. Returns
+   the number of symbols corrected, or -1 when the word is uncorrectable. */
+int bm_rs_decode(uint8_t cw[BM_RS_N], int first);
+/* Codeword mapping of k data blocks (1..27) and its four parity blocks */
+int bm_cw_pack(const bm_blk_t *blocks, int k, uint8_t msg[BM_RS_K]);
+void bm_cw_unpack(const uint8_t msg[BM_RS_K], int k, bm_blk_t *blocks);
+void bm_cw_parity_blocks(const uint8_t parity[BM_RS_PAR], bm_blk_t par[BM_CW_PAR]);
+void bm_cw_parity_symbols(const bm_blk_t par[BM_CW_PAR], uint8_t parity[BM_RS_PAR]);
+/* Encodes k blocks and returns their parity blocks */
+void bm_cw_encode(const bm_blk_t *blocks, int k, bm_blk_t par[BM_CW_PAR]);
+/* Corrects k data blocks from their parity blocks; same return as bm_rs_decode */
+int bm_cw_decode(bm_blk_t *blocks, int k, const bm_blk_t par[BM_CW_PAR]);
+
+/* 64B/66B */
+enum { BM_CH_DATA = 0, BM_CH_IDLE, BM_CH_START, BM_CH_TERM, BM_CH_ERROR };
+/* Eight characters (kind, byte) to one block; returns 0 when not encodable */
+int bm_encode_block(const uint8_t kind[8], const uint8_t byte[8], bm_blk_t *blk);
+/* One block to eight characters; returns 0 for an invalid block */
+int bm_decode_block(bm_blk_t blk, uint8_t kind[8], uint8_t byte[8]);
+
+/* ARITHMETIC */
+int bm_fec_overhead(int phase, int blocks);
+double bm_ds_bound_bytes_per_cycle(void);
+double bm_ds_bound_cycles(int64_t frame_bytes, int64_t frames);
+int bm_grant_blocks(int data_blocks);
+int bm_grant_tq(int data_blocks, int laser_on, int sync_time);
+int bm_report_blocks(uint32_t queued_bytes);
+int bm_max_data_blocks(int grant_tq, int laser_on, int sync_time);
+
+/* Phase and deficit mirror of MAC Control */
+typedef struct {
+  int phase;
+  int deficit;
+} bm_mirror_t;
+void bm_mirror_block(bm_mirror_t *m, int all_idle);
+
+/* RANDOM */
+uint64_t bm_rand(uint64_t *state);
+uint32_t bm_rand_range(uint64_t *state, uint32_t lo, uint32_t hi);
+
+/* FRAME STORE: client frames from DA to payload, FCS not included */
+int bm_frame_new(int len, uint64_t seed);
+int bm_frame_from_bytes(const uint8_t *data, int len);
+int bm_frame_len(int id);
+const uint8_t *bm_frame_data(int id);
+int bm_frame_load_hex(const char *path, int *ids, int max);
+void bm_frame_store_reset(void);
+
+/* DOWNSTREAM RECEIVER */
+typedef struct {
+  int64_t s_bit;     /* line bit of the /S/ block's first bit */
+  int64_t end_block; /* line block of the terminating character */
+  int s_lane;        /* 0 or 4 */
+  int s_slot;        /* 0 or 1 */
+  int s_pos;         /* codeword data position of the /S/ block */
+  int end_pos;       /* data position of the block with the last FCS byte */
+  int end_byte;      /* byte of that block, 0..7 */
+  int preamble_ok;
+  int crc8_ok;
+  int fcs_ok;
+  int error;         /* ended by /E/ or a coding error */
+  uint16_t llid;
+  int len;           /* DA to pad, FCS removed */
+  uint8_t data[2100];
+} bm_ds_frame_t;
+
+typedef struct {
+  int64_t blocks;
+  int64_t codewords;
+  int64_t cw_corrected;
+  int64_t cw_failed;
+  int64_t sync_losses;
+  int64_t code_errors;
+  int64_t frames;
+  int64_t bad_frames;
+  int64_t idle_blocks;
+  int64_t data_blocks;
+  int locked;
+} bm_ds_stats_t;
+
+void bm_ds_reset(void);
+void bm_ds_push(int64_t cycle, const uint64_t word[3]);
+int bm_ds_pop(bm_ds_frame_t *out);
+const bm_ds_stats_t *bm_ds_stats(void);
+
+/* MPCP FRAMES */
+int bm_mpcp_build(uint8_t out[60], uint64_t sa, uint16_t opcode, uint32_t ts,
+                  const uint8_t *fields, int nfields);
+
+/* ONU MODEL */
+typedef struct {
+  int laser_on;
+  int laser_off;
+  int sync_time;
+  uint32_t timeout;      /* TQ */
+  int disc_permille;     /* chance to answer a discovery GATE */
+  int pending_max;       /* grants the ONU queues */
+  uint64_t seed;         /* upstream scrambler seed */
+} bm_onu_cfg_t;
+
+enum { BM_LINK_UNREG = 0, BM_LINK_REGISTERING = 1, BM_LINK_REGISTERED = 2 };
+
+void bm_onu_reset(uint64_t seed);
+int bm_onu_add(uint64_t mac0, int links, const bm_onu_cfg_t *cfg);
+void bm_onu_set_cfg(int onu, const bm_onu_cfg_t *cfg);
+/* Delivers a downstream MPCP frame (60 bytes) at ONU line bit t */
+void bm_onu_rx(int onu, int64_t t, uint16_t llid, const uint8_t frame[60]);
+/* ONU line bit of the next event, INT64_MAX when none */
+int64_t bm_onu_due(int onu);
+/* Runs the ONU up to t; returns a burst id (or -1) and its start bit */
+int bm_onu_fire(int onu, int64_t t, int64_t *start);
+int bm_onu_enqueue(int onu, int link, int frame_id);
+int bm_onu_link_state(int onu, int link);
+int bm_onu_link_llid(int onu, int link);
+uint64_t bm_onu_link_mac(int onu, int link);
+int bm_onu_link_queue(int onu, int link);
+int bm_onu_clock(int onu, int64_t t, uint32_t *tq, int *bits);
+int bm_onu_count(int onu, int what);
+void bm_onu_deregister_request(int onu, int link);
+int bm_report_burst_tq(int onu);
+
+enum {
+  BM_ONU_CNT_DISC_SENT = 0,
+  BM_ONU_CNT_REG_RX,
+  BM_ONU_CNT_DENY_RX,
+  BM_ONU_CNT_DEREG_RX,
+  BM_ONU_CNT_ACK_SENT,
+  BM_ONU_CNT_REPORT_SENT,
+  BM_ONU_CNT_GRANT_DROP,
+  BM_ONU_CNT_GRANT_LATE,
+  BM_ONU_CNT_TIMEOUT,
+  BM_ONU_CNT_GATE_RX,
+  BM_ONU_CNT_BAD_GATE,
+  BM_ONU_CNT_N
+};
+
+/* Bursts built by the ONUs */
+typedef struct {
+  int onu;
+  int link;
+  int disc;
+  uint16_t llid;          /* preamble LLID */
+  uint32_t ts;            /* timestamp at the delimiter */
+  int64_t onu_start;      /* ONU line bit of laser on */
+  int64_t bd_offset;      /* bits from laser on to the delimiter */
+  int64_t bits;           /* laser on to the end of the end delimiter */
+  int data_blocks;
+  int nframes;
+  int frame_ids[64];      /* client frames carried, in order */
+  int mpcp_kind[4];       /* MPCP frames carried, first is first */
+  int nmpcp;
+  int grant_tq;
+  uint32_t grant_start;
+  uint8_t *line;          /* packed line bits, bit 0 first */
+  int64_t olt_start;      /* set when placed */
+  int placed;
+} bm_burst_t;
+
+const bm_burst_t *bm_burst(int id);
+void bm_burst_corrupt(int id, int64_t bit);
+
+/* UPSTREAM LINE */
+void bm_us_reset(void);
+/* Places a burst at OLT line bit t; returns the number of bursts it overlaps */
+int bm_us_place(int id, int64_t t);
+void bm_us_word(int64_t cycle, uint64_t word[3], int *sd);
+void bm_us_retire(int64_t cycle);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
