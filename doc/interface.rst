@@ -291,7 +291,8 @@ Timestamps
 
 ``localTime`` is a 32-bit count of TQ (16 ns) plus a fraction in fifths of a
 TQ. It advances exactly 4 fifths a cycle, so 4 TQ every 5 cycles, and it starts
-at zero after ``i_rst_n``. A block leaving in slot 0 of a cycle starts at that
+at zero: ``localTime`` is zero in the cycle that ends with the first clock
+edge at which ``i_rst_n`` is sampled high. A block leaving in slot 0 of a cycle starts at that
 cycle's ``localTime``, and slot 1 starts 2 fifths later. Bit ``i`` of a PMA
 word (either direction) is on the line ``i`` line bits after the cycle's
 ``localTime``, with 33 line bits to a fifth and 165 to a TQ.
@@ -331,7 +332,8 @@ The OLT places a unicast grant at an arrival time ``A`` and sends start
 ``A - RTT``. The window's expected delimiter arrival is
 ``A + LASER_ON + SYNC_TIME`` and the window ends at ``A + length``. A
 discovery grant is sent with start ``A`` and its window ends at
-``A + length + 12500`` because the ONU's RTT is not known yet.
+``A + length + 12512`` because the ONU's RTT is not known yet. The 12,512 TQ
+cover the longest fiber round trip (12,500 TQ), Lds and rounding.
 
 Burst framing
 ~~~~~~~~~~~~~
@@ -777,8 +779,8 @@ Numbers
      - 64 blocks, high-water mark at most 48
    * - upstream decoder latency
      - fixed, under 80 cycles (the measured figure is printed by the tests)
-   * - maximum RTT
-     - 12,500 TQ
+   * - maximum fiber round trip (20 km)
+     - 12,500 TQ, so at most 12,509 TQ of RTT with Lds
    * - RTT field
      - 16 bits, TQ
    * - arrival tolerance default

@@ -31,8 +31,9 @@ Common rules
 bat_time
 --------
 
-``o_now`` is a register. In the first cycle after ``i_rst_n`` is released it is
-zero with fraction zero, and every later cycle adds 4 fifths. The fraction
+``o_now`` is a register. It is zero, with fraction zero, in the cycle that ends
+with the first clock edge at which ``i_rst_n`` is sampled high, and each edge
+after that adds 4 fifths. ``o_sweep_addr`` is zero in that same cycle. The fraction
 therefore runs 0, 4, 3, 2, 1 and ``tq`` advances by 0, 1, 1, 1, 1. The
 package functions ``time_add``, ``time_round``, ``ltime_round`` and ``tq_diff``
 are the only time arithmetic in the design. Every comparison of two times is a
@@ -290,7 +291,7 @@ bat_grant
 bat_grant takes requests from bat_disc first, then the allocator, then the host
 FIFO, and places each at ``A = max(next_free, now + GATE_LEAD + RTT + 200)``
 (RTT zero for discovery). 200 TQ bounds the GATE queue's drain time. The window
-ends at ``A + len`` (``A + len + 12500`` for discovery) and ``next_free``
+ends at ``A + len`` (``A + len + 12512`` for discovery) and ``next_free``
 becomes that end plus ``LASER_OFF + GUARD``. Whenever ``next_free`` falls
 behind ``now`` it is moved up to ``now``, so a stale value never looks like a
 future time after a long idle period. Requests with ``last`` clear are grouped,

@@ -53,7 +53,7 @@ module bat_grant
 );
 
   localparam tq_t DRAIN_TQ = 32'd200;  // GATE queue drain bound
-  localparam tq_t DISC_SPAN_TQ = 32'd12500;  // maximum RTT added to a discovery window
+  localparam tq_t DISC_SPAN_TQ = 32'd12512;  // longest RTT with Lds and rounding
   localparam int GROUP_WAIT = 8;  // cycles an open GATE group waits for its next request
   localparam int IDX_W = $clog2(WIN_LIST_DEPTH);
   localparam int CNT_W = $clog2(WIN_LIST_DEPTH + 1);

@@ -6,7 +6,7 @@ module tb_grant;
   localparam int GROUP_WAIT = 8;
   localparam int LIST_DEPTH = WIN_LIST_DEPTH;
   localparam longint DRAIN_TQ = 200;
-  localparam longint DISC_SPAN_TQ = 12500;
+  localparam longint DISC_SPAN_TQ = 12512;
   localparam int HOST_ACK_MAX = 6;
 
   typedef enum int {
