@@ -405,7 +405,9 @@ Upstream burst reception
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A burst is accepted when its delimiter's arrival is within ``WIN_TOL`` TQ of a
-window's expected delimiter arrival. A discovery window accepts any delimiter
+window's expected delimiter arrival, measured to the line bit with both ends
+included (``|arrival - expected| <= 165 WIN_TOL`` line bits). An end delimiter
+that ends exactly at the window end plus ``WIN_TOL`` does not cut the burst. A discovery window accepts any delimiter
 from its start less ``WIN_TOL`` to its end plus ``WIN_TOL``, and any number of
 them. A delimiter outside every window is an unexpected burst: it is discarded
 and counted. A unicast window that ends (``localTime`` past its end plus

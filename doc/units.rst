@@ -160,7 +160,8 @@ Special cases are settled as follows:
 - A second delimiter in a unicast window, or one in a cancelled window, is
   unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
   Delimiters during the sweep are ignored.
-- Signal detect that falls inside an open discovery window with no delimiter
+- ``EV_COLLISION`` is counted here. Signal detect that falls inside an open
+  discovery window with no delimiter
   seen while it was high counts a collision.
 - The receiver reset is pulsed once per window, cancelled windows included,
   and skipped when that window's delimiter has already arrived.

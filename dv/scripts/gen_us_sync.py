@@ -1,0 +1,645 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import random
+
+import numpy as np
+
+BLK = 66
+WORD = 132
+BITS_PER_TQ = 165
+BITS_PER_FIFTH = 33
+CW_DATA = 27
+CW_PAR = 4
+SWEEP_CYCLES = 256
+DISC_SPAN = 12500  # a discovery window also covers the largest RTT
+
+# Line patterns, bit 0 first
+BURST_DELIM = 0x3_522B_AA45_E99C_7E50
+BURST_END_DELIM = 0x2_2CE3_79BB_167C_A406
+SYNC_PATTERN = 0x1_5555_5555_5555_5555
+PARITY_HEADERS = (0b00, 0b11, 0b11, 0b00)
+
+BK_DATA, BK_LAST_DATA, BK_PARITY = 0, 1, 2
+EV_BURST_OK = 10
+EV_BURST_MISSED = 11
+EV_BURST_UNEXPECTED = 12
+EV_BURST_CUT = 13
+EV_BURST_DEREG = 14
+EV_COLLISION = 15
+BURST_EVENTS = (EV_BURST_OK, EV_BURST_MISSED, EV_BURST_UNEXPECTED, EV_BURST_CUT, EV_BURST_DEREG, EV_COLLISION)
+
+# Slack in cycles for events whose exact cycle the specification leaves open
+EVENT_SLACK = 64
+OUTPUT_SLACK = 120
+
+DEFAULT_CFG = {
+    "laser_on": 32,
+    "laser_off": 32,
+    "sync_time": 50,
+    "guard": 4,
+    "win_tol": 2,
+    "bd_tol": 4,
+    "gate_lead": 625,
+    "disc_period": 1_000_000,
+    "disc_len": 200,
+    "onu_timeout": 3_125_000,
+    "ack_len": 100,
+    "rx_reset_lead": 16,
+    "us_seed": (1 << 58) - 1,
+}
+
+# Short burst overheads keep the delimiter and tolerance tests quick
+SHORT_CFG = {"laser_on": 4, "sync_time": 6, "laser_off": 16, "guard": 4, "rx_reset_lead": 8}
+
+# Windows packed as close as placement allows: LASER_OFF + GUARD is twice the largest tolerance used, and the
+# receiver reset falls at least 2 TQ after the latest end of the burst before
+TIGHT_CFG = {"laser_off": 6, "guard": 2, "rx_reset_lead": 2}
+
+
+def to_bits(value, count=BLK):
+    raw = np.frombuffer(value.to_bytes((count + 7) // 8, "little"), dtype=np.uint8)
+    return np.unpackbits(raw, bitorder="little")[:count]
+
+
+def flip(value, count, rng, width=BLK):
+    for position in rng.sample(range(width), count):
+        value ^= 1 << position
+    return value
+
+
+def grant_blocks(data_blocks):
+    codewords = -(-data_blocks // CW_DATA)
+    return data_blocks + CW_PAR * codewords + 2
+
+
+def random_data_block(rng):
+    return (0b10 if rng.random() < 0.75 else 0b01) | (rng.getrandbits(64) << 2)
+
+
+def codeword_lengths(data_blocks):
+    lengths = [CW_DATA] * (data_blocks // CW_DATA)
+    if data_blocks % CW_DATA:
+        lengths.append(data_blocks % CW_DATA)
+    return lengths
+
+
+def positional_kind(index):
+    position = index % (CW_DATA + CW_PAR)
+    if position < CW_DATA - 1:
+        return BK_DATA, position == 0
+    if position == CW_DATA - 1:
+        return BK_LAST_DATA, False
+    return BK_PARITY, False
+
+
+class Line:
+    """Builds the received bit stream, the stimulus commands and the expected outcome."""
+
+    def __init__(self, args, rng):
+        self.rng = rng
+        self.cfg = dict(DEFAULT_CFG)
+        if args.short:
+            self.cfg.update(SHORT_CFG)
+        self.tight = args.tight
+        if args.tight:
+            self.cfg.update(TIGHT_CFG)
+        self.cfg["us_seed"] = rng.getrandbits(58)
+        self.time_start = args.time_start
+        self.writes = []
+        self.sd_ranges = []
+        self.commands = []
+        self.resets = []
+        self.expect = []
+        self.tol_zones = []  # (first bit, last bit, bd_tol) in force
+        self.found_bd = set()  # bits where a delimiter must be found
+        self.ebd_checks = []  # (first block bit, blocks, bd_tol) that must not read as an end delimiter
+        self.windows = 0
+        self.last_append = 0
+        self.segment_start = 0
+        self.origin = -self.time_start * BITS_PER_TQ
+        self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 200
+        self.end_bit = 0
+        self.counts = {}
+        self.command(0, "G " + " ".join(f"{k}={v:x}" for k, v in self.cfg.items()))
+        self.tol_start = 0
+        self.tol_value = self.cfg["bd_tol"]
+
+    # TIME
+
+    def bit_at(self, tq):
+        return self.origin + tq * BITS_PER_TQ
+
+    def cycle_reaching(self, tq):
+        """First cycle whose localTime is at or past tq."""
+        fifths = 5 * (tq - self.time_start)
+        return self.segment_start + max(0, -(-fifths // 4))
+
+    def cycle_past(self, tq):
+        """First cycle whose localTime is strictly past tq."""
+        fifths = 5 * (tq - self.time_start)
+        return self.segment_start + fifths // 4 + 1
+
+    @staticmethod
+    def cycle_of(bit):
+        return bit // WORD
+
+    def arrival(self, bit):
+        bits = bit - self.origin
+        tq = bits // BITS_PER_TQ
+        rem = bits % BITS_PER_TQ
+        return tq % (1 << 32), rem // BITS_PER_FIFTH, rem % BITS_PER_FIFTH
+
+    # OUTPUT RECORDS
+
+    def command(self, cycle, text):
+        self.commands.append((cycle, len(self.commands), text))
+
+    def event(self, kind, lo, hi):
+        self.expect.append(("E", lo, f"E {kind} {lo} {hi}"))
+        self.counts[kind] = self.counts.get(kind, 0) + 1
+
+    def ignore(self, kinds, lo, hi):
+        for kind in kinds:
+            self.expect.append(("I", lo, f"I {kind} {lo} {hi}"))
+
+    def ignore_output(self, lo, hi):
+        self.expect.append(("O", lo, f"O {lo} {hi}"))
+
+    def set_cfg(self, cycle, **values):
+        for key, value in values.items():
+            self.cfg[key] = value
+        self.command(cycle, "G " + " ".join(f"{k}={v:x}" for k, v in values.items()))
+
+    def quiet_change(self, **values):
+        """Changes the configuration between windows, with no window in the list."""
+        self.gap(100)
+        bit = self.bit_at(self.cursor - 60)
+        cycle = self.cycle_of(bit)
+        self.set_cfg(cycle, **values)
+        self.last_append = cycle + 1
+        return bit
+
+    def set_bd_tol(self, tol):
+        bit = self.quiet_change(bd_tol=tol)
+        self.tol_zones.append((self.tol_start, bit, self.tol_value))
+        self.tol_start = bit
+        self.tol_value = tol
+
+    def set_active(self, cycle, llid, active):
+        self.command(cycle, f"A {llid:x} {int(active)}")
+
+    # WINDOWS
+
+    def window(self, length, llid, disc=False, cancelled=False, gap=0, lead=None):
+        cfg = self.cfg
+        start = self.cursor + gap
+        bd = start + cfg["laser_on"] + cfg["sync_time"]
+        stop = start + length + (DISC_SPAN if disc else 0)
+        # bat_grant appends a window some hundreds of TQ before its start
+        lead = lead or self.rng.randrange(60, 600)
+        append = max(self.last_append, self.cycle_reaching(start - lead), self.segment_start + SWEEP_CYCLES)
+        assert append < self.cycle_reaching(start - cfg["rx_reset_lead"]) - 20
+        self.last_append = append
+        index = self.windows
+        self.windows += 1
+        self.command(
+            append,
+            f"W {start % (1 << 32):x} {bd % (1 << 32):x} {stop % (1 << 32):x} {llid:x} {int(disc)} {int(cancelled)}",
+        )
+        pulse = self.cycle_reaching(start - cfg["rx_reset_lead"])
+        self.expect.append(("P", pulse, f"P {pulse}"))
+        self.cursor = stop + cfg["laser_off"] + cfg["guard"]
+        return {"index": index, "start": start, "bd": bd, "stop": stop, "llid": llid, "disc": disc, "append": append}
+
+    def close_cycle(self, window):
+        return self.cycle_past(window["stop"] + self.cfg["win_tol"])
+
+    def missed(self, window):
+        lo = self.close_cycle(window) - 1
+        self.event(EV_BURST_MISSED, lo, lo + EVENT_SLACK)
+        self.expect.append(("M", lo, f"M {window['llid']:x} {lo} {lo + EVENT_SLACK}"))
+
+    def gap(self, tq):
+        self.cursor += tq
+
+    def noise(self, first, last):
+        count = last - first
+        raw = np.frombuffer(self.rng.randbytes(count // 8 + 1), dtype=np.uint8)
+        self.writes.append((first, np.unpackbits(raw, bitorder="little")[:count].copy()))
+
+    # BURSTS
+
+    def lay(self, bit, value, count=BLK):
+        self.writes.append((bit, to_bits(value, count)))
+        self.end_bit = max(self.end_bit, bit + count)
+
+    def burst(self, bd_bit, data_blocks, bd_errors=0, ebd_errors=0, sd_tail=None):
+        """Lays one burst with its delimiter at bd_bit. Returns its blocks as they must leave."""
+        cfg = self.cfg
+        rng = self.rng
+        sync_bits = cfg["sync_time"] * BITS_PER_TQ
+        laser_bits = cfg["laser_on"] * BITS_PER_TQ
+        sync_blocks = sync_bits // BLK
+        for n in range(sync_blocks):
+            self.lay(bd_bit - (sync_blocks - n) * BLK, SYNC_PATTERN)
+        self.lay(bd_bit, flip(BURST_DELIM, bd_errors, rng))
+
+        blocks = []
+        at = bd_bit + BLK
+        for length in codeword_lengths(data_blocks):
+            for n in range(length):
+                block = random_data_block(rng)
+                kind = BK_LAST_DATA if n == length - 1 else BK_DATA
+                blocks.append([block, kind, n == 0, False, False, at])
+                self.lay(at, block)
+                at += BLK
+            for q in range(CW_PAR):
+                block = PARITY_HEADERS[q] | (rng.getrandbits(64) << 2)
+                blocks.append([block, BK_PARITY, False, False, False, at])
+                self.lay(at, block)
+                at += BLK
+        blocks[0][3] = True
+        blocks[-1][4] = True
+        self.lay(at, flip(BURST_END_DELIM, ebd_errors, rng))
+        end = at + BLK
+        tail = sd_tail if sd_tail is not None else rng.randrange(0, cfg["laser_off"] * BITS_PER_TQ // 2 + 1)
+        self.sd_ranges.append((bd_bit - sync_bits - laser_bits, end + tail))
+        return {"bd_bit": bd_bit, "blocks": blocks, "end": end, "data_blocks": data_blocks}
+
+    def expect_burst(self, window, burst, cut_at=None):
+        """Records a burst that must leave with its tag, or, with cut_at, leave cut at that bit."""
+        bd_bit = burst["bd_bit"]
+        tq, fifth, lbit = self.arrival(bd_bit)
+        first_done = self.cycle_of(bd_bit + 2 * BLK - 1)
+        lo, hi = first_done, first_done + OUTPUT_SLACK
+        blocks = burst["blocks"]
+        if cut_at is None:
+            low = high = len(blocks)
+            self.found_bd.add(bd_bit)
+            self.ebd_checks.append((bd_bit + BLK, len(blocks)))
+            done = self.cycle_of(burst["end"] - 1)
+            self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), done + EVENT_SLACK)
+        else:
+            # Without an end delimiter the blocks run on past the burst until the cut, kinds by position
+            count = (cut_at - bd_bit - BLK) // BLK
+            blocks = []
+            for index in range(count + 8):
+                at = bd_bit + BLK * (index + 1)
+                kind, start = positional_kind(index)
+                blocks.append([None, kind, start, index == 0, False, at])
+            low, high = count - 6, count + 1
+            self.found_bd.add(bd_bit)
+            self.ebd_checks.append((bd_bit + BLK, count + 8))
+            close = self.close_cycle(window)
+            self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), close + EVENT_SLACK)
+            self.event(EV_BURST_CUT, close - 1, close + EVENT_SLACK)
+        header = (
+            f"S {lo} {hi} {low} {high} {int(cut_at is not None)} {window['llid']:x} {int(window['disc'])} "
+            f"{tq:x} {fifth} {lbit} {self.cfg['us_seed']:x} {len(blocks)}"
+        )
+        self.expect.append(("S", lo, header, blocks))
+
+    # RESET
+
+    def reset(self, cycle, length=3):
+        self.resets.append((cycle, length))
+        self.segment_start = cycle + length
+        self.origin = self.segment_start * WORD - self.time_start * BITS_PER_TQ
+        self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 120
+        self.last_append = 0
+
+
+# SCENARIOS
+
+
+def unicast_offset(line, window, rng, target=None, edge=None):
+    """Delimiter bit for a burst landing within the tolerance of its window."""
+    expected = line.bit_at(window["bd"])
+    span = line.cfg["win_tol"] * BITS_PER_TQ
+    if edge is not None:
+        return expected + edge
+    candidates = range(expected - span, expected + span + 1)
+    if target is not None:
+        candidates = [bit for bit in candidates if bit % WORD == target]
+    return rng.choice(list(candidates))
+
+
+def window_length(line, data_blocks):
+    cfg = line.cfg
+    return cfg["laser_on"] + cfg["sync_time"] + -(-2 * grant_blocks(data_blocks) // 5)
+
+
+def normal(line, rng, llid, data_blocks=None, target=None, edge=None, ebd_errors=None):
+    data_blocks = data_blocks or rng.choice([1, 2, 5, 13, 26, 27, 28, 40, 54, 55, 81])
+    window = line.window(window_length(line, data_blocks), llid, gap=0 if line.tight else rng.randrange(0, 30))
+    bd_bit = unicast_offset(line, window, rng, target, edge)
+    tol = line.cfg["bd_tol"]
+    burst = line.burst(bd_bit, data_blocks, tol if target is not None else rng.randrange(tol + 1),
+                       rng.randrange(tol + 1) if ebd_errors is None else ebd_errors)
+    line.expect_burst(window, burst)
+    return window, burst
+
+
+def lost_delimiter(line, rng, llid, target):
+    """One error more than tolerated: nothing is found and the window is missed."""
+    data_blocks = rng.choice([1, 9, 30])
+    window = line.window(window_length(line, data_blocks), llid, gap=rng.randrange(0, 30))
+    bd_bit = unicast_offset(line, window, rng, target)
+    burst = line.burst(bd_bit, data_blocks, line.cfg["bd_tol"] + 1, 0)
+    line.missed(window)
+    # whether signal detect alone counts in a unicast window is left open
+    line.ignore([EV_COLLISION], line.cycle_of(bd_bit - 2000), line.close_cycle(window) + EVENT_SLACK)
+    return burst
+
+
+def plan_delim(line, rng, args):
+    llid = 0
+    for tol in (0, 4, 8):
+        line.set_bd_tol(tol)
+        line.gap(40)
+        offsets = list(range(WORD))
+        rng.shuffle(offsets)
+        for target in offsets:
+            normal(line, rng, llid, rng.choice([1, 2, 3, 14, 27, 29]), target=target)
+            llid = (llid + 1) % 256
+        for target in rng.sample(range(WORD), 12):
+            lost_delimiter(line, rng, llid, target)
+            llid = (llid + 1) % 256
+        # the end delimiter at the tolerance and one past it
+        normal(line, rng, llid, 4, ebd_errors=tol)
+        window = line.window(window_length(line, 4), llid)
+        burst = line.burst(unicast_offset(line, window, rng), 4, 0, tol + 1)
+        line.expect_burst(window, burst, cut_at=line.bit_at(window["stop"] + line.cfg["win_tol"]))
+    line.set_bd_tol(4)
+
+
+def plan_tolerance(line, rng, args):
+    # data block counts whose line blocks D + 4C + 2 fall in every class mod 5, one and two codewords
+    counts = {}
+    for data_blocks in list(range(1, 27)) + list(range(28, 54)):
+        group = counts.setdefault(grant_blocks(data_blocks) % 5, [])
+        if len(group) < 2 and (not group or (group[0] < CW_DATA) != (data_blocks < CW_DATA)):
+            group.append(data_blocks)
+    llid = 7
+    for tol in (2, 1, 4):
+        line.quiet_change(win_tol=tol)
+        span = tol * BITS_PER_TQ
+        for residue in range(5):
+            for data_blocks in counts[residue]:
+                for edge in (-span, span, -span + rng.randrange(1, 60), span - rng.randrange(1, 60)):
+                    normal(line, rng, llid, data_blocks, edge=edge)
+        # one bit past the tolerance on either side
+        for edge in (span + 1, -span - 1):
+            for data_blocks in (4, 5):
+                window = line.window(window_length(line, data_blocks), llid, gap=5)
+                bd_bit = unicast_offset(line, window, rng, edge=edge)
+                burst = line.burst(bd_bit, data_blocks, rng.randrange(3), 0)
+                line.found_bd.add(bd_bit)
+                line.event(EV_BURST_UNEXPECTED, line.cycle_of(bd_bit + BLK - 1),
+                           line.cycle_of(burst["end"]) + EVENT_SLACK)
+                line.missed(window)
+    line.quiet_change(win_tol=2)
+
+
+def plan_windows(line, rng, args):
+    cfg = line.cfg
+    tol = cfg["win_tol"]
+
+    for llid in (3, 4, 5):
+        normal(line, rng, llid)
+
+    # missed window
+    window = line.window(window_length(line, 10), 0x21)
+    line.missed(window)
+    normal(line, rng, 0x22)
+
+    # cancelled from the start, and cancelled while waiting in the list
+    line.window(window_length(line, 10), 0x23, cancelled=True)
+    # the GATE is cancelled as it would leave, at least GATE_LEAD ahead of the start
+    window = line.window(window_length(line, 10), 0x24, lead=cfg["gate_lead"] + 300, gap=1000)
+    flip_at = rng.randrange(window["append"] + 1, line.cycle_reaching(window["start"] - cfg["gate_lead"]))
+    line.command(flip_at, f"X {window['index']}")
+    normal(line, rng, 0x25)
+
+    # unexpected burst in the gap between two windows
+    line.gap(400)
+    bd_bit = line.bit_at(line.cursor - 300) + rng.randrange(BITS_PER_TQ)
+    burst = line.burst(bd_bit, 12, 0, 0)
+    line.found_bd.add(bd_bit)
+    line.event(EV_BURST_UNEXPECTED, line.cycle_of(bd_bit + BLK - 1), line.cycle_of(burst["end"]) + EVENT_SLACK)
+    normal(line, rng, 0x26)
+
+    # cut: the end delimiter is lost, and a burst that runs past its grant
+    window = line.window(window_length(line, 20), 0x27)
+    burst = line.burst(unicast_offset(line, window, rng), 20, 0, cfg["bd_tol"] + 3)
+    line.expect_burst(window, burst, cut_at=line.bit_at(window["stop"] + tol))
+    window = line.window(window_length(line, 20), 0x28)
+    line.gap(40)
+    burst = line.burst(unicast_offset(line, window, rng), 40, 0, 0)
+    line.expect_burst(window, burst, cut_at=line.bit_at(window["stop"] + tol))
+
+    # burst in the window of an LLID that is not active
+    window = line.window(window_length(line, 8), 0x29)
+    line.set_active(window["append"], 0x29, False)
+    burst = line.burst(unicast_offset(line, window, rng), 8, 0, 0)
+    line.found_bd.add(burst["bd_bit"])
+    line.event(EV_BURST_DEREG, line.cycle_of(burst["bd_bit"] + BLK - 1), line.cycle_of(burst["end"]) + EVENT_SLACK)
+    line.set_active(line.close_cycle(window) + 10, 0x29, True)
+    normal(line, rng, 0x2A)
+    normal(line, rng, 0x29)
+
+    # discovery window with several bursts; its LLID field is not an active LLID
+    line.set_active(line.cycle_reaching(line.cursor - 700), 0x00, False)
+    window = line.window(cfg["disc_len"], 0x00, disc=True, gap=150)
+    spacing = (cfg["laser_on"] + cfg["sync_time"] + 40 + cfg["laser_off"] + cfg["guard"]) * BITS_PER_TQ
+    first = line.bit_at(window["start"] - tol) + 7
+    for n, data_blocks in enumerate((3, 30, 8)):
+        burst = line.burst(first + n * spacing + rng.randrange(500), data_blocks, rng.randrange(cfg["bd_tol"] + 1), 0)
+        line.expect_burst(window, burst)
+    late = line.bit_at(window["stop"]) - spacing
+    burst = line.burst(late, 2, 0, 0)
+    line.expect_burst(window, burst)
+
+    # discovery window that stays empty
+    line.window(cfg["disc_len"], 0x00, disc=True)
+
+    # collision: a second burst starts inside the first and drowns the rest of it
+    window = line.window(cfg["disc_len"], 0x00, disc=True)
+    first = line.bit_at(window["bd"] + 500) + rng.randrange(BITS_PER_TQ)
+    burst = line.burst(first, 300, 0, 0)
+    overlap = first + BLK * 20 + rng.randrange(BLK)
+    second = overlap + (cfg["laser_on"] + cfg["sync_time"]) * BITS_PER_TQ
+    assert second + BLK < burst["end"]
+    later = line.burst(second, 10, 0, 0)
+    line.noise(later["end"], burst["end"] + BLK)
+    close = line.close_cycle(window)
+    lo = line.cycle_of(first - 10)
+    line.ignore([EV_BURST_OK, EV_BURST_CUT, EV_BURST_UNEXPECTED], lo, close + EVENT_SLACK)
+    line.ignore_output(lo, close + EVENT_SLACK)
+    line.event(EV_COLLISION, line.cycle_of(second), close + EVENT_SLACK)
+    line.found_bd.add(first)
+    line.found_bd.add(second)
+
+    # collision: signal detect with no delimiter
+    window = line.window(cfg["disc_len"], 0x00, disc=True)
+    start = line.bit_at(window["bd"] + 900)
+    line.burst(start, 15, 20, 20)
+    line.event(EV_COLLISION, line.cycle_of(start - (cfg["laser_on"] + cfg["sync_time"]) * BITS_PER_TQ),
+               line.close_cycle(window) + EVENT_SLACK)
+    line.set_active(line.cycle_reaching(line.cursor), 0x00, True)
+
+    for llid in (0x30, 0x31):
+        normal(line, rng, llid)
+
+    # reset in the middle of a burst, then traffic again
+    window = line.window(window_length(line, 150), 0x32)
+    burst = line.burst(unicast_offset(line, window, rng), 150, 0, 0)
+    reset_cycle = line.cycle_of(burst["bd_bit"]) + rng.randrange(30, 60)
+    lo = line.cycle_of(burst["bd_bit"]) - 4
+    line.ignore(BURST_EVENTS, lo, reset_cycle + 4)
+    line.ignore_output(lo, reset_cycle + 4)
+    line.expect = [item for item in line.expect if not (item[0] == "P" and item[1] > reset_cycle)]
+    line.found_bd.add(burst["bd_bit"])
+    line.end_bit = (reset_cycle + 3) * WORD
+    line.writes = [(bit, bits) for bit, bits in line.writes if bit + len(bits) <= reset_cycle * WORD]
+    line.sd_ranges = [(lo_bit, min(hi_bit, reset_cycle * WORD)) for lo_bit, hi_bit in line.sd_ranges]
+    line.reset(reset_cycle)
+    for llid in (0x40, 0x41, 0x42):
+        normal(line, rng, llid)
+    window = line.window(window_length(line, 10), 0x43)
+    line.missed(window)
+
+
+PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows}
+
+
+# CHECKS
+
+
+def distances(line_bits, pattern):
+    ref = to_bits(pattern)
+    count = len(line_bits) - BLK + 1
+    result = np.zeros(count, dtype=np.uint8)
+    for j in range(BLK):
+        result += line_bits[j : j + count] != ref[j]
+    return result
+
+
+def check_line(line, bits):
+    """The only delimiters within tolerance must be those the test lays on purpose."""
+    zones = line.tol_zones + [(line.tol_start, len(bits), line.tol_value)]
+    bd = distances(bits, BURST_DELIM)
+    tolerance = np.zeros(len(bd), dtype=np.uint8)
+    for first, last, tol in zones:
+        tolerance[max(0, first) : max(0, min(len(bd), last))] = tol
+    hits = set(int(bit) for bit in np.nonzero(bd <= tolerance)[0])
+    stray = hits - line.found_bd
+    assert not stray, f"stray delimiters at line bits {sorted(stray)[:5]}"
+    missing = line.found_bd - hits
+    assert not missing, f"delimiters not within tolerance at {sorted(missing)[:5]}"
+
+    ebd = distances(bits, BURST_END_DELIM)
+    for first, blocks in line.ebd_checks:
+        for index in range(blocks):
+            at = first + index * BLK
+            if at < len(ebd):
+                assert ebd[at] > tolerance[at], f"a block at line bit {at} reads as an end delimiter"
+
+
+def build(line, rng, pad_cycles):
+    cycles = line.cycle_of(line.end_bit) + pad_cycles
+    total = cycles * WORD
+    bits = np.frombuffer(rng.randbytes(total // 8 + 1), dtype=np.uint8)
+    bits = np.unpackbits(bits, bitorder="little")[:total].copy()
+    for bit, values in line.writes:
+        bits[bit : bit + len(values)] = values
+    sd = np.zeros(cycles, dtype=np.uint8)
+    for first, last in line.sd_ranges:
+        sd[max(0, first // WORD) : min(cycles, (last + WORD - 1) // WORD)] = 1
+    return cycles, bits, sd
+
+
+def fill_blocks(line, bits):
+    """Cut bursts run on into whatever the line holds, so their blocks are read back from it."""
+    for item in line.expect:
+        if item[0] != "S":
+            continue
+        for block in item[3]:
+            if block[0] is None:
+                at = block[5]
+                value = 0
+                for i, bit in enumerate(bits[at : at + BLK]):
+                    value |= int(bit) << i
+                block[0] = value
+
+
+def write(folder, line, cycles, bits, sd, mode):
+    resets = {}
+    for cycle, length in line.resets:
+        for n in range(length):
+            resets[cycle + n] = True
+    segment_starts = [0] + [cycle + length for cycle, length in line.resets]
+
+    commands = sorted(line.commands)
+    words = np.packbits(np.concatenate([bits.reshape(cycles, WORD), np.zeros((cycles, 4), dtype=np.uint8)], axis=1),
+                        axis=1, bitorder="little")
+    with open(os.path.join(folder, "stim.txt"), "w") as out:
+        index = 0
+        segment = 0
+        for cycle in range(cycles):
+            while index < len(commands) and commands[index][0] <= cycle:
+                out.write(commands[index][2] + "\n")
+                index += 1
+            while segment + 1 < len(segment_starts) and segment_starts[segment + 1] <= cycle:
+                segment += 1
+            if cycle in resets:
+                out.write(f"L 0 0 {sd[cycle]} 0 0 {int.from_bytes(words[cycle].tobytes(), 'little'):033x}\n")
+                continue
+            local = cycle - segment_starts[segment]
+            fifths = 5 * line.time_start + 4 * local
+            tq = (fifths // 5) % (1 << 32)
+            sweep = int(local < SWEEP_CYCLES)
+            word = int.from_bytes(words[cycle].tobytes(), "little")
+            out.write(f"L 1 {sweep} {sd[cycle]} {tq:08x} {fifths % 5} {word:033x}\n")
+        out.write("Q\n")
+
+    with open(os.path.join(folder, "expect.txt"), "w") as out:
+        out.write(f"N {mode} {cycles}\n")
+        for cycle, length in line.resets:
+            out.write(f"R {cycle} {length}\n")
+        for item in sorted(line.expect, key=lambda item: (item[1], item[0])):
+            out.write(item[2] + "\n")
+            if item[0] == "S":
+                for block, kind, cw_start, burst_start, burst_end, at in item[3]:
+                    flags = (int(cw_start) << 2) | (int(burst_start) << 1) | int(burst_end)
+                    out.write(f"K {block:017x} {kind} {flags} {(at + BLK - 1) // WORD}\n")
+        out.write("Q\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mode", choices=sorted(PLANS), required=True)
+    parser.add_argument("--short", action="store_true", help="short laser and sync times")
+    parser.add_argument("--tight", action="store_true", help="windows packed at the placement minimum")
+    parser.add_argument("--time-start", type=lambda text: int(text, 0), default=0, help="localTime after reset, TQ")
+    args = parser.parse_args()
+    rng = random.Random(args.seed * 104729 + sorted(PLANS).index(args.mode))
+
+    line = Line(args, rng)
+    PLANS[args.mode](line, rng, args)
+    line.gap(100)
+    end = line.cycle_reaching(line.cursor) + 200
+    line.end_bit = max(line.end_bit, end * WORD)
+    cycles, bits, sd = build(line, rng, 8)
+    check_line(line, bits)
+    fill_blocks(line, bits)
+    write(args.out, line, cycles, bits, sd, args.mode)
+    counts = ", ".join(f"{kind}:{count}" for kind, count in sorted(line.counts.items()))
+    print(f"{args.mode}: {cycles} cycles, {line.windows} windows, events {counts}")
+
+
+if __name__ == "__main__":
+    main()
