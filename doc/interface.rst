@@ -160,7 +160,8 @@ discarded and counted (``DS_RESET_DISCARD``, once per frame) up to and including
 the first beat with TLAST, because a client that was not reset may be in the
 middle of a frame. A client that sees ``i_rst_n`` asserted must discard any
 upstream frame it has received without TLAST. Discovery stays closed for
-``ONU_TIMEOUT`` after the sweep, and no LLID is handed out in that time,
+``ONU_TIMEOUT`` plus 6,400 TQ after the sweep, and no LLID is handed out in
+that time,
 because ONUs keep their LLIDs through the OLT's reset until their own timeout.
 
 ``i_presetn`` resets only the APB slave's protocol state: an access in progress

@@ -244,7 +244,9 @@ rules:
 
 - A discovery window is requested every ``DISC_PERIOD`` while ``DISC_EN`` is
   set and ``o_disc_hold`` is low. ``o_disc_hold`` is high for ``ONU_TIMEOUT``
-  after the sweep.
+  plus 6,400 TQ after the sweep. The 6,400 TQ cover the longest one-way delay
+  with Lds, because a GATE sent just before the reset can still restart an
+  ONU's timer when it lands.
 - The REGISTER_ACK grant (length ``ACK_LEN``) is requested only after
   ``i_reg_sent_valid`` for that LLID's REGISTER. ``i_place_valid`` reports the
   placed window. With no REGISTER_ACK by the window's end plus 1,000 TQ the
@@ -253,7 +255,8 @@ rules:
   every REPORT's RTT is written to the RTT RAM through ``o_rtt_wr`` so that
   windows placed later follow a drifting fiber.
 - Deregistration sends a REGISTER with the deregister flag and puts the LLID in
-  quarantine until ``now + max(i_horizon, ONU_TIMEOUT)``. An LLID is released
+  quarantine until ``now + max(i_horizon, ONU_TIMEOUT) + 6400``, for the same
+  reason. An LLID is released
   only after its deregister REGISTER has been queued.
 - An MPCP timeout deregisters an LLID between ``ONU_TIMEOUT`` and
   ``ONU_TIMEOUT`` + 13,200 TQ after its last MPCPDU. A missing REGISTER_ACK

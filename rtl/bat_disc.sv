@@ -202,8 +202,10 @@ module bat_disc
   assign now_unit = i_now.tq[UNIT_LSB+:UNIT_W];
   assign timeout = i_cfg.onu_timeout > TIMEOUT_MAX ? TIMEOUT_MAX : i_cfg.onu_timeout;
   assign timeout_units = unit_t'(timeout >> UNIT_LSB);
-  assign quar_delay = i_horizon > timeout ? (i_horizon > TIMEOUT_MAX ? TIMEOUT_MAX : i_horizon)
-      : timeout;
+  // A GATE sent just before the deregistration restarts the ONU's timer when it
+  // lands, so quarantine also covers the longest one-way delay.
+  assign quar_delay = (i_horizon > timeout ? (i_horizon > TIMEOUT_MAX ? TIMEOUT_MAX : i_horizon)
+      : timeout) + tq_t'(ONU_DELAY_MAX_TQ);
   assign release_unit = unit_t'((i_now.tq + quar_delay) >> UNIT_LSB) + 1'b1;
 
   // MESSAGE FIFO

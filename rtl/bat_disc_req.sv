@@ -78,8 +78,10 @@ module bat_disc_req
   logic [UNIT_W-1:0] deadline_r;
 
   // RESET HOLD
-  // Discovery stays closed for ONU_TIMEOUT after the sweep. The live register
-  // value is compared, so a timeout written during the hold still applies.
+  // Discovery stays closed for ONU_TIMEOUT after the sweep, plus the longest
+  // one-way delay, because the last GATE sent before the reset can still reach
+  // an ONU and restart its timer. The live register value is compared, so a
+  // timeout written during the hold still applies.
   assign hold_elapsed = i_now.tq - hold_start_r;
 
   always_ff @(posedge i_clk) begin
@@ -91,7 +93,7 @@ module bat_disc_req
       if (!hold_started_r) begin
         hold_started_r <= 1'b1;
         hold_start_r   <= i_now.tq;
-      end else if (hold_r && hold_elapsed >= i_cfg.onu_timeout) begin
+      end else if (hold_r && hold_elapsed >= i_cfg.onu_timeout + tq_t'(ONU_DELAY_MAX_TQ)) begin
         hold_r <= 1'b0;
       end
     end

@@ -88,6 +88,7 @@ package bat_pkg;
   localparam int BITS_PER_TQ = 165;
   localparam int L_DS_CYCLES = 10;  // ds_mac output to PMA transmit pins
   localparam int L_DS_TQ = 8;
+  localparam int ONU_DELAY_MAX_TQ = 6400;  // one-way fiber delay at 20 km with Lds, rounded up
 
   typedef logic [31:0] tq_t;
   typedef logic [2:0] fifth_t;

@@ -370,6 +370,7 @@ module tb_disc;
     longint seed;
     logic [31:0] data;
     longint t0, t1, td;
+    longint last_sent, last_taken;
     longint last_report[4];
     int free_left;
 
@@ -486,9 +487,9 @@ module tb_disc;
       send(MSG_REPORT, 8'd2, 1'b0, onu_mac(2), '0, '0, 16'd202);
       host_read(8'd1, 2'd3, data);
       drop_disc_reqs();
-    end while (data == 3 && now64 - t0 < 60_000 + 3 * UNIT_TQ + 20_000);
-    // Released once localTime[27:12] reaches ((t + max(horizon, timeout)) >> 12) + 1
-    td = ((t0 + 60_000) / UNIT_TQ + 1) * UNIT_TQ;
+    end while (data == 3 && now64 - t0 < 60_000 + 6_400 + 3 * UNIT_TQ + 20_000);
+    // Released once localTime[27:12] reaches ((t + max(horizon, timeout) + 6400) >> 12) + 1
+    td = ((t0 + 60_000 + 6_400) / UNIT_TQ + 1) * UNIT_TQ;
     if (data != 0) fail("quarantined LLID not released");
     else if (now64 < td || now64 > td + 3000)
       fail($sformatf("LLID released by %0d TQ, rule gives %0d", now64, td));
@@ -576,6 +577,32 @@ module tb_disc;
       if (data != 0) fail("LLID_STATE not cleared by reset");
     end
     if (!disc_hold) fail("discovery not held after the second reset");
+
+    // MPCP TIMEOUT WITH NO OTHER TRAFFIC
+    // The only registered LLID sends more REPORTs than the message FIFO holds,
+    // then goes quiet while no other message arrives.
+    $display("tb_disc: MPCP timeout of the last LLID heard");
+    jump_tq = 20;
+    while (disc_hold) @(posedge clk);
+    jump_tq = 0;
+    repeat (20) @(posedge clk);
+    register(7, 8'd0);
+    jump_tq = 2;
+    for (int i = 0; i < 12; i++) begin
+      last_sent = now64;
+      send(MSG_REPORT, 8'd0, 1'b0, onu_mac(7), '0, '0, 16'd300);
+    end
+    // The unit takes a message within a few cycles, far less than 50 TQ
+    last_taken = now64 + 50;
+    wait_inactive(8'd0, TIMEOUT_TQ + 2 * timeout_slack(), td);
+    if (!llid_active[0]) begin
+      t0 = (last_sent / UNIT_TQ + TIMEOUT_TQ / UNIT_TQ + 2) * UNIT_TQ;
+      t1 = (last_taken / UNIT_TQ + TIMEOUT_TQ / UNIT_TQ + 2) * UNIT_TQ
+          + PASS_CYCLES * (jump_tq + 1) + 20;
+      if (td < t0 || td > t1)
+        fail($sformatf("last LLID heard deregistered at %0d TQ, rule gives %0d to %0d", td, t0, t1));
+      expect_reg(REG_FLAG_DEREGISTER, 8'd0, onu_mac(7), 200);
+    end
 
     $display("tb_disc: %0d registrations, %0d deregistrations, %0d denials", n_reg_done, n_dereg,
              n_deny);
