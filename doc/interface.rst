@@ -131,7 +131,7 @@ A downstream frame runs from DA to the end of the payload, without FCS. The
 link index in TUSER selects the LLID. With the broadcast bit set the frame goes
 out with the broadcast LLID whatever the index. TUSER is read on the first beat
 (link index, broadcast) and on the last beat (error). The MAC pads short frames
-to 60 bytes and appends the FCS.
+to 60 bytes with zero bytes and appends the FCS.
 
 A frame is dropped whole, and counted, when at its first beat the link index is
 not REGISTERED and the broadcast bit is clear. A frame is ended early with an
@@ -284,8 +284,8 @@ when it is a discovery GATE. A REGISTER always carries the broadcast LLID in the
 preamble and the ONU's MAC address as DA, whatever its flags. Upstream, an
 ONU sends REGISTER_REQ in a discovery window with the broadcast LLID in its
 preamble, and every other frame with its own LLID. A REPORT's queued bytes count
-each waiting frame's length with FCS plus 20 (8 bytes of preamble and 12 of
-gap).
+each frame still waiting after the burst that carries the REPORT, each as its
+length with FCS plus 20 (8 bytes of preamble and 12 of gap).
 
 Timestamps
 ~~~~~~~~~~
@@ -319,8 +319,10 @@ Grant arithmetic
 A grant is a start time in ONU time and a length in TQ. An ONU starts its laser
 at the start time. Its burst is laser-on time, the sync pattern, the burst
 delimiter, the codewords and the end delimiter, and its laser goes off after
-the end delimiter. The sync pattern is sent as whole 66-bit blocks
-``SYNC_PATTERN`` that end exactly where the delimiter starts. The delimiter
+the end delimiter. The sync pattern is sent as 66-bit blocks ``SYNC_PATTERN``
+that end exactly where the delimiter starts, the first one cut at its start
+when ``SYNC_TIME`` is odd. What the ONU sends during laser-on time is not
+defined, and the OLT does not rely on it. The delimiter
 starts at ONU time start + ``LASER_ON`` + ``SYNC_TIME``.
 
 A burst that carries ``D`` data blocks occupies ``D + 4C + 2`` blocks after
