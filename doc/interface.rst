@@ -167,7 +167,8 @@ because ONUs keep their LLIDs through the OLT's reset until their own timeout.
 ``i_presetn`` resets only the APB slave's protocol state: an access in progress
 is abandoned, and ``o_pready`` and ``o_pslverr`` return to their idle values.
 Configuration, status, the host grant FIFO and every datapath unit are left
-alone, and traffic continues unbroken. An access may start in the first cycle
+alone, and traffic continues unbroken. A flop register write cut short by
+``i_presetn`` has no effect. An access may start in the first cycle
 after either reset ends. During the sweep it completes with PSLVERR on a RAM
 window and normally elsewhere.
 
@@ -630,8 +631,10 @@ only.
      - RO
      - 0
      - [15:0] ``localTime[27:12]`` (units of 4,096 TQ) of the latest MPCPDU
-       from a REGISTERED LLID, or the REGISTER_ACK deadline of a REGISTERING
-       one
+       from a REGISTERED LLID. For a REGISTERING LLID it holds the deadline
+       unit: the REGISTER_REQ's unit plus ``ONU_TIMEOUT / 4096`` plus 2 until
+       the REGISTER_ACK window is placed, then the unit of the window end plus
+       1,000 TQ. The LLID is deregistered at the first sweep in a later unit
    * - 0x2800 + 4n
      - LLID_STATE[n]
      - RO

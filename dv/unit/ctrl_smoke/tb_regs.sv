@@ -736,6 +736,35 @@ module tb_regs;
     presetn = 1'b1;
     rd_check(16'h004C, 32'd777);
     rd_check(16'(hdr_addr(3) + 4), 32'd1);
+
+    // Flop writes cut short after setup and in the access cycle never land
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h004C;
+    pwdata  = 32'd555;
+    pstrb   = 4'hF;
+    tick();
+    presetn = 1'b0;
+    psel    = 1'b0;
+    tick();
+    presetn = 1'b1;
+    rd_check(16'h004C, 32'd777);
+
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'h0030;
+    pwdata  = 32'h0000_ABCD;
+    pstrb   = 4'hF;
+    tick();
+    presetn = 1'b0;
+    penable = 1'b1;
+    tick();
+    presetn = 1'b1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(16'h0030, reg_model[32'h0030]);
     check_cfg();
     disc_latency = 2;
     hgrant_ready = 1'b1;

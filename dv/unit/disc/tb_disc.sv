@@ -513,8 +513,15 @@ module tb_disc;
     if (llid_active[4]) fail("refused ACK did not deregister");
 
     place_align = 1'b1;
+    t0 = now64;
     send(MSG_REG_REQ, '0, 1'b1, onu_mac(6), REQ_FLAG_REGISTER, '0, 16'd70);
     expect_reg(REG_FLAG_REGISTER, 8'd5, onu_mac(6), 200);
+
+    // Before its ACK window is placed, LAST_SEEN holds the request's deadline
+    host_read(8'd5, 2'd2, data);
+    if (data != 32'((t0 / UNIT_TQ + TIMEOUT_TQ / UNIT_TQ + 2) % 65536))
+      fail($sformatf("REGISTERING LAST_SEEN %0d, rule gives %0d", data,
+                     (t0 / UNIT_TQ + TIMEOUT_TQ / UNIT_TQ + 2) % 65536));
     repeat (15) @(posedge clk);
     drop_disc_reqs();
     expect_ack_req(8'd5, 200);

@@ -248,6 +248,21 @@ module tb_us_sync;
       at = next;
     end
 
+    // Window closing before the second block after the delimiter starts, in
+    // a discovery window and in a unicast window that ends at its expected
+    // delimiter. The close takes each of the four positions a TQ boundary
+    // can have in a PMA word.
+    for (int i = 0; i < 40; i++) begin
+      len = (i % 2 == 0) ? 40 : LASER_ON + SYNC_TQ;
+      at += tq_t'((i / 10 + 4 - int'((at + tq_t'(len + TOL_TQ)) % 4)) % 4);
+      next = add_window(at, len, (i % 2 == 0) ? 8'd0 : 8'd202, i % 2 == 0, 1'b0);
+      w  = windows[$];
+      bd = longint'(w.stop + tq_t'(TOL_TQ)) * BITS_PER_TQ - longint'(BLK_W + 1 + 7 * (i % 10));
+      b  = '{w, 1'b1, bd, 8, 0, BD_TOL + 3, OUT_CUT};
+      lay_burst(b, w);
+      at = next;
+    end
+
     // Inactive LLID, cancelled windows, and a delimiter between windows
     next = add_window(at, burst_tq(12), 8'd250, 1'b0, 1'b0);
     w = windows[$];
