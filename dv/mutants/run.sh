@@ -144,6 +144,7 @@ fi
 killed=0
 survived=0
 waived=0
+equivalent=0
 errors=0
 for id in "${ids[@]}"; do
   status=ERROR
@@ -153,7 +154,9 @@ for id in "${ids[@]}"; do
   case $status in
     KILLED) killed=$((killed + 1)) ;;
     SURVIVED)
-      if listed dv/mutants/waived.txt | grep -qx -- "$id"; then
+      if listed dv/mutants/equivalent.txt | grep -qx -- "$id"; then
+        equivalent=$((equivalent + 1))
+      elif listed dv/mutants/waived.txt | grep -qx -- "$id"; then
         waived=$((waived + 1))
       else
         survived=$((survived + 1))
@@ -162,5 +165,5 @@ for id in "${ids[@]}"; do
     *) errors=$((errors + 1)) ;;
   esac
 done
-echo "mutants: $killed killed, $survived survived, $waived waived survivors, $errors errors"
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived survivors, $errors errors"
 ((survived == 0 && errors == 0))
