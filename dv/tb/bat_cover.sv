@@ -1,0 +1,1038 @@
+// Cover points of the test plan, bound to the ports of bat_olt and its units.
+
+// TOP LEVEL
+module bat_cover
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_presetn,
+    input logic                   i_ds_tlast,
+    input logic                   i_ds_tvalid,
+    input logic                   o_ds_tready,
+    input logic                   o_us_tlast,
+    input logic                   o_us_tvalid,
+    input logic                   i_us_tready,
+    input logic                   o_pma_tx_laser_en,
+    input logic                   o_pma_rx_reset,
+    input logic                   i_psel,
+    input logic                   i_penable,
+    input logic                   o_irq
+);
+
+  localparam int HOLD_LONG = 1000;  // cycles of client backpressure
+
+  logic rst_n_q;
+  logic presetn_q;
+  logic ds_in_frame;
+  logic us_in_frame;
+  logic ds_beat_q;
+  logic ds_last_q;
+  int   us_hold;
+
+  always @(posedge i_clk) begin
+    rst_n_q   <= i_rst_n;
+    presetn_q <= i_presetn;
+    if (!i_rst_n) begin
+      ds_beat_q <= 1'b0;
+      ds_last_q <= 1'b0;
+    end else begin
+      ds_beat_q <= i_ds_tvalid && o_ds_tready;
+      ds_last_q <= i_ds_tlast;
+    end
+  end
+
+  // The client side is not reset with the datapath, so these follow the handshakes only
+  always @(posedge i_clk) begin
+    if (i_ds_tvalid && o_ds_tready) ds_in_frame <= !i_ds_tlast;
+    if (o_us_tvalid && i_us_tready) us_in_frame <= !o_us_tlast;
+    if (!i_rst_n) us_in_frame <= 1'b0;
+    us_hold <= (o_us_tvalid && !i_us_tready) ? us_hold + 1 : 0;
+  end
+
+  c_apb_first_after_rst :
+  cover property (@(posedge i_clk) i_rst_n && !rst_n_q && i_psel && !i_penable);
+
+  c_apb_first_after_presetn :
+  cover property (@(posedge i_clk) i_presetn && !presetn_q && i_psel && !i_penable);
+
+  c_apb_in_rst :
+  cover property (@(posedge i_clk) !i_rst_n && i_psel && i_penable);
+
+  c_presetn_mid_access :
+  cover property (@(posedge i_clk) !i_presetn && presetn_q && i_psel && i_penable);
+
+  c_presetn_mid_traffic :
+  cover property (@(posedge i_clk) !i_presetn && i_rst_n && o_pma_tx_laser_en);
+
+  c_rst_mid_ds_frame :
+  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && ds_in_frame);
+
+  c_rst_mid_us_frame :
+  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && us_in_frame);
+
+  c_ds_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      ds_beat_q && ds_last_q && i_ds_tvalid && o_ds_tready);
+
+  c_us_hold_long :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) us_hold == HOLD_LONG);
+
+  c_rx_reset :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pma_rx_reset);
+
+  c_irq :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
+
+endmodule
+
+// DOWNSTREAM MAC
+module bat_cover_ds_mac
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic      [LLID_N-1:0] i_llid_active,
+    input logic                   i_reg_valid,
+    input reg_desc_t              i_reg,
+    input logic                   o_reg_ready,
+    input logic                   i_gate_valid,
+    input gate_desc_t             i_gate,
+    input logic                   o_gate_ready,
+    input logic                   o_gate_done_valid,
+    input gate_done_t             o_gate_done,
+    input xgmii_blk_t [SLOTS-1:0] o_xgmii,
+    input evt_vec_t               o_evt
+);
+
+  logic gate_inactive_q;
+
+  always @(posedge i_clk) begin
+    if (o_gate_ready) gate_inactive_q <= !i_gate.disc && !i_llid_active[i_gate.llid];
+  end
+
+  logic start_lane4;
+  logic start_slot1;
+  logic error_block;
+
+  always_comb begin
+    start_lane4 = 1'b0;
+    error_block = 1'b0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (o_xgmii[s].ctrl == 8'h1F && o_xgmii[s].data[39:32] == XC_START) start_lane4 = 1'b1;
+      if (o_xgmii[s].ctrl == 8'hFF && o_xgmii[s].data == {8{XC_ERROR}}) error_block = 1'b1;
+    end
+    start_slot1 = o_xgmii[1].ctrl[0] && o_xgmii[1].data[7:0] == XC_START;
+  end
+
+  // GATES AND REGISTERS
+  c_gate_cancel_late :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_gate_done_valid && o_gate_done.cancelled && !gate_inactive_q);
+
+  c_gate_cancel_dereg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_gate_done_valid && o_gate_done.cancelled && gate_inactive_q);
+
+  c_gate_four_grants :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_gate_done_valid && !o_gate_done.cancelled && o_gate_done.count == 3'd4);
+
+  c_gate_discovery :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_ready && i_gate.disc);
+
+  c_reg_deny_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_ready && i_reg.flags == REG_FLAG_DENY);
+
+  c_reg_dereg_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_ready && i_reg.flags == REG_FLAG_DEREGISTER);
+
+  c_reg_meets_gate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_reg_valid && i_gate_valid && o_reg_ready);
+
+  // LINE
+  c_start_lane4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_lane4);
+
+  c_start_slot1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) start_slot1);
+
+  c_error_block :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) error_block);
+
+  // EVENTS
+  c_ev_ds_unreg_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_UNREG_DROP]);
+
+  c_ev_ds_oversize :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_OVERSIZE]);
+
+  c_ev_ds_client_err :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_CLIENT_ERR]);
+
+  c_ev_ds_underrun :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_UNDERRUN]);
+
+  c_ev_ds_reset_discard :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_RESET_DISCARD]);
+
+  c_ev_ds_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_FRAME]);
+
+  c_ev_ds_gate_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_GATE_SENT]);
+
+  c_ev_ds_gate_cancel :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_GATE_CANCEL]);
+
+  c_ev_ds_reg_sent :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DS_REG_SENT]);
+
+endmodule
+
+// DOWNSTREAM PCS
+module bat_cover_ds_pcs
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_sweep_busy,
+    input xgmii_blk_t [SLOTS-1:0] i_xgmii,
+    input ds_side_t   [SLOTS-1:0] i_side,
+    input logic       [PMA_W-1:0] o_pma_data,
+    input logic                   o_pma_laser_en,
+    input logic                   o_fatal,
+    input evt_vec_t               o_evt
+);
+
+  localparam int HIGH_WATER = 40;
+  // A block offered at the input is counted in the buffer 4 cycles later, and
+  // a data block on the line left the buffer 5 cycles earlier.
+  localparam int IN_TO_LINE = 9;
+
+  // Mirror of the idle deletion, from the first cycle after the sweep
+  logic started;
+  int position;  // codeword data position of the next kept block
+  int deficit;
+  int in_frame_position;  // -1 outside a frame
+  int occupancy;
+  int kept_delay[IN_TO_LINE];
+  logic idle_crossed;
+  logic end_exact;
+  logic end_past;
+  logic sop_after_cross;
+  logic sop_phase_last;
+
+  function automatic logic is_idle(input xgmii_blk_t block);
+    return block.ctrl == 8'hFF && block.data == {8{XC_IDLE}};
+  endfunction
+
+  // Lane of /T/ in a block, or 8 when there is none
+  function automatic int term_lane(input xgmii_blk_t block);
+    for (int lane = 0; lane < 8; lane++) if (block.ctrl[lane] && block.data[8*lane+:8] == XC_TERM) return lane;
+    return 8;
+  endfunction
+
+  always @(posedge i_clk) begin
+    int pos;
+    int def;
+    int frame_pos;
+    int kept;
+    int line_data;
+    int lane;
+    logic crossed;
+    end_exact <= 1'b0;
+    end_past <= 1'b0;
+    sop_after_cross <= 1'b0;
+    sop_phase_last <= 1'b0;
+    if (!i_rst_n) begin
+      started <= 1'b0;
+      position <= 0;
+      deficit <= 0;
+      in_frame_position <= -1;
+      occupancy <= 0;
+      idle_crossed <= 1'b0;
+      for (int stage = 0; stage < IN_TO_LINE; stage++) kept_delay[stage] <= 0;
+    end else begin
+      pos = position;
+      def = deficit;
+      frame_pos = in_frame_position;
+      crossed = idle_crossed;
+      kept = 0;
+      if (started || !i_sweep_busy) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          if (is_idle(i_xgmii[s]) && def != 0) begin
+            def--;
+            continue;
+          end
+          kept++;
+          if (i_side[s].sop) begin
+            frame_pos = 0;
+            sop_after_cross <= crossed;
+            sop_phase_last <= i_side[s].phase == 5'(CW_DATA - 1);
+            crossed = 1'b0;
+          end else if (frame_pos >= 0) begin
+            frame_pos++;
+          end
+          lane = term_lane(i_xgmii[s]);
+          if (frame_pos >= 0 && lane < 8) begin
+            // the last byte is the one before /T/
+            if (lane == 0 && pos == 0) end_exact <= 1'b1;
+            if (lane == 1 && pos == 0) end_past <= 1'b1;
+            frame_pos = -1;
+          end else if (frame_pos >= 0 && i_xgmii[s].ctrl == 8'hFF) begin
+            frame_pos = -1;
+          end
+          if (frame_pos < 0 && is_idle(i_xgmii[s]) && pos == CW_DATA - 1) crossed = 1'b1;
+          if (pos == CW_DATA - 1) begin
+            pos = 0;
+            def += CW_PAR;
+          end else begin
+            pos++;
+          end
+        end
+        started <= 1'b1;
+      end
+      position <= pos;
+      deficit <= def;
+      in_frame_position <= frame_pos;
+      idle_crossed <= crossed;
+
+      // Occupancy from the kept blocks and the data blocks on the line
+      line_data = 0;
+      if (o_pma_laser_en)
+        for (int s = 0; s < SLOTS; s++)
+          if (o_pma_data[BLK_W*s+:2] == SH_DATA || o_pma_data[BLK_W*s+:2] == SH_CTRL) line_data++;
+      kept_delay[0] <= kept;
+      for (int stage = 1; stage < IN_TO_LINE; stage++) kept_delay[stage] <= kept_delay[stage-1];
+      occupancy <= occupancy + kept_delay[IN_TO_LINE-1] - line_data;
+    end
+  end
+
+  // The end positions are those of the block holding the frame's last byte
+  c_cw_end_exact :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) end_exact);
+
+  c_cw_end_past :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) end_past);
+
+  c_sop_phase_last :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) sop_phase_last);
+
+  c_sop_after_idle_cross :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) sop_after_cross);
+
+  c_fec_buf_above_40 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) occupancy > HIGH_WATER);
+
+  c_ev_fec_buf_fatal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_FEC_BUF_FATAL]);
+
+endmodule
+
+// BURST RECEIVER
+module bat_cover_us_sync
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input cfg_t                   i_cfg,
+    input time_t                  i_now,
+    input logic                   o_pma_rx_reset,
+    input logic                   i_win_valid,
+    input win_t                   i_win,
+    input logic                   o_win_pop,
+    input us_slot_t   [SLOTS-1:0] o_slot,
+    input burst_tag_t             o_tag,
+    input evt_vec_t               o_evt
+);
+
+  localparam int RECENT = 4;  // windows kept for matching a burst to its window
+
+  win_t recent[RECENT];
+  logic [RECENT-1:0] recent_valid;
+  logic in_burst;
+  int blocks;
+  int edge_sign;  // +1 or -1 at the tolerance, 0 elsewhere
+  logic burst_done;
+  int done_edge;
+  int done_residue;
+  logic [31:0] tq_q;
+
+  function automatic logic signed [39:0] offset_bits(input burst_tag_t tag, input win_t win);
+    ltime_t expected;
+    expected.tq = win.bd;
+    expected.fifth = '0;
+    expected.lbit = '0;
+    return ltime_diff_bits(tag.bd_time, expected);
+  endfunction
+
+  always @(posedge i_clk) begin
+    logic active;
+    int count;
+    int sign;
+    logic signed [39:0] span;
+    logic signed [39:0] offset;
+    burst_done <= 1'b0;
+    tq_q <= i_now.tq;
+    if (!i_rst_n) begin
+      recent_valid <= '0;
+      in_burst <= 1'b0;
+      blocks <= 0;
+      edge_sign <= 0;
+    end else begin
+      if (i_win_valid && o_win_pop) begin
+        recent[0] <= i_win;
+        for (int k = 1; k < RECENT; k++) recent[k] <= recent[k-1];
+        recent_valid <= {recent_valid[RECENT-2:0], 1'b1};
+      end
+      active = in_burst;
+      count = blocks;
+      sign = edge_sign;
+      span = 40'sd165 * $signed({32'd0, i_cfg.win_tol});
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!o_slot[s].valid) continue;
+        if (o_slot[s].burst_start) begin
+          active = 1'b1;
+          count = 0;
+          sign = 0;
+          for (int k = 0; k < RECENT; k++) begin
+            if (!recent_valid[k] || recent[k].disc || recent[k].llid != o_tag.llid || o_tag.disc) continue;
+            offset = offset_bits(o_tag, recent[k]);
+            if (offset == span) sign = 1;
+            if (offset == -span) sign = -1;
+          end
+        end
+        if (active) count++;
+        if (active && o_slot[s].burst_end) begin
+          active = 1'b0;
+          burst_done <= o_slot[s].kind == BK_PARITY;
+          done_edge <= sign;
+          // line blocks of the burst: data, parity and both delimiters
+          done_residue <= (count + 2) % 5;
+        end
+      end
+      in_burst <= active;
+      blocks <= count;
+      edge_sign <= sign;
+    end
+  end
+
+  logic wrapped;
+  assign wrapped = i_now.tq == '0 && tq_q == '1;
+
+  // ARRIVAL AT THE TOLERANCE, BY LINE BLOCKS MOD 5
+  c_tol_plus_mod0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == 1 && done_residue == 0);
+
+  c_tol_plus_mod1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == 1 && done_residue == 1);
+
+  c_tol_plus_mod2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == 1 && done_residue == 2);
+
+  c_tol_plus_mod3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == 1 && done_residue == 3);
+
+  c_tol_plus_mod4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == 1 && done_residue == 4);
+
+  c_tol_minus_mod0 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == -1 && done_residue == 0);
+
+  c_tol_minus_mod1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == -1 && done_residue == 1);
+
+  c_tol_minus_mod2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == -1 && done_residue == 2);
+
+  c_tol_minus_mod3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == -1 && done_residue == 3);
+
+  c_tol_minus_mod4 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) burst_done && done_edge == -1 && done_residue == 4);
+
+  // WINDOWS AND WRAP
+  c_wrap_in_burst :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) wrapped && in_burst);
+
+  c_window_over_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_win_valid && o_win_pop && i_win.stop < i_win.start);
+
+  c_window_cancelled_popped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_win_valid && o_win_pop && i_win.cancelled);
+
+  c_discovery_burst :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_slot[0].valid && o_slot[0].burst_start && o_tag.disc);
+
+  c_rx_reset_pulse :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pma_rx_reset);
+
+  // EVENTS
+  c_ev_burst_ok :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_BURST_OK]);
+
+  c_ev_burst_missed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_BURST_MISSED]);
+
+  c_ev_burst_unexpected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_BURST_UNEXPECTED]);
+
+  c_ev_burst_cut :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_BURST_CUT]);
+
+  c_ev_burst_dereg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_BURST_DEREG]);
+
+  c_ev_collision :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_COLLISION]);
+
+endmodule
+
+// UPSTREAM DECODER
+module bat_cover_us_fec
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input us_slot_t   [SLOTS-1:0] i_slot,
+    input fec_slot_t  [SLOTS-1:0] o_slot,
+    input logic       [      4:0] o_sym_corr,
+    input evt_vec_t               o_evt
+);
+
+  localparam int LANE_STAGE = 16;  // cycles of one lane stage
+  localparam int VERDICT_CORR = 1;
+
+  typedef struct {
+    int          blocks;  // data blocks
+    logic        shortened_last;  // the burst's last codeword, k below 27, ended by its parity
+    logic [64:0] check;  // XOR of the data blocks without bit 1
+  } codeword_t;
+
+  codeword_t arrived[$];
+  int verdicts[$];  // 0 ok, 1 corrected, 2 failed
+  int pending;
+  int since_start;
+  logic open_word;
+  int in_blocks;
+  logic [64:0] in_check;
+  int out_blocks;
+  logic [64:0] out_check;
+  logic close_pair;
+  logic short_parity_only;
+  logic single_block;
+
+  // Bit 1 is rebuilt from bit 0 in a codeword that passes, so it is left out
+  function automatic logic [64:0] reduced(input logic [BLK_W-1:0] block);
+    return {block[BLK_W-1:2], block[0]};
+  endfunction
+
+  always @(posedge i_clk) begin
+    int started;
+    int decided;
+    logic open;
+    int blocks;
+    logic [64:0] check;
+    int done;
+    logic [64:0] done_check;
+    codeword_t word;
+    codeword_t head;
+    int verdict;
+    close_pair <= 1'b0;
+    short_parity_only <= 1'b0;
+    single_block <= 1'b0;
+    if (!i_rst_n) begin
+      arrived.delete();
+      verdicts.delete();
+      pending <= 0;
+      since_start <= LANE_STAGE;
+      open_word <= 1'b0;
+      in_blocks <= 0;
+      in_check <= '0;
+      out_blocks <= 0;
+      out_check <= '0;
+    end else begin
+      if (o_evt[EV_FEC_CW_OK]) verdicts.push_back(0);
+      if (o_evt[EV_FEC_CW_CORR]) verdicts.push_back(VERDICT_CORR);
+      if (o_evt[EV_FEC_CW_FAIL]) verdicts.push_back(2);
+      decided = int'(o_evt[EV_FEC_CW_OK]) + int'(o_evt[EV_FEC_CW_CORR]) + int'(o_evt[EV_FEC_CW_FAIL]);
+
+      // Codewords as they arrive: each ends where the next starts or at the burst end
+      started = 0;
+      open = open_word;
+      blocks = in_blocks;
+      check = in_check;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!i_slot[s].valid) continue;
+        if (i_slot[s].cw_start) begin
+          if (open) begin
+            word.blocks = blocks;
+            word.check = check;
+            word.shortened_last = 1'b0;
+            arrived.push_back(word);
+          end
+          if (since_start < LANE_STAGE) close_pair <= 1'b1;
+          started++;
+          open = 1'b1;
+          blocks = 0;
+          check = '0;
+        end
+        if (open && i_slot[s].kind != BK_PARITY) begin
+          blocks++;
+          check ^= reduced(i_slot[s].blk);
+        end
+        if (open && i_slot[s].burst_end) begin
+          word.blocks = blocks;
+          word.check = check;
+          word.shortened_last = i_slot[s].kind == BK_PARITY && blocks < CW_DATA;
+          arrived.push_back(word);
+          if (blocks == 1) single_block <= 1'b1;
+          open = 1'b0;
+        end
+      end
+      open_word <= open;
+      in_blocks <= blocks;
+      in_check <= check;
+      since_start <= started > 0 ? 1 : (since_start < LANE_STAGE ? since_start + 1 : LANE_STAGE);
+      pending <= pending + started - decided;
+
+      // The same codewords as they leave, parity removed
+      done = out_blocks;
+      done_check = out_check;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!o_slot[s].valid || arrived.size() == 0) continue;
+        done++;
+        done_check ^= reduced(o_slot[s].blk);
+        head = arrived[0];
+        if (done >= head.blocks) begin
+          verdict = verdicts.size() > 0 ? verdicts.pop_front() : -1;
+          if (head.shortened_last && verdict == VERDICT_CORR && done_check == head.check)
+            short_parity_only <= 1'b1;
+          void'(arrived.pop_front());
+          done = 0;
+          done_check = '0;
+        end
+      end
+      out_blocks <= done;
+      out_check <= done_check;
+    end
+  end
+
+  c_fec_both_lanes :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) close_pair);
+
+  c_fec_three_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) pending >= 3);
+
+  // Corrected, yet every data block left as it came: the errors were in parity
+  c_fec_short_parity_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) short_parity_only);
+
+  c_fec_single_block :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) single_block);
+
+  c_fec_sixteen_corrected :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_FEC_CW_CORR] && o_sym_corr == 5'd16);
+
+  c_ev_fec_cw_ok :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_FEC_CW_OK]);
+
+  c_ev_fec_cw_corr :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_FEC_CW_CORR]);
+
+  c_ev_fec_cw_fail :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_FEC_CW_FAIL]);
+
+endmodule
+
+// UPSTREAM MAC
+module bat_cover_us_mac
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input fec_slot_t  [SLOTS-1:0] i_slot,
+    input burst_tag_t             i_tag,
+    input logic [AXIS_KEEP_W-1:0] o_tkeep,
+    input logic                   o_tlast,
+    input logic                   o_tvalid,
+    input logic                   i_tready,
+    input logic                   o_msg_valid,
+    input mpcp_msg_t              o_msg,
+    input logic                   i_msg_ready,
+    input logic                   o_rpt_valid,
+    input logic                   i_rpt_ready,
+    input evt_vec_t               o_evt
+);
+
+  localparam int LONGEST_BEATS = 125;  // 1,996 bytes without FCS
+  localparam int SHORTEST_BEATS = 4;  // 60 bytes without FCS
+
+  tq_t arrival_tq;
+  int beats;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beats <= 0;
+    end else begin
+      for (int s = 0; s < SLOTS; s++) if (i_slot[s].valid && i_slot[s].burst_start) arrival_tq <= i_tag.bd_time.tq;
+      if (o_tvalid && i_tready) beats <= o_tlast ? 0 : beats + 1;
+    end
+  end
+
+  // The timestamp lies before the wrap and the arrival after it
+  c_rtt_over_wrap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_valid && arrival_tq < tq_t'(o_msg.rtt));
+
+  c_msg_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_msg_valid && !i_msg_ready);
+
+  c_report_queue_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid && !i_rpt_ready);
+
+  c_longest_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && i_tready && o_tlast && beats == LONGEST_BEATS - 1);
+
+  c_shortest_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && i_tready && o_tlast && beats == SHORTEST_BEATS - 1 && o_tkeep == 16'h0FFF);
+
+  // EVENTS
+  c_ev_us_frame :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_FRAME]);
+
+  c_ev_us_crc8_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_CRC8_DROP]);
+
+  c_ev_us_llid_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_LLID_DROP]);
+
+  c_ev_us_fcs_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_FCS_DROP]);
+
+  c_ev_us_code_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_CODE_DROP]);
+
+  c_ev_us_fec_marked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_FEC_MARKED]);
+
+  c_ev_us_overflow_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_OVERFLOW_DROP]);
+
+  c_ev_us_mpcp :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_MPCP]);
+
+  c_ev_us_mpcp_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_MPCP_DROP]);
+
+endmodule
+
+// DISCOVERY AND REGISTRATION
+module bat_cover_disc
+  import bat_pkg::*;
+(
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   i_msg_valid,
+    input mpcp_msg_t              i_msg,
+    input logic                   o_msg_ready,
+    input logic                   o_reg_valid,
+    input reg_desc_t              o_reg,
+    input logic                   i_reg_ready,
+    input logic      [LLID_N-1:0] o_llid_registered,
+    input logic      [LLID_N-1:0] o_llid_active,
+    input logic                   o_disc_hold,
+    input logic                   i_hdereg_valid,
+    input llid_t                  i_hdereg_llid,
+    input logic                   o_hdereg_ready,
+    input logic                   i_host_valid,
+    input host_req_t              i_host,
+    input evt_vec_t               o_evt
+);
+
+  typedef enum int {
+    CAUSE_NONE,
+    CAUSE_HOST,
+    CAUSE_ONU,
+    CAUSE_REFUSED,
+    CAUSE_TIMEOUT,
+    CAUSE_NO_ACK
+  } cause_e;
+
+  logic [LLID_N-1:0] host_asked;
+  logic [LLID_N-1:0] onu_asked;
+  logic [LLID_N-1:0] ack_refused;
+  logic [LLID_N-1:0] was_registered;
+  logic [LLID_N-1:0] was_released;  // deregistered since the reset
+  logic [LLID_N-1:0] registered_q;
+  logic hold_q;
+  logic reused;
+  cause_e cause;
+
+  logic msg_taken;
+  logic dereg_sent;
+  assign msg_taken  = i_msg_valid && o_msg_ready;
+  assign dereg_sent = o_reg_valid && i_reg_ready && o_reg.flags == REG_FLAG_DEREGISTER;
+
+  always @(posedge i_clk) begin
+    cause <= CAUSE_NONE;
+    reused <= 1'b0;
+    hold_q <= o_disc_hold;
+    registered_q <= o_llid_registered;
+    if (!i_rst_n) begin
+      host_asked <= '0;
+      onu_asked <= '0;
+      ack_refused <= '0;
+      was_registered <= '0;
+      was_released <= '0;
+      registered_q <= '0;
+    end else begin
+      if (i_hdereg_valid && o_hdereg_ready && o_llid_active[i_hdereg_llid]) host_asked[i_hdereg_llid] <= 1'b1;
+      if (msg_taken && i_msg.kind == MSG_REG_REQ && i_msg.flags == REQ_FLAG_DEREGISTER) onu_asked[i_msg.llid] <= 1'b1;
+      if (msg_taken && i_msg.kind == MSG_REG_ACK && i_msg.flags != ACK_FLAG_ACK) ack_refused[i_msg.llid] <= 1'b1;
+      for (int llid = 0; llid < LLID_N; llid++) begin
+        if (o_llid_registered[llid]) was_registered[llid] <= 1'b1;
+        if (o_llid_registered[llid] && !registered_q[llid] && was_released[llid]) reused <= 1'b1;
+      end
+      if (dereg_sent) begin
+        if (host_asked[o_reg.llid]) cause <= CAUSE_HOST;
+        else if (onu_asked[o_reg.llid]) cause <= CAUSE_ONU;
+        else if (ack_refused[o_reg.llid]) cause <= CAUSE_REFUSED;
+        else if (was_registered[o_reg.llid]) cause <= CAUSE_TIMEOUT;
+        else cause <= CAUSE_NO_ACK;
+        host_asked[o_reg.llid] <= 1'b0;
+        onu_asked[o_reg.llid] <= 1'b0;
+        ack_refused[o_reg.llid] <= 1'b0;
+        was_registered[o_reg.llid] <= 1'b0;
+        was_released[o_reg.llid] <= 1'b1;
+      end
+    end
+  end
+
+  // DEREGISTRATION BY CAUSE
+  c_dereg_host :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cause == CAUSE_HOST);
+
+  c_dereg_onu_request :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cause == CAUSE_ONU);
+
+  c_dereg_ack_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cause == CAUSE_REFUSED);
+
+  c_dereg_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cause == CAUSE_TIMEOUT);
+
+  c_dereg_no_ack :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cause == CAUSE_NO_ACK);
+
+  // REGISTRATION
+  c_register_deny :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_valid && i_reg_ready && o_reg.flags == REG_FLAG_DENY);
+
+  c_llid_reused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) reused);
+
+  c_request_in_hold :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid && i_msg.kind == MSG_REG_REQ && o_disc_hold);
+
+  c_hold_ends :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hold_q && !o_disc_hold);
+
+  c_report_meets_host :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_msg_valid && i_msg.kind == MSG_REPORT && i_host_valid && i_host.llid == i_msg.llid);
+
+  // EVENTS
+  c_ev_reg_done :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_REG_DONE]);
+
+  c_ev_dereg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DEREG]);
+
+  c_ev_deny :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_DENY]);
+
+endmodule
+
+// GRANT PLACEMENT
+module bat_cover_grant
+  import bat_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_disc_valid,
+    input logic       o_disc_ready,
+    input logic       i_host_valid,
+    input logic       o_host_ready,
+    input tq_t        o_horizon,
+    input logic       i_rtt_wr_valid,
+    input logic       o_gate_valid,
+    input gate_desc_t o_gate,
+    input logic       i_gate_ready,
+    input logic       o_win_valid,
+    input win_t       o_win,
+    input logic       i_win_pop,
+    input logic       i_hwin_valid
+);
+
+  logic ahead_q;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) ahead_q <= 1'b0;
+    else ahead_q <= o_horizon != '0;
+  end
+
+  c_gate_two_grants :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_valid && i_gate_ready && o_gate.count == 3'd2);
+
+  c_gate_three_grants :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_valid && i_gate_ready && o_gate.count == 3'd3);
+
+  c_gate_four_placed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_gate_valid && i_gate_ready && o_gate.count == 3'd4);
+
+  c_discovery_meets_host :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_disc_valid && i_host_valid && o_disc_ready);
+
+  // The schedule pointer fell behind localTime and was moved up
+  c_schedule_caught_up :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ahead_q && o_horizon == '0);
+
+  c_rtt_write_meets_host :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rtt_wr_valid && i_hwin_valid);
+
+  c_window_over_wrap_placed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_win_valid && i_win_pop && o_win.stop < o_win.start);
+
+  c_host_request_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_host_valid && !o_host_ready && !i_disc_valid);
+
+endmodule
+
+// REGISTER FILE
+module bat_cover_regs
+  import bat_pkg::*;
+(
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        i_presetn,
+    input logic        i_psel,
+    input logic        i_penable,
+    input logic        i_pwrite,
+    input logic [15:0] i_paddr,
+    input logic [31:0] i_pwdata,
+    input logic        o_pready,
+    input logic        o_pslverr,
+    input logic        i_sweep_busy,
+    input evt_vec_t    i_evt,
+    input logic        o_cnt_clear,
+    input logic        i_rpt_valid,
+    input logic        o_rpt_ready
+);
+
+  // Byte addresses of the map
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] ADDR_BD_TOL = 16'h0044;
+  localparam logic [15:0] ADDR_DEREG = 16'h0078;
+  localparam logic [15:0] ADDR_WINDOWS = 16'h1000;
+  localparam int WINDOW_SHIFT = 10;  // one 1 KB window per table
+
+  localparam int MOST_WAITS = 7;
+
+  logic done;
+  logic [3:0] window;
+  logic in_window;
+  logic [15:0] word_addr;
+  logic irq_meets;
+  int waits;
+
+  assign done = i_psel && i_penable && o_pready;
+  assign word_addr = {i_paddr[15:2], 2'b00};
+  assign in_window = word_addr >= ADDR_WINDOWS && word_addr < 16'h2C00;
+  assign window = 4'(word_addr >> WINDOW_SHIFT);
+
+  // An event in the cycle of the W1C write of its own bit
+  assign irq_meets = (i_pwdata[IRQ_REG_DONE] && i_evt[EV_REG_DONE]) || (i_pwdata[IRQ_DEREG] && i_evt[EV_DEREG])
+      || (i_pwdata[IRQ_DENY] && i_evt[EV_DENY]) || (i_pwdata[IRQ_GATE_CANCEL] && i_evt[EV_DS_GATE_CANCEL])
+      || (i_pwdata[IRQ_BURST_MISSED] && i_evt[EV_BURST_MISSED])
+      || (i_pwdata[IRQ_BURST_UNEXPECTED] && i_evt[EV_BURST_UNEXPECTED])
+      || (i_pwdata[IRQ_HGRANT_OVERFLOW] && i_evt[EV_HGRANT_OVERFLOW]);
+
+  always @(posedge i_clk) begin
+    if (!i_presetn || !(i_psel && i_penable) || o_pready) waits <= 0;
+    else waits <= waits + 1;
+  end
+
+  // RAM WINDOWS
+  c_window_llid_cfg :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd4);
+
+  c_window_llid_report :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd5);
+
+  c_window_rtt :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd6);
+
+  c_window_onu_mac_lo :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd7);
+
+  c_window_onu_mac_hi :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd8);
+
+  c_window_last_seen :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd9);
+
+  c_window_llid_state :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && !o_pslverr && in_window && window == 4'd10);
+
+  c_window_in_sweep :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && o_pslverr && in_window && i_sweep_busy);
+
+  c_window_most_waits :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && in_window && waits >= MOST_WAITS);
+
+  c_presetn_cuts_window :
+  cover property (@(posedge i_clk) !i_presetn && i_psel && i_penable && in_window);
+
+  // FLOP REGISTERS
+  c_undefined_address :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && o_pslverr && !in_window);
+
+  c_w1c_meets_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      done && i_pwrite && word_addr == ADDR_IRQ_STATUS && irq_meets);
+
+  c_bd_tol_clamped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      done && i_pwrite && word_addr == ADDR_BD_TOL && i_pwdata[3:0] > 4'(BD_TOL_MAX));
+
+  c_dereg_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) done && i_pwrite && word_addr == ADDR_DEREG && o_pslverr);
+
+  c_clear_meets_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_clear && i_evt != '0);
+
+  c_report_backpressure :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt_valid && !o_rpt_ready);
+
+  c_ev_hgrant_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt[EV_HGRANT_OVERFLOW]);
+
+endmodule
+
+// BINDS
+bind bat_olt bat_cover u_cover (.*);
+bind bat_ds_mac bat_cover_ds_mac u_cover_ds_mac (.*);
+bind bat_ds_pcs bat_cover_ds_pcs u_cover_ds_pcs (.*);
+bind bat_us_sync bat_cover_us_sync u_cover_us_sync (.*);
+bind bat_us_fec bat_cover_us_fec u_cover_us_fec (.*);
+bind bat_us_mac bat_cover_us_mac u_cover_us_mac (.*);
+bind bat_disc bat_cover_disc u_cover_disc (.*);
+bind bat_grant bat_cover_grant u_cover_grant (.*);
+bind bat_regs bat_cover_regs u_cover_regs (.*);

@@ -1,0 +1,14 @@
+// Runs the reference model's self-test on committed and generated cases.
+module bat_model_tb;
+  import bat_tb_pkg::*;
+
+  initial begin
+    string data_dir = "";
+    int failures;
+    void'($value$plusargs("data_dir=%s", data_dir));
+    failures = bm_dpi_selftest("dv/tests/cases", data_dir);
+    if (failures) $error("reference model self-test: %0d check(s) failed", failures);
+    $finish;
+  end
+
+endmodule

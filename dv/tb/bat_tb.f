@@ -1,0 +1,9 @@
+-f rtl/bat_olt_min.f
++incdir+dv/tb
+dv/tb/bat_tb_pkg.sv
+dv/tb/bat_tb_sb.sv
+dv/tb/bat_tb_apb.sv
+dv/tb/bat_tb_axis_src.sv
+dv/tb/bat_tb_axis_sink.sv
+dv/tb/bat_tb_pma.sv
+dv/tb/bat_tb.sv

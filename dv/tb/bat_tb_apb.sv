@@ -1,0 +1,97 @@
+// APB4 master of the testbench.
+module bat_tb_apb (
+    input  logic        i_clk,
+    output logic        o_psel,
+    output logic        o_penable,
+    output logic        o_pwrite,
+    output logic [15:0] o_paddr,
+    output logic [31:0] o_pwdata,
+    output logic [ 3:0] o_pstrb,
+    output logic [ 2:0] o_pprot,
+    input  logic [31:0] i_prdata,
+    input  logic        i_pready,
+    input  logic        i_pslverr
+);
+
+  localparam int WAIT_LIMIT = 64;
+
+  int unsigned accesses;
+  int          max_wait;
+  realtime     last_end = -1.0;
+  semaphore    bus = new(1);
+
+  initial begin
+    o_psel    = 1'b0;
+    o_penable = 1'b0;
+    o_pwrite  = 1'b0;
+    o_paddr   = '0;
+    o_pwdata  = '0;
+    o_pstrb   = '0;
+    o_pprot   = '0;
+  end
+
+  // Starts the setup phase in the cycle after the calling edge
+  task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                        input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    int waited;
+    bus.get(1);
+    // An idle cycle separates back-to-back accesses. Verilator can order the
+    // previous access's closing writes after this one's, leaving PENABLE high.
+    if ($realtime == last_end) @(posedge i_clk);
+    o_psel    <= 1'b1;
+    o_penable <= 1'b0;
+    o_pwrite  <= write;
+    o_paddr   <= addr;
+    o_pwdata  <= write ? wdata : 32'h0;
+    o_pstrb   <= write ? strb : 4'h0;
+    @(posedge i_clk);
+    o_penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge i_clk);
+      if (!i_pready) waited++;
+      if (waited > WAIT_LIMIT) begin
+        $error("APB %s 0x%04h: PREADY low for %0d cycles", write ? "write" : "read", addr, waited);
+        break;
+      end
+    end while (!i_pready);
+    rdata = i_prdata;
+    error = i_pslverr;
+    if (waited > max_wait) max_wait = waited;
+    o_psel    <= 1'b0;
+    o_penable <= 1'b0;
+    last_end = $realtime;
+    accesses++;
+    bus.put(1);
+  endtask
+
+  task automatic write(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] unused;
+    bit error;
+    access(1'b1, addr, data, 4'hF, unused, error);
+    if (error) $error("APB write 0x%04h = 0x%08h: PSLVERR", addr, data);
+  endtask
+
+  task automatic read(input logic [15:0] addr, output logic [31:0] data);
+    bit error;
+    access(1'b0, addr, 32'h0, 4'h0, data, error);
+    if (error) $error("APB read 0x%04h: PSLVERR", addr);
+  endtask
+
+  // Returns PSLVERR instead of failing on it
+  task automatic read_status(input logic [15:0] addr, output logic [31:0] data, output bit error);
+    access(1'b0, addr, 32'h0, 4'h0, data, error);
+  endtask
+
+  task automatic write_status(input logic [15:0] addr, input logic [31:0] data, output bit error);
+    logic [31:0] unused;
+    access(1'b1, addr, data, 4'hF, unused, error);
+  endtask
+
+  // The access in flight is abandoned, as the slave's own reset does
+  task automatic abandon();
+    o_psel    <= 1'b0;
+    o_penable <= 1'b0;
+  endtask
+
+endmodule

@@ -1,0 +1,112 @@
+// Downstream client: frames from the model's store, gaps only between frames.
+module bat_tb_axis_src
+  import bat_tb_pkg::*;
+  import bat_tb_sb_pkg::*;
+(
+    input  logic         i_clk,
+    input  longint       i_cycle,
+    output logic [127:0] o_tdata,
+    output logic [ 15:0] o_tkeep,
+    output logic         o_tlast,
+    output logic [  9:0] o_tuser,
+    output logic         o_tvalid,
+    input  logic         i_tready
+);
+
+  typedef struct {
+    int id;
+    int link;
+    bit bcast;
+    bit err;       // TUSER error on the last beat
+    int underrun;  // beat before which TVALID falls, -1 for none
+    bit expected;  // the scoreboard expects it on the line
+  } frame_t;
+
+  frame_t queue[$];
+  rng_c   rng;
+  int     gap_max = 0;
+  int     gap_permille = 0;  // chance of a gap before a frame
+  int     accepted;
+  longint bytes_accepted;
+  bit     busy;
+  bit     in_frame;  // first beat taken, last beat not yet
+  bit     paused;
+
+  initial begin
+    rng = new(64'h5EED_0001);
+    o_tvalid = 1'b0;
+    o_tdata = '0;
+    o_tkeep = '0;
+    o_tlast = 1'b0;
+    o_tuser = '0;
+  end
+
+  function void seed(longint unsigned value);
+    rng = new(value);
+  endfunction
+
+  function void send(int id, int link, bit bcast, bit err = 1'b0, int underrun = -1, bit expected = 1'b1);
+    frame_t frame;
+    frame.id = id;
+    frame.link = link;
+    frame.bcast = bcast;
+    frame.err = err;
+    frame.underrun = underrun;
+    frame.expected = expected;
+    queue.push_back(frame);
+  endfunction
+
+  function bit idle();
+    return queue.size() == 0 && !busy;
+  endfunction
+
+  task automatic drive_frame(frame_t frame);
+    int beats;
+    bit [127:0] data;
+    bit [15:0] keep;
+    bit last;
+    beats = (bm_dpi_frame_len(frame.id) + 15) / 16;
+    for (int beat = 0; beat < beats; beat++) begin
+      if (beat == frame.underrun) begin
+        o_tvalid <= 1'b0;
+        @(posedge i_clk);
+      end
+      bm_dpi_frame_beat(frame.id, beat, data, keep, last);
+      o_tdata  <= data;
+      o_tkeep  <= keep;
+      o_tlast  <= last;
+      o_tuser  <= {last && frame.err, frame.bcast, frame.link[7:0]};
+      o_tvalid <= 1'b1;
+      do @(posedge i_clk); while (!i_tready);
+      in_frame = !last;
+      if (beat == 0) begin
+        accepted++;
+        if (frame.expected)
+          sb.ds_expect(frame.bcast ? KEY_BCAST : frame.link, frame.id,
+                       frame.err || frame.underrun >= 0 || bm_dpi_frame_len(frame.id) + 4 > 2000, i_cycle);
+      end
+      bytes_accepted += $countones(keep);
+    end
+    o_tvalid <= 1'b0;
+    o_tlast  <= 1'b0;
+  endtask
+
+  initial begin
+    frame_t frame;
+    forever begin
+      @(posedge i_clk);
+      if (queue.size() == 0 || paused) continue;
+      busy = 1'b1;
+      frame = queue.pop_front();
+      if (gap_max > 0 && rng.chance(gap_permille)) repeat (rng.range(1, gap_max)) @(posedge i_clk);
+      drive_frame(frame);
+      while (queue.size() > 0 && !paused) begin
+        frame = queue.pop_front();
+        if (gap_max > 0 && rng.chance(gap_permille)) repeat (rng.range(1, gap_max)) @(posedge i_clk);
+        drive_frame(frame);
+      end
+      busy = 1'b0;
+    end
+  end
+
+endmodule

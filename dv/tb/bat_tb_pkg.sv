@@ -1,0 +1,180 @@
+// Testbench addresses, DPI imports of the reference model and the seeded generator.
+package bat_tb_pkg;
+
+  // REGISTERS
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CTRL = 16'h0004;
+  localparam logic [15:0] A_STATUS = 16'h0008;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0010;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0014;
+  localparam logic [15:0] A_LAST_LLID = 16'h0018;
+  localparam logic [15:0] A_LOCAL_TIME = 16'h001C;
+  localparam logic [15:0] A_OLT_MAC_LO = 16'h0020;
+  localparam logic [15:0] A_OLT_MAC_HI = 16'h0024;
+  localparam logic [15:0] A_LASER_ON = 16'h0030;
+  localparam logic [15:0] A_LASER_OFF = 16'h0034;
+  localparam logic [15:0] A_SYNC_TIME = 16'h0038;
+  localparam logic [15:0] A_GUARD = 16'h003C;
+  localparam logic [15:0] A_WIN_TOL = 16'h0040;
+  localparam logic [15:0] A_BD_TOL = 16'h0044;
+  localparam logic [15:0] A_GATE_LEAD = 16'h0048;
+  localparam logic [15:0] A_DISC_PERIOD = 16'h004C;
+  localparam logic [15:0] A_DISC_LEN = 16'h0050;
+  localparam logic [15:0] A_ONU_TIMEOUT = 16'h0054;
+  localparam logic [15:0] A_ACK_LEN = 16'h0058;
+  localparam logic [15:0] A_RX_RESET_LEAD = 16'h005C;
+  localparam logic [15:0] A_US_SEED_LO = 16'h0060;
+  localparam logic [15:0] A_US_SEED_HI = 16'h0064;
+  localparam logic [15:0] A_HGRANT = 16'h0070;
+  localparam logic [15:0] A_HGRANT_STATUS = 16'h0074;
+  localparam logic [15:0] A_DEREG = 16'h0078;
+  localparam logic [15:0] A_COUNT = 16'h0100;
+  localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
+  localparam logic [15:0] A_REGISTERED = 16'h0200;
+  localparam logic [15:0] A_ACTIVE = 16'h0220;
+  localparam logic [15:0] A_LLID_CFG = 16'h1000;
+  localparam logic [15:0] A_LLID_REPORT = 16'h1400;
+  localparam logic [15:0] A_RTT = 16'h1800;
+  localparam logic [15:0] A_ONU_MAC_LO = 16'h1C00;
+  localparam logic [15:0] A_ONU_MAC_HI = 16'h2000;
+  localparam logic [15:0] A_LAST_SEEN = 16'h2400;
+  localparam logic [15:0] A_LLID_STATE = 16'h2800;
+
+  localparam int STATUS_SWEEP_BUSY = 0;
+  localparam int STATUS_FEC_FATAL = 1;
+  localparam int STATUS_DISC_HOLD = 2;
+  localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
+
+  localparam int COUNTERS = 32;
+  typedef int unsigned counters_t[COUNTERS];
+
+  localparam int LLID_FREE = 0;
+  localparam int LLID_REGISTERING = 1;
+  localparam int LLID_REGISTERED = 2;
+  localparam int LLID_QUARANTINE = 3;
+
+  // LINE
+  localparam int CYCLE_LINE_BITS = 132;
+  localparam int TQ_LINE_BITS = 165;
+  localparam int LDS_TQ = 8;
+  localparam int ONU_LOOKAHEAD = 4 * CYCLE_LINE_BITS;
+  localparam int LLID_BCAST = 16'h7FFF;
+  localparam int MAX_ONUS = 128;
+  localparam longint ONU_MAC_BASE = 64'h0000_0200_0010_0000;
+
+  // Downstream frame flags from the model
+  localparam int DF_PREAMBLE = 0;
+  localparam int DF_CRC8 = 1;
+  localparam int DF_FCS = 2;
+  localparam int DF_ERROR = 3;
+  localparam int DF_MPCP = 4;
+  localparam int DF_SLOT = 5;
+
+  // REFERENCE MODEL
+  import "DPI-C" function void bm_dpi_init(input longint seed);
+  import "DPI-C" function int bm_dpi_selftest(input string cases_dir, input string generated_dir);
+  import "DPI-C" function int bm_dpi_frame_new(input int len, input longint seed);
+  import "DPI-C" function int bm_dpi_frame_len(input int id);
+  import "DPI-C" function int bm_dpi_frame_load(input string path, input int max, output int first);
+  import "DPI-C" function void bm_dpi_frame_beat(
+    input int id, input int beat, output bit [127:0] data, output bit [15:0] keep, output bit last);
+  import "DPI-C" function void bm_dpi_rx_clear();
+  import "DPI-C" function int bm_dpi_rx_beat(input bit [127:0] data, input bit [15:0] keep);
+  import "DPI-C" function int bm_dpi_rx_len();
+  import "DPI-C" function int bm_dpi_rx_match(input int id);
+  import "DPI-C" function int bm_dpi_rx_id();
+  import "DPI-C" function void bm_dpi_ds_reset();
+  import "DPI-C" function void bm_dpi_ds_push(input longint cycle, input bit [131:0] word);
+  import "DPI-C" function int bm_dpi_ds_pop(
+    output longint s_bit, output longint end_block, output int llid, output int len, output int flags,
+    output int place);
+  import "DPI-C" function int bm_dpi_ds_match(input int id, input int strict);
+  import "DPI-C" function int bm_dpi_ds_id();
+  import "DPI-C" function void bm_dpi_ds_mpcp(output bit [479:0] frame);
+  import "DPI-C" function longint bm_dpi_ds_stat(input int which);
+  import "DPI-C" function int bm_dpi_onu_add(
+    input longint mac, input int links, input int laser_on, input int laser_off, input int sync_time,
+    input int timeout, input int disc_permille, input int pending_max, input longint seed);
+  import "DPI-C" function void bm_dpi_onu_timing(
+    input int onu, input int laser_on, input int laser_off, input int sync_time, input int timeout,
+    input int disc_permille, input int pending_max, input longint seed);
+  import "DPI-C" function void bm_dpi_onu_rx(input int onu, input longint t, input int llid, input bit [479:0] frame);
+  import "DPI-C" function longint bm_dpi_onu_due(input int onu);
+  import "DPI-C" function int bm_dpi_onu_fire(input int onu, input longint t, output longint start);
+  import "DPI-C" function int bm_dpi_onu_enqueue(input int onu, input int link, input int frame_id);
+  import "DPI-C" function int bm_dpi_onu_link_state(input int onu, input int link);
+  import "DPI-C" function int bm_dpi_onu_link_llid(input int onu, input int link);
+  import "DPI-C" function longint bm_dpi_onu_link_mac(input int onu, input int link);
+  import "DPI-C" function int bm_dpi_onu_link_queue(input int onu, input int link);
+  import "DPI-C" function int bm_dpi_onu_count(input int onu, input int what);
+  import "DPI-C" function void bm_dpi_onu_dereg(input int onu, input int link);
+  import "DPI-C" function int bm_dpi_onu_clock(input int onu, input longint t, output int tq, output int bits);
+  import "DPI-C" function int bm_dpi_burst_info(input int id, input int what);
+  import "DPI-C" function longint bm_dpi_burst_long(input int id, input int what);
+  import "DPI-C" function int bm_dpi_burst_frame(input int id, input int index);
+  import "DPI-C" function void bm_dpi_burst_corrupt(input int id, input longint bit_index);
+  import "DPI-C" function int bm_dpi_us_place(input int id, input longint t);
+  import "DPI-C" function void bm_dpi_us_word(input longint cycle, output bit [131:0] word, output bit sd);
+  import "DPI-C" function void bm_dpi_us_retire(input longint cycle);
+  import "DPI-C" function int bm_dpi_report_grant_tq(input int bytes, input int laser_on, input int sync_time);
+  import "DPI-C" function int bm_dpi_fec_overhead(input int phase, input int blocks);
+  import "DPI-C" function real bm_dpi_ds_bound_cycles(input longint frame_bytes, input longint frames);
+
+  // ONU model counters
+  localparam int ONU_DISC_SENT = 0;
+  localparam int ONU_REG_RX = 1;
+  localparam int ONU_DENY_RX = 2;
+  localparam int ONU_DEREG_RX = 3;
+  localparam int ONU_ACK_SENT = 4;
+  localparam int ONU_REPORT_SENT = 5;
+  localparam int ONU_GRANT_DROP = 6;
+  localparam int ONU_GRANT_LATE = 7;
+  localparam int ONU_TIMEOUT = 8;
+  localparam int ONU_GATE_RX = 9;
+  localparam int ONU_BAD_GATE = 10;
+
+  // Burst fields
+  localparam int BI_ONU = 0;
+  localparam int BI_LINK = 1;
+  localparam int BI_DISC = 2;
+  localparam int BI_LLID = 3;
+  localparam int BI_TS = 4;
+  localparam int BI_FRAMES = 5;
+  localparam int BI_BLOCKS = 6;
+  localparam int BI_MPCP = 7;
+  localparam int BL_ONU_START = 0;
+  localparam int BL_BD_OFFSET = 1;
+  localparam int BL_BITS = 2;
+
+  // SEEDED GENERATOR
+  // Every draw comes from this splitmix64 because randomize() is slow in Verilator.
+  class rng_c;
+    longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed;
+    endfunction
+
+    function longint unsigned next();
+      longint unsigned z;
+      state += 64'h9E37_79B9_7F4A_7C15;
+      z = state;
+      z = (z ^ (z >> 30)) * 64'hBF58_476D_1CE4_E5B9;
+      z = (z ^ (z >> 27)) * 64'h94D0_49BB_1331_11EB;
+      return z ^ (z >> 31);
+    endfunction
+
+    // Uniform in lo..hi
+    function int range(int lo, int hi);
+      longint unsigned span;
+      if (hi <= lo) return lo;
+      span = hi - lo + 1;
+      return lo + int'(next() % span);
+    endfunction
+
+    function bit chance(int permille);
+      return range(0, 999) < permille;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,321 @@
+// PMA and fiber model: one downstream receiver, the ONUs of the reference model, the upstream line.
+module bat_tb_pma
+  import bat_tb_pkg::*;
+  import bat_tb_sb_pkg::*;
+(
+    input  logic         i_clk,
+    input  longint       i_cycle,
+    input  longint       i_time_origin,  // first cycle of localTime zero
+    input  logic         i_tx_on,
+    input  logic [131:0] i_tx_data,
+    input  logic         i_tx_laser_en,
+    output logic [131:0] o_rx_data,
+    output logic         o_rx_sd,
+    input  logic         i_rx_reset
+);
+
+  typedef struct {
+    longint     arrival;
+    int         onu;
+    int         llid;
+    bit [479:0] frame;
+  } delivery_t;
+
+  // FIBER
+  int        onus;
+  longint    ds_delay[MAX_ONUS];  // line bits, OLT to ONU
+  longint    us_delay[MAX_ONUS];  // line bits, ONU to OLT
+  longint    due[MAX_ONUS];
+  longint    next_due = 64'h7FFF_FFFF_FFFF_FFFF;
+  bit        due_dirty;
+  delivery_t deliveries[$];
+
+  // Slow drift of every fiber, one line bit each way every drift_period cycles
+  int        drift_period;
+  int        drift_step;
+  longint    drift_total;
+  longint    drift_limit;
+
+  // CONFIGURATION MIRROR
+  int        gate_lead = 625;
+  bit        overlap_allowed;
+
+  // OBSERVATIONS
+  int        gates;
+  int        gates_disc;
+  int        registers;
+  int        registers_dereg;
+  int        registers_deny;
+  int        mpcp_errors;
+  int        gate_late;
+  int        bursts;
+  int        bursts_disc;
+  int        overlaps;
+  int        disc_collisions;  // discovery bursts placed over another burst
+  longint    client_frames;
+  longint    client_bytes;
+  longint    first_start_block = -1;
+  longint    last_end_block;
+  int        cw_end_exact;
+  int        cw_end_past;
+  real       ts_error_worst;
+  bit        strict_time;  // fail on a timestamp off localTime at the MAC output
+  int        ts_checked;
+  bit        gate_seen[256];
+  int        reg_llid[256];   // last REGISTER flags per LLID
+  int        sd_cycles;
+  longint    llid_burst_cycle[256];  // last unicast burst launched per LLID
+  int        llid_owner[256];  // ONU named by the latest REGISTER for the LLID
+
+  rng_c      rng;
+  bit        verbose;
+
+  initial begin
+    verbose = $test$plusargs("verbose");
+    rng = new(64'h5EED_0003);
+    o_rx_data = '0;
+    o_rx_sd = 1'b0;
+    for (int i = 0; i < 256; i++) begin
+      reg_llid[i] = -1;
+      llid_owner[i] = -1;
+    end
+  end
+
+  // ONUS
+
+  // Adds an ONU at distance_m metres with random sub-quantum delays each way
+  function int add_onu(int distance_m, int links, int laser_on, int laser_off, int sync_time,
+                       int timeout, int disc_permille);
+    int onu;
+    longint one_way;
+    onu = bm_dpi_onu_add(ONU_MAC_BASE + 2 * onus, links, laser_on, laser_off, sync_time, timeout,
+                         disc_permille, 8, 64'h03FF_FFFF_FFFF_FFFF);
+    if (onu != onus) $fatal(1, "ONU model refused ONU %0d", onus);
+    // 5 us per km each way, 312.5 TQ per km
+    one_way = longint'(distance_m) * 165 * 3125 / 10000;
+    ds_delay[onu] = one_way + rng.range(0, TQ_LINE_BITS - 1);
+    us_delay[onu] = one_way + rng.range(0, TQ_LINE_BITS - 1);
+    due[onu] = 64'h7FFF_FFFF_FFFF_FFFF;
+    onus++;
+    return onu;
+  endfunction
+
+  function real fiber_rtt_tq(int onu);
+    return real'(ds_delay[onu] + us_delay[onu]) / TQ_LINE_BITS;
+  endfunction
+
+  function int onu_of_llid(int llid, output int link);
+    for (int onu = 0; onu < onus; onu++)
+      for (int l = 0; l < 2; l++)
+        if (bm_dpi_onu_link_llid(onu, l) == llid) begin
+          link = l;
+          return onu;
+        end
+    link = -1;
+    return -1;
+  endfunction
+
+  function void refresh_due(int onu);
+    due[onu] = bm_dpi_onu_due(onu);
+    due_dirty = 1'b1;
+  endfunction
+
+  // DOWNSTREAM
+
+  function automatic int be16(bit [479:0] frame, int offset);
+    return int'({frame[8*offset+:8], frame[8*(offset+1)+:8]});
+  endfunction
+
+  function automatic int unsigned be32(bit [479:0] frame, int offset);
+    return {frame[8*offset+:8], frame[8*(offset+1)+:8], frame[8*(offset+2)+:8], frame[8*(offset+3)+:8]};
+  endfunction
+
+  function void deliver(longint arrival, int onu, int llid, bit [479:0] frame);
+    delivery_t entry;
+    int position;
+    entry.arrival = arrival;
+    entry.onu = onu;
+    entry.llid = llid;
+    entry.frame = frame;
+    position = deliveries.size();
+    while (position > 0 && deliveries[position-1].arrival > arrival) position--;
+    deliveries.insert(position, entry);
+  endfunction
+
+  // Timestamp against localTime at the PMA less Lds, in TQ
+  function void check_timestamp(longint s_bit, int unsigned ts);
+    real exact, error;
+    longint whole;
+    int unsigned whole_tq;
+    exact = real'(s_bit - i_time_origin * CYCLE_LINE_BITS) / TQ_LINE_BITS - LDS_TQ;
+    whole = longint'($floor(exact));
+    whole_tq = whole[31:0];
+    error = real'(int'(ts - whole_tq)) - (exact - real'(whole));
+    if ((error < 0.0 ? -error : error) > (ts_error_worst < 0.0 ? -ts_error_worst : ts_error_worst))
+      ts_error_worst = error;
+    ts_checked++;
+    if (strict_time && (error > 0.41 || error < -0.41)) begin
+      mpcp_errors++;
+      $error("MPCP timestamp %0d is %0.2f TQ from localTime at the MAC output", ts, error);
+    end
+  endfunction
+
+  function void mpcp_frame(longint s_bit, int llid, int flags, int len);
+    bit [479:0] frame;
+    int opcode, count, onu;
+    int unsigned ts, start;
+    bm_dpi_ds_mpcp(frame);
+    opcode = be16(frame, 14);
+    ts = be32(frame, 16);
+    if (!flags[DF_PREAMBLE] || !flags[DF_CRC8] || !flags[DF_FCS] || flags[DF_ERROR] || len != 60) begin
+      mpcp_errors++;
+      $error("MPCP frame with opcode %0d for LLID 0x%04h is damaged (flags 0x%02h, %0d bytes)", opcode, llid,
+             flags, len);
+      return;
+    end
+    if (flags[DF_SLOT] || ((s_bit % 66) != 0)) begin
+      mpcp_errors++;
+      $error("MPCP frame does not start at byte 0 of slot 0");
+    end
+    check_timestamp(s_bit, ts);
+    if (verbose)
+      $display("%0d: MPCP opcode %0d LLID 0x%04h ts %0d fields %h", i_cycle, opcode, llid, ts, frame[8*20+:80]);
+
+    if (opcode == 2) begin
+      gates++;
+      count = frame[8*20+:3];
+      start = be32(frame, 21);
+      if ($signed(start - (ts + gate_lead)) < 0) begin
+        gate_late++;
+        $error("GATE for LLID 0x%04h starts %0d TQ after its timestamp, lead %0d", llid, start - ts, gate_lead);
+      end
+      if (llid == LLID_BCAST) begin
+        gates_disc++;
+        for (int k = 0; k < onus; k++) deliver(s_bit + ds_delay[k], k, llid, frame);
+      end else begin
+        // The REGISTER may still be on its way to the ONU, so the owner comes from it
+        if (llid < 256) begin
+          gate_seen[llid] = 1'b1;
+          onu = llid_owner[llid];
+        end else begin
+          onu = -1;
+        end
+        if (onu >= 0) deliver(s_bit + ds_delay[onu], onu, llid, frame);
+        else for (int k = 0; k < onus; k++) deliver(s_bit + ds_delay[k], k, llid, frame);
+      end
+    end else if (opcode == 5) begin
+      longint mac;
+      registers++;
+      mac = {frame[7:0], frame[15:8], frame[23:16], frame[31:24], frame[39:32], frame[47:40]};
+      if (llid != LLID_BCAST) begin
+        mpcp_errors++;
+        $error("REGISTER with LLID 0x%04h in its preamble", llid);
+      end
+      if (frame[8*22+1]) registers_dereg++;
+      if (frame[8*22+2]) registers_deny++;
+      if (be16(frame, 20) < 256) reg_llid[be16(frame, 20)] = frame[8*22+:8];
+      onu = int'((mac - ONU_MAC_BASE) / 2);
+      if (mac >= ONU_MAC_BASE && onu < onus) begin
+        if (frame[8*22] && be16(frame, 20) < 256) llid_owner[be16(frame, 20)] = onu;
+        deliver(s_bit + ds_delay[onu], onu, llid, frame);
+      end
+    end else begin
+      mpcp_errors++;
+      $error("downstream MPCP frame with opcode %0d", opcode);
+    end
+  endfunction
+
+  function void downstream(longint cycle, bit [131:0] word);
+    longint s_bit, end_block;
+    int llid, len, flags, place;
+    bm_dpi_ds_push(cycle, word);
+    while (bm_dpi_ds_pop(s_bit, end_block, llid, len, flags, place)) begin
+      if (flags[DF_MPCP]) begin
+        mpcp_frame(s_bit, llid, flags, len);
+        continue;
+      end
+      sb.ds_line(llid, flags, len);
+      client_frames++;
+      client_bytes += len + 4;
+      if (first_start_block < 0) first_start_block = s_bit / 66;
+      last_end_block = end_block;
+      if (place[15:8] == 26 && place[23:16] == 7) cw_end_exact++;
+      if (place[15:8] == 0 && place[23:16] == 0) cw_end_past++;
+    end
+  endfunction
+
+  // UPSTREAM
+
+  function void launch(int onu, int id, longint start);
+    longint at;
+    int placed_over, llid, frames;
+    bit disc;
+    at = start + us_delay[onu];
+    placed_over = bm_dpi_us_place(id, at);
+    disc = bm_dpi_burst_info(id, BI_DISC) != 0;
+    if (verbose)
+      $display("%0d: burst ONU %0d LLID 0x%04h ts %0d at bit %0d (cycle %0d) blocks %0d", i_cycle, onu,
+               bm_dpi_burst_info(id, BI_LLID), bm_dpi_burst_info(id, BI_TS), at, at / CYCLE_LINE_BITS,
+               bm_dpi_burst_info(id, BI_BLOCKS));
+    bursts++;
+    if (disc) bursts_disc++;
+    if (placed_over < 0) $fatal(1, "upstream line model is full");
+    if (placed_over > 0 && disc) disc_collisions++;
+    if (placed_over > 0 && !disc && !overlap_allowed) begin
+      overlaps++;
+      $error("burst of ONU %0d at line bit %0d overlaps %0d other burst(s)", onu, at, placed_over);
+    end
+    llid = bm_dpi_burst_info(id, BI_LLID);
+    if (llid < 256) llid_burst_cycle[llid] = i_cycle;
+    frames = bm_dpi_burst_info(id, BI_FRAMES);
+    for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
+  endfunction
+
+  function void run_onus(longint now);
+    int id;
+    longint start;
+    while (deliveries.size() > 0 && deliveries[0].arrival <= now) begin
+      bm_dpi_onu_rx(deliveries[0].onu, deliveries[0].arrival, deliveries[0].llid, deliveries[0].frame);
+      refresh_due(deliveries[0].onu);
+      void'(deliveries.pop_front());
+    end
+    if (due_dirty) begin
+      next_due = 64'h7FFF_FFFF_FFFF_FFFF;
+      for (int k = 0; k < onus; k++) if (due[k] < next_due) next_due = due[k];
+      due_dirty = 1'b0;
+    end
+    if (next_due > now + ONU_LOOKAHEAD) return;
+    for (int k = 0; k < onus; k++) begin
+      if (due[k] > now + ONU_LOOKAHEAD) continue;
+      do begin
+        id = bm_dpi_onu_fire(k, now, start);
+        if (id >= 0) launch(k, id, start);
+      end while (id >= 0);
+      refresh_due(k);
+    end
+  endfunction
+
+  function void drift();
+    if (drift_period == 0 || drift_total >= drift_limit) return;
+    if (i_cycle % drift_period != 0) return;
+    for (int k = 0; k < onus; k++) begin
+      ds_delay[k] += drift_step;
+      us_delay[k] += drift_step;
+    end
+    drift_total += drift_step;
+  endfunction
+
+  always @(posedge i_clk) begin
+    bit [131:0] word;
+    bit sd;
+    if (i_tx_on) downstream(i_cycle, i_tx_data);
+    drift();
+    run_onus((i_cycle + 1) * CYCLE_LINE_BITS);
+    bm_dpi_us_word(i_cycle + 1, word, sd);
+    o_rx_data <= word;
+    o_rx_sd <= sd;
+    if (sd) sd_cycles++;
+    if (i_cycle % 512 == 0) bm_dpi_us_retire(i_cycle - 64);
+  end
+
+endmodule

@@ -1,0 +1,669 @@
+// COMMON STEPS
+
+// Reset, timing configuration, and the discovery hold shortened for a first start
+task automatic start_up(int onu_timeout);
+  logic [31:0] status;
+  int polls = 0;
+  cfg_onu_timeout = onu_timeout;
+  reset_all();
+  apb.write(A_ONU_TIMEOUT, 32'd200);
+  do begin
+    apb.read(A_STATUS, status);
+    polls++;
+    wait_cycles(20);
+  end while (status[STATUS_DISC_HOLD] && polls < 500);
+  // The hold is ONU_TIMEOUT plus 6,400 TQ, 8,250 cycles here
+  check(!status[STATUS_DISC_HOLD], "STATUS.DISC_HOLD still set 10,000 cycles after a 200 TQ ONU_TIMEOUT");
+  configure_timing();
+endtask
+
+// Random client frame of 64 to 2,000 bytes with FCS
+function automatic int random_frame(int min_len = 60, int max_len = 1996);
+  return bm_dpi_frame_new(rng.range(min_len, max_len), longint'(rng.next()));
+endfunction
+
+function automatic int registered_llids(output int llids[$]);
+  llids.delete();
+  for (int k = 0; k < pma.onus; k++)
+    for (int l = 0; l < 2; l++)
+      if (bm_dpi_onu_link_state(k, l) == 2) llids.push_back(bm_dpi_onu_link_llid(k, l));
+  return llids.size();
+endfunction
+
+// Queues upstream frames on every registered link of the model
+task automatic queue_upstream(int per_link);
+  for (int k = 0; k < pma.onus; k++)
+    for (int l = 0; l < 2; l++)
+      if (bm_dpi_onu_link_state(k, l) == 2)
+        for (int i = 0; i < per_link; i++) void'(bm_dpi_onu_enqueue(k, l, random_frame()));
+endtask
+
+function automatic int onu_queued();
+  int total = 0;
+  for (int k = 0; k < pma.onus; k++) for (int l = 0; l < 2; l++) total += bm_dpi_onu_link_queue(k, l);
+  return total;
+endfunction
+
+// Waits until the ONU queues and the upstream scoreboard are empty
+task automatic wait_upstream(int limit_cycles, output bit done);
+  int waited = 0;
+  while ((onu_queued() > 0 || sb.us_outstanding() > 0) && waited < limit_cycles) begin
+    wait_cycles(500);
+    waited += 500;
+  end
+  done = onu_queued() == 0 && sb.us_outstanding() == 0;
+endtask
+
+function automatic void counter_delta(counters_t last_counts, counters_t first_counts, output counters_t delta);
+  for (int n = 0; n < COUNTERS; n++) delta[n] = last_counts[n] - first_counts[n];
+endfunction
+
+// Checks the line-side error counters that no test here should move. Two
+// discovery bursts that overlap may damage each other, so each such overlap in
+// the model allows two damaged bursts.
+task automatic check_clean(counters_t counts, bit missed_allowed = 1'b0);
+  int damaged = 2 * pma.disc_collisions;
+  check(counts[EV_FEC_BUF_FATAL] == 0, "FEC_BUF_FATAL counted");
+  check(counts[EV_BURST_UNEXPECTED] == 0, $sformatf("%0d unexpected bursts", counts[EV_BURST_UNEXPECTED]));
+  check(counts[EV_BURST_CUT] <= damaged, $sformatf("%0d bursts cut", counts[EV_BURST_CUT]));
+  check(counts[EV_FEC_CW_FAIL] <= 2 * damaged, $sformatf("%0d upstream codewords failed", counts[EV_FEC_CW_FAIL]));
+  check(counts[EV_US_CRC8_DROP] + counts[EV_US_LLID_DROP] + counts[EV_US_FCS_DROP] + counts[EV_US_CODE_DROP] <= damaged,
+        "upstream frames dropped for a check");
+  check(counts[EV_US_MPCP_DROP] <= damaged, $sformatf("%0d MPCP frames dropped", counts[EV_US_MPCP_DROP]));
+  if (!missed_allowed)
+    check(counts[EV_BURST_MISSED] == 0, $sformatf("%0d bursts missed", counts[EV_BURST_MISSED]));
+  check(bm_dpi_ds_stat(3) == 0 && bm_dpi_ds_stat(4) <= sync_losses_allowed,
+        $sformatf("downstream line: %0d codewords failed, %0d sync losses", bm_dpi_ds_stat(3), bm_dpi_ds_stat(4)));
+  $display("RESULT: discovery_overlaps=%0d collisions=%0d cw_failed=%0d bursts_cut=%0d", pma.disc_collisions,
+           counts[EV_COLLISION], counts[EV_FEC_CW_FAIL], counts[EV_BURST_CUT]);
+endtask
+
+// (a) DOWNSTREAM BROADCAST
+
+task automatic test_ds_bcast();
+  int first, loaded, sent;
+  counters_t counts;
+  set_limit(600_000);
+  reset_all();
+  src.gap_max = 20;
+  src.gap_permille = 300;
+
+  // Frames built with scapy, then random ones, all broadcast
+  loaded = bm_dpi_frame_load({data_dir, "/frames_client.hex"}, 400, first);
+  if (loaded <= 0) loaded = bm_dpi_frame_load("dv/tests/cases/frames_client.hex", 400, first);
+  check(loaded > 0, "no client frames to load");
+  for (int i = 0; i < loaded; i++) src.send(first + i, rng.range(0, 255), 1'b1);
+  for (int i = 0; i < 300; i++) src.send(random_frame(14, 1996), rng.range(0, 255), 1'b1);
+  sent = loaded + 300;
+
+  // A unicast frame to an LLID that is not registered is dropped
+  for (int i = 0; i < 3; i++) src.send(random_frame(), 17 + i, 1'b0, 1'b0, -1, 1'b0);
+  drain(400_000);
+
+  read_counters(counts);
+  print_counters("counters", counts);
+  check(sb.ds_matched == sent, $sformatf("%0d of %0d broadcast frames arrived intact", sb.ds_matched, sent));
+  check(sb.ds_outstanding() == 0, "frames still outstanding");
+  check(counts[EV_DS_FRAME] == sent, $sformatf("DS_FRAME %0d, %0d sent", counts[EV_DS_FRAME], sent));
+  check(counts[EV_DS_UNREG_DROP] == 3, $sformatf("DS_UNREG_DROP %0d, expected 3", counts[EV_DS_UNREG_DROP]));
+  check(counts[EV_DS_RESET_DISCARD] == 1,
+        $sformatf("DS_RESET_DISCARD %0d, expected 1 for the first frame after reset", counts[EV_DS_RESET_DISCARD]));
+  check_clean(counts);
+  $display("RESULT: ds_bcast frames=%0d pad_nonzero=%0d gates=%0d", sb.ds_matched, sb.ds_pad_nonzero, pma.gates);
+endtask
+
+// DOWNSTREAM ERRORS
+
+task automatic test_ds_errors();
+  counters_t counts;
+  set_limit(300_000);
+  reset_all();
+  for (int i = 0; i < 5; i++) src.send(random_frame(), 0, 1'b1);
+  src.send(random_frame(200, 600), 0, 1'b1, 1'b1);           // TUSER error
+  for (int i = 0; i < 5; i++) src.send(random_frame(), 0, 1'b1);
+  src.send(bm_dpi_frame_new(2100, longint'(rng.next())), 0, 1'b1);  // 2,104 bytes with FCS
+  src.send(bm_dpi_frame_new(1997, longint'(rng.next())), 0, 1'b1);  // 2,001 bytes with FCS
+  for (int i = 0; i < 5; i++) src.send(random_frame(), 0, 1'b1);
+  src.send(random_frame(400, 900), 0, 1'b1, 1'b0, 7);        // TVALID falls before beat 7
+  for (int i = 0; i < 5; i++) src.send(random_frame(), 0, 1'b1);
+  drain(100_000);
+
+  read_counters(counts);
+  print_counters("counters", counts);
+  check(counts[EV_DS_CLIENT_ERR] == 1, $sformatf("DS_CLIENT_ERR %0d, expected 1", counts[EV_DS_CLIENT_ERR]));
+  check(counts[EV_DS_OVERSIZE] == 2, $sformatf("DS_OVERSIZE %0d, expected 2", counts[EV_DS_OVERSIZE]));
+  check(counts[EV_DS_UNDERRUN] == 1, $sformatf("DS_UNDERRUN %0d, expected 1", counts[EV_DS_UNDERRUN]));
+  check(counts[EV_DS_FRAME] == 24, $sformatf("DS_FRAME %0d, expected 24", counts[EV_DS_FRAME]));
+  check(sb.ds_matched == 20 && sb.ds_errored == 4,
+        $sformatf("%0d good and %0d errored frames on the line, expected 20 and 4", sb.ds_matched, sb.ds_errored));
+  check_clean(counts);
+endtask
+
+// DOWNSTREAM THROUGHPUT AND CODEWORD BOUNDARIES
+
+task automatic test_ds_throughput();
+  int frames;
+  real line_cycles, bound_cycles, ratio;
+  counters_t counts;
+  logic [31:0] status;
+  set_limit(3_000_000);
+  if (!$value$plusargs("frames=%d", frames)) frames = 2000;
+  reset_all();
+  src.gap_max = 0;
+  for (int i = 0; i < frames; i++) src.send(random_frame(), 0, 1'b1);
+  drain(2_500_000);
+
+  read_counters(counts);
+  apb.read(A_STATUS, status);
+  check(sb.ds_matched == frames, $sformatf("%0d of %0d frames arrived intact", sb.ds_matched, frames));
+  check(!status[STATUS_FEC_FATAL] && counts[EV_FEC_BUF_FATAL] == 0, "FEC buffer overflow");
+
+  // The first /S/ block to the block of the last /T/, against the exact bound
+  line_cycles = real'(pma.last_end_block - pma.first_start_block + 1) / 2.0;
+  bound_cycles = bm_dpi_ds_bound_cycles(pma.client_bytes, pma.client_frames);
+  ratio = bound_cycles / line_cycles;
+  $display("RESULT: ds_throughput frames=%0d bytes=%0d line_cycles=%0.1f bound_cycles=%0.1f ratio=%0.5f",
+           pma.client_frames, pma.client_bytes, line_cycles, bound_cycles, ratio);
+  $display("RESULT: ds_codeword_ends exact=%0d one_byte_past=%0d", pma.cw_end_exact, pma.cw_end_past);
+  check(ratio >= 0.999, $sformatf("throughput %0.5f of the exact bound, target 0.999", ratio));
+  check(pma.cw_end_exact > 0, "no frame ended exactly on a codeword boundary");
+  check(pma.cw_end_past > 0, "no frame ended one byte past a codeword boundary");
+  check_clean(counts);
+endtask
+
+// (b) DISCOVERY AND REGISTRATION
+
+task automatic test_register();
+  bit done;
+  real rtt_worst, clock_worst, clock_spread;
+  counters_t counts;
+  int onus;
+  logic [31:0] value;
+  set_limit(1_500_000);
+  if (!$value$plusargs("onus=%d", onus)) onus = 8;
+  cfg_disc_period = 20_000;
+  start_up(60_000);
+  poll_on = 1'b1;
+  bring_up(onus, 1, 0, 20_000, 600, 1_200_000, done);
+  wait_cycles(5000);
+
+  read_counters(counts);
+  print_counters("counters", counts);
+  check_ownership(1);
+  check_rtt(1, rtt_worst);
+  check_onu_clocks(pma.strict_time, clock_worst, clock_spread);
+  for (int k = 0; k < onus; k++) begin
+    int llid = bm_dpi_onu_link_llid(k, 0);
+    longint mac = bm_dpi_onu_link_mac(k, 0);
+    if (llid < 0) continue;
+    apb.read(A_LLID_STATE + 16'(4 * llid), value);
+    check(value[1:0] == LLID_REGISTERED, $sformatf("LLID_STATE[%0d] = %0d", llid, value[1:0]));
+    apb.read(A_ONU_MAC_LO + 16'(4 * llid), value);
+    check(value == mac[31:0], $sformatf("ONU_MAC_LO[%0d] = 0x%08h", llid, value));
+    apb.read(A_ONU_MAC_HI + 16'(4 * llid), value);
+    check(value[15:0] == mac[47:32], $sformatf("ONU_MAC_HI[%0d] = 0x%04h", llid, value[15:0]));
+  end
+  check(counts[EV_REG_DONE] == onus, $sformatf("REG_DONE %0d for %0d ONUs", counts[EV_REG_DONE], onus));
+  check(counts[EV_DEREG] == 0, $sformatf("DEREG %0d", counts[EV_DEREG]));
+  check_clean(counts);
+  $display("RESULT: register onus=%0d rtt_worst_error_tq=%0.3f rtt_mean_error_tq=%0.3f onu_clock_worst_error_tq=%0.3f onu_clock_spread_tq=%0.3f timestamp_worst_error_tq=%0.3f cycles=%0d",
+           onus, rtt_worst, rtt_mean_error, clock_worst, clock_spread, pma.ts_error_worst, cycle);
+  poll_on = 1'b0;
+endtask
+
+// (c) CLIENT TRAFFIC BOTH WAYS WITH HOST GRANTS
+
+task automatic traffic_round(int per_link_up, int down_frames);
+  int llids[$];
+  void'(registered_llids(llids));
+  queue_upstream(per_link_up);
+  for (int i = 0; i < down_frames; i++) begin
+    if (rng.chance(100)) src.send(random_frame(), 0, 1'b1);
+    else src.send(random_frame(), llids[rng.range(0, llids.size() - 1)], 1'b0);
+  end
+endtask
+
+task automatic test_traffic();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  set_limit(2_500_000);
+  cfg_disc_period = 30_000;
+  // The idle stretch below must stay inside the MPCP timeout
+  start_up(400_000);
+  poll_on = 1'b1;
+  src.gap_max = 8;
+  src.gap_permille = 200;
+  bring_up(4, 2, 500, 19_500, 700, 1_200_000, done);
+  apb.write(A_CTRL, 32'h0);
+  read_counters(first_counts);
+
+  traffic_round(20, 300);
+  wait_upstream(600_000, done);
+  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  drain(200_000);
+
+  // A long idle stretch, then traffic again
+  poll_on = 1'b0;
+  wait_cycles(150_000);
+  poll_on = 1'b1;
+  traffic_round(5, 50);
+  wait_upstream(200_000, done);
+  check(done, "upstream not delivered last_counts the idle stretch");
+  drain(100_000);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  check(delta[EV_DS_GATE_CANCEL] == 0, $sformatf("%0d GATEs cancelled", delta[EV_DS_GATE_CANCEL]));
+  check(delta[EV_DEREG] == 0, $sformatf("%0d LLIDs deregistered", delta[EV_DEREG]));
+  check(sb.ds_outstanding() == 0 && sb.ds_matched > 0, "downstream frames outstanding");
+  check_ownership(2);
+  check_clean(delta);
+  $display("RESULT: traffic us_frames=%0d ds_frames=%0d grants=%0d bursts=%0d", sb.us_matched, sb.ds_matched,
+           poll_grants, pma.bursts);
+endtask
+
+// (d) UPSTREAM CLIENT BACKPRESSURE
+
+task automatic test_us_backpressure();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  int settled;
+  set_limit(2_000_000);
+  cfg_disc_period = 30_000;
+  start_up(100_000);
+  poll_on = 1'b1;
+  bring_up(2, 1, 1000, 8000, 800, 800_000, done);
+  apb.write(A_CTRL, 32'h0);
+  read_counters(first_counts);
+
+  sink.ready_permille = 250;
+  fork
+    begin
+      for (int i = 0; i < 12; i++) begin
+        sink.hold_low = 1'b1;
+        wait_cycles(rng.range(2000, 8000));
+        sink.hold_low = 1'b0;
+        wait_cycles(rng.range(500, 3000));
+      end
+    end
+    traffic_round(60, 0);
+  join
+  wait_upstream(800_000, done);
+  sink.ready_permille = 1000;
+  sink.hold_low = 1'b0;
+  wait_cycles(30_000);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  settled = sb.us_settle();
+
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(delta[EV_US_OVERFLOW_DROP] > 0, "backpressure dropped no frame");
+  check(sb.us_skipped == delta[EV_US_OVERFLOW_DROP],
+        $sformatf("%0d frames missing at the client, US_OVERFLOW_DROP %0d", sb.us_skipped, delta[EV_US_OVERFLOW_DROP]));
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  check_clean(delta);
+  $display("RESULT: us_backpressure sent=%0d delivered=%0d dropped=%0d", sb.us_sent, sb.us_matched,
+           delta[EV_US_OVERFLOW_DROP]);
+endtask
+
+// (e) DATAPATH RESET IN MID-TRAFFIC
+
+task automatic test_rst_datapath();
+  bit done, error;
+  logic [31:0] value, status;
+  counters_t first_counts, last_counts, delta;
+  int registers_before, timeout, lost_in_reset;
+  set_limit(3_000_000);
+  cfg_disc_period = 30_000;
+  timeout = 60_000;
+  start_up(timeout);
+  poll_on = 1'b1;
+  bring_up(4, 1, 0, 20_000, 700, 1_000_000, done);
+  src.gap_max = 4;
+  src.gap_permille = 100;
+  traffic_round(30, 200);
+  wait_cycles(20_000);
+
+  // Reset the datapath alone, inside a downstream frame
+  poll_on = 1'b0;
+  for (int i = 0; i < 256; i++) poll_llid[i] = 1'b0;
+  for (int i = 0; i < 20; i++) src.send(random_frame(1000, 1996), 0, 1'b1);
+  wait (src.in_frame);
+  sb.ds_cut_allowed = 1'b1;
+  sync_losses_allowed++;
+  rst_n <= 1'b0;
+  wait_cycles(6);
+  rst_n <= 1'b1;
+
+  // An access in the first cycle after the reset ends, to a flop and a RAM window
+  apb.read_status(A_ID, value, error);
+  check(!error && value == ID_VALUE, $sformatf("ID read in the first cycle after i_rst_n: 0x%08h, error %0b", value, error));
+  apb.read_status(A_RTT, value, error);
+  check(error, "RAM window read during the sweep completed without PSLVERR");
+  wait_sweep();
+  sb.ds_flush();
+  apb.read(A_LASER_ON, value);
+  check(value == 32, $sformatf("LASER_ON %0d after i_rst_n, reset value 32", value));
+  apb.read(A_STATUS, status);
+  check(status[STATUS_DISC_HOLD], "discovery not held after i_rst_n");
+
+  // Bursts granted before the reset may still land; they are left out of the counts
+  registers_before = pma.registers;
+  cfg_onu_timeout = timeout;
+  configure_timing();
+  apb.write(A_CTRL, 32'h1);
+  src.gap_max = 0;
+  for (int i = 0; i < 20; i++) src.send(random_frame(), 0, 1'b1);
+  wait_cycles(40_000);
+
+  // Frames of bursts granted before the reset land outside every window of the
+  // reset OLT. They are discarded whole and counted as unexpected bursts.
+  lost_in_reset = sb.us_settle();
+  sb.us_skipped = 0;
+  sb.ds_cut_allowed = 1'b0;
+  read_counters(first_counts);
+  check(first_counts[EV_DS_RESET_DISCARD] == 1,
+        $sformatf("DS_RESET_DISCARD %0d, expected 1", first_counts[EV_DS_RESET_DISCARD]));
+  if (lost_in_reset > 0)
+    check(first_counts[EV_BURST_UNEXPECTED] > 0,
+          $sformatf("%0d frames of pre-reset bursts lost with no unexpected burst counted", lost_in_reset));
+
+  // The ONUs keep their LLIDs until their own timeout, and the OLT hands none out
+  wait_cycles(timeout * 5 / 4 - 45_000);
+  apb.read(A_STATUS, status);
+  check(status[STATUS_DISC_HOLD], "discovery hold ended before ONU_TIMEOUT");
+  check(pma.registers == registers_before, "a REGISTER was sent during the discovery hold");
+
+  // Every ONU registers again, and traffic resumes
+  poll_on = 1'b1;
+  wait_registered(1, 800_000, done);
+  check(done, "ONUs did not register again after i_rst_n");
+  check_ownership(1);
+  traffic_round(5, 20);
+  wait_upstream(300_000, done);
+  check(done, "upstream traffic did not resume after i_rst_n");
+  drain(100_000);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost after the reset", sb.us_skipped));
+  for (int k = 0; k < pma.onus; k++)
+    check(bm_dpi_onu_count(k, ONU_TIMEOUT) == 1, $sformatf("ONU %0d did not time out once", k));
+  check_clean(delta);
+  $display("RESULT: rst_datapath reregistered=%0d cut_frames=%0d", pma.onus, sb.ds_cut);
+endtask
+
+// DATAPATH RESET INSIDE A DOWNSTREAM BROADCAST FRAME
+
+task automatic test_ds_rst_midframe();
+  counters_t counts;
+  int long_frame, taken;
+  set_limit(300_000);
+  reset_all();
+  for (int i = 0; i < 10; i++) src.send(random_frame(), 0, 1'b1);
+  drain(50_000);
+
+  // The client is not reset and finishes its frame last_counts the sweep
+  long_frame = bm_dpi_frame_new(1996, longint'(rng.next()));
+  src.send(long_frame, 0, 1'b1, 1'b0, -1, 1'b0);
+  taken = src.accepted;
+  for (int i = 0; i < 10; i++) src.send(random_frame(), 0, 1'b1);
+  wait (src.accepted == taken + 1);
+  wait_cycles(40);
+  sb.ds_cut_allowed = 1'b1;
+  sync_losses_allowed++;
+  rst_n <= 1'b0;
+  wait_cycles(4);
+  rst_n <= 1'b1;
+  @(posedge clk);
+  wait_sweep();
+
+  // Frames that follow the cut one arrive, the cut one never does
+  wait_cycles(3000);
+  sb.ds_cut_allowed = 1'b0;
+  for (int i = 0; i < 10; i++) src.send(random_frame(), 0, 1'b1);
+  drain(50_000);
+  read_counters(counts);
+  print_counters("counters", counts);
+  check(counts[EV_DS_RESET_DISCARD] == 1, $sformatf("DS_RESET_DISCARD %0d, expected 1", counts[EV_DS_RESET_DISCARD]));
+  check(counts[EV_DS_FRAME] == 10 + 10,
+        $sformatf("DS_FRAME %0d last_counts the reset, expected the 10 queued behind the cut frame and 10 more",
+                  counts[EV_DS_FRAME]));
+  check(sb.ds_matched == 30, $sformatf("%0d frames matched, expected 30", sb.ds_matched));
+  check_clean(counts);
+endtask
+
+// APB RESET IN MID-TRAFFIC WITH NON-DEFAULT CONFIGURATION
+
+task automatic test_rst_apb();
+  bit done, error;
+  logic [31:0] value;
+  counters_t first_counts, last_counts, delta;
+  set_limit(2_000_000);
+  cfg_disc_period = 30_000;
+  cfg_laser_on = 40;
+  cfg_laser_off = 36;
+  cfg_sync_time = 60;
+  cfg_guard = 6;
+  start_up(100_000);
+  apb.write(A_GATE_LEAD, 700);
+  pma.gate_lead = 700;
+  // REGISTER_ACK and REPORT after 100 TQ of laser on and sync
+  apb.write(A_ACK_LEN, 150);
+  apb.write(A_WIN_TOL, 3);
+  apb.write(A_OLT_MAC_LO, 32'h1234_5678);
+  apb.write(A_IRQ_ENABLE, 32'h01);
+  poll_on = 1'b1;
+  bring_up(3, 1, 2000, 15_000, 700, 1_000_000, done);
+  apb.write(A_CTRL, 32'h0);
+  read_counters(first_counts);
+
+  traffic_round(30, 200);
+  wait_cycles(15_000);
+  poll_on = 1'b0;
+  wait_cycles(200);
+  presetn <= 1'b0;
+  wait_cycles(5);
+  presetn <= 1'b1;
+  apb.read_status(A_LASER_ON, value, error);
+  check(!error && value == 40, $sformatf("LASER_ON read in the first cycle last_counts i_presetn: %0d, error %0b", value, error));
+  apb.read(A_SYNC_TIME, value);
+  check(value == 60, $sformatf("SYNC_TIME %0d last_counts i_presetn", value));
+  apb.read(A_OLT_MAC_LO, value);
+  check(value == 32'h1234_5678, "OLT_MAC_LO lost by i_presetn");
+  apb.read(A_GATE_LEAD, value);
+  check(value == 700, "GATE_LEAD lost by i_presetn");
+  poll_on = 1'b1;
+
+  wait_upstream(800_000, done);
+  check(done, "upstream traffic did not complete across i_presetn");
+  drain(100_000);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check(delta[EV_DEREG] == 0, "an LLID was deregistered across i_presetn");
+  check(sb.ds_outstanding() == 0, "downstream frames lost across i_presetn");
+  check_clean(delta);
+endtask
+
+// DEREGISTERING AN LLID WITH A GRANT IN FLIGHT
+
+// Every grant to a deregistered LLID ends as a cancelled GATE, a missed window
+// or a discarded burst, and none of its frames reaches the client.
+task automatic test_dereg_inflight();
+  bit done;
+  logic [31:0] value;
+  counters_t first_counts, last_counts, delta;
+  int llids[3];
+  set_limit(2_000_000);
+  cfg_disc_period = 30_000;
+  start_up(80_000);
+  poll_on = 1'b1;
+  bring_up(3, 1, 10_000, 16_000, 700, 1_000_000, done);
+  apb.write(A_CTRL, 32'h0);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  read_counters(first_counts);
+  for (int k = 0; k < 3; k++) llids[k] = bm_dpi_onu_link_llid(k, 0);
+  queue_upstream(3);
+
+  // DEREG right behind the host grant
+  host_grant(llids[0], 3000);
+  apb.write(A_DEREG, llids[0]);
+
+  // DEREG once the GATE is on the line
+  pma.gate_seen[llids[1]] = 1'b0;
+  host_grant(llids[1], 3000);
+  wait (pma.gate_seen[llids[1]]);
+  apb.write(A_DEREG, llids[1]);
+
+  // DEREG while the burst is on the fiber
+  pma.llid_burst_cycle[llids[2]] = 0;
+  host_grant(llids[2], 3000);
+  wait (pma.llid_burst_cycle[llids[2]] != 0);
+  apb.write(A_DEREG, llids[2]);
+  for (int k = 0; k < 3; k++) poll_llid[llids[k]] = 1'b0;
+  wait_cycles(30_000);
+  void'(sb.us_settle());
+
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  for (int k = 0; k < 3; k++) begin
+    apb.read(A_LLID_STATE + 16'(4 * llids[k]), value);
+    check(value[1:0] == LLID_QUARANTINE, $sformatf("LLID_STATE[%0d] = %0d after DEREG", llids[k], value[1:0]));
+    check(pma.reg_llid[llids[k]] == 8'h02, $sformatf("no deregister REGISTER for LLID %0d", llids[k]));
+    check(bm_dpi_onu_link_state(k, 0) == 0, $sformatf("ONU %0d still registered after DEREG", k));
+  end
+  check(delta[EV_DEREG] == 3, $sformatf("DEREG %0d, expected 3", delta[EV_DEREG]));
+  check(delta[EV_DS_GATE_CANCEL] + delta[EV_BURST_MISSED] + delta[EV_BURST_DEREG] == 3,
+        $sformatf("GATE_CANCEL %0d, BURST_MISSED %0d and BURST_DEREG %0d for three grants in flight",
+                  delta[EV_DS_GATE_CANCEL], delta[EV_BURST_MISSED], delta[EV_BURST_DEREG]));
+  check(delta[EV_BURST_DEREG] >= 1, "the burst already on the fiber was not discarded as BURST_DEREG");
+  check(delta[EV_US_FRAME] == 0, "a frame was delivered from a deregistered LLID");
+
+  // The ONUs register again, never on an LLID still in quarantine
+  apb.write(A_CTRL, 32'h1);
+  poll_on = 1'b1;
+  wait_both_registered(1, 600_000, done);
+  check(done, "ONUs did not register again after DEREG");
+  for (int k = 0; k < 3; k++)
+    for (int j = 0; j < 3; j++)
+      check(bm_dpi_onu_link_llid(k, 0) != llids[j],
+            $sformatf("ONU %0d registered on LLID %0d inside its quarantine", k, llids[j]));
+  check_ownership(1);
+  poll_on = 1'b0;
+  check_clean(delta, 1'b1);
+  $display("RESULT: dereg_inflight gate_cancel=%0d burst_missed=%0d burst_dereg=%0d", delta[EV_DS_GATE_CANCEL],
+           delta[EV_BURST_MISSED], delta[EV_BURST_DEREG]);
+endtask
+
+// RTT DRIFT
+
+task automatic test_rtt_drift();
+  bit done;
+  real worst;
+  counters_t first_counts, last_counts, delta;
+  set_limit(2_500_000);
+  cfg_disc_period = 30_000;
+  start_up(80_000);
+  poll_on = 1'b1;
+  bring_up(3, 1, 3000, 18_000, 700, 1_000_000, done);
+  apb.write(A_CTRL, 32'h0);
+  read_counters(first_counts);
+
+  // One line bit each way every 1,000 cycles, 4 TQ of round trip in all
+  pma.drift_step = 1;
+  pma.drift_period = 1000;
+  pma.drift_limit = 2 * TQ_LINE_BITS;
+  wait (pma.drift_total >= pma.drift_limit);
+  traffic_round(10, 0);
+  wait_upstream(400_000, done);
+  check(done, "upstream traffic stalled under fiber drift");
+  wait_cycles(10_000);
+  check_rtt(1, worst);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(delta[EV_DEREG] == 0, $sformatf("%0d LLIDs deregistered under drift", delta[EV_DEREG]));
+  check(sb.us_skipped == 0, "upstream frames lost under drift");
+  check_clean(delta);
+  $display("RESULT: rtt_drift drift_tq=%0.2f rtt_worst_error_tq=%0.3f", 2.0 * pma.drift_total / TQ_LINE_BITS, worst);
+endtask
+
+// 128 ONUS
+
+task automatic test_scale();
+  bit done;
+  real rtt_worst, clock_worst, clock_spread;
+  counters_t counts;
+  int onus, links;
+  longint registered_at;
+  set_limit(4_000_000);
+  if (!$value$plusargs("onus=%d", onus)) onus = 128;
+  if (!$value$plusargs("links=%d", links)) links = 1;
+  cfg_disc_period = 60_000;
+  cfg_disc_len = 20_000;
+  start_up(250_000);
+  poll_on = 1'b1;
+  poll_max_tq = 400;
+  bring_up(onus, links, 0, 20_000, 1000, 3_500_000, done);
+  registered_at = cycle;
+  apb.write(A_CTRL, 32'h0);
+  traffic_round(2, 0);
+  wait_upstream(600_000, done);
+  check(done, "upstream frames not delivered from every link");
+  poll_on = 1'b0;
+  wait_cycles(30_000);
+
+  read_counters(counts);
+  print_counters("counters", counts);
+  check_ownership(links);
+  check_rtt(links, rtt_worst);
+  check_onu_clocks(1'b0, clock_worst, clock_spread);
+  check(counts[EV_REG_DONE] >= onus * links, $sformatf("REG_DONE %0d for %0d links", counts[EV_REG_DONE], onus * links));
+  check(counts[EV_DEREG] == 0, $sformatf("DEREG %0d", counts[EV_DEREG]));
+  check(sb.us_skipped == 0, "upstream frames lost");
+  check_clean(counts);
+  $display("RESULT: scale onus=%0d links=%0d registered_after_cycles=%0d collisions=%0d rtt_worst_error_tq=%0.3f",
+           onus, links, registered_at, counts[EV_COLLISION], rtt_worst);
+endtask
+
+// DISPATCH
+
+task automatic run_test(string name);
+  case (name)
+    "ds_bcast": test_ds_bcast();
+    "ds_errors": test_ds_errors();
+    "ds_throughput": test_ds_throughput();
+    "ds_rst_midframe": test_ds_rst_midframe();
+    "register": test_register();
+    "timestamp": begin
+      pma.strict_time = 1'b1;
+      test_register();
+    end
+    "traffic": test_traffic();
+    "us_backpressure": test_us_backpressure();
+    "rst_datapath": test_rst_datapath();
+    "rst_apb": test_rst_apb();
+    "dereg_inflight": test_dereg_inflight();
+    "rtt_drift": test_rtt_drift();
+    "scale": test_scale();
+    default: $fatal(1, "unknown test %s", name);
+  endcase
+endtask
