@@ -42,7 +42,10 @@ module bat_ds_mac_mpcp
   localparam int AHEAD_FIFTHS = (TX_LAT + 1) * FIFTHS_PER_CYCLE;
   localparam tq_t AHEAD_TQ = tq_t'(AHEAD_FIFTHS / 5);
   localparam fifth_t AHEAD_FIFTH = fifth_t'(AHEAD_FIFTHS % 5);
-  localparam logic [2:0] HOLD_CYCLES = 3'd4;  // beats 0 to 3 read after the take
+  // Beats 0 to 2 are read in the three cycles after the take. Beat 3 holds
+  // only pad, so the next descriptor loads while it is read and can win the
+  // very next frame boundary.
+  localparam logic [2:0] HOLD_CYCLES = 3'd3;
   localparam int TS_PAD_BYTES = MPCP_BYTES - MPCP_TS_OFFSET - 4;
 
   typedef struct packed {
@@ -115,6 +118,7 @@ module bat_ds_mac_mpcp
   logic inactive_r;
   tq_t ts_out_r;
   logic [31:0] fcs_out_r;
+  reg_desc_t reg_taken_r;
   logic gate_done_valid_r;
   gate_done_t gate_done_r;
   evt_vec_t evt_r;
@@ -182,8 +186,9 @@ module bat_ds_mac_mpcp
     late_r <= tq_before(cand_r.gate.grants[0].start, ts_next + tq_t'(i_cfg.gate_lead));
     inactive_r <= !cand_r.gate.disc && !i_llid_active[cand_r.gate.llid];
     if (take_sent) begin
-      ts_out_r  <= ts_r;
-      fcs_out_r <= fcs_base_r ^ ts_delta;
+      ts_out_r    <= ts_r;
+      fcs_out_r   <= fcs_base_r ^ ts_delta;
+      reg_taken_r <= cand_r.reg_desc;
     end
   end
 
@@ -221,7 +226,7 @@ module bat_ds_mac_mpcp
   assign o_frame = frame_bytes(cand_r);
   assign o_fcs = fcs_out_r;
   assign o_ts = ts_out_r;
-  assign o_reg_taken = cand_r.reg_desc;
+  assign o_reg_taken = reg_taken_r;
   assign o_evt = evt_r;
 
   // ASSERTIONS
@@ -237,20 +242,20 @@ module bat_ds_mac_mpcp
 
   a_reg_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_reg_valid && !o_reg_ready |=> i_reg_valid && $stable(
+      i_rst_n && i_reg_valid && !o_reg_ready |=> i_reg_valid && $stable(
       i_reg
   ))
   else $error("bat_ds_mac_mpcp: REGISTER descriptor changed before it was taken");
 
   a_gate_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_gate_valid && !o_gate_ready |=> i_gate_valid && $stable(
+      i_rst_n && i_gate_valid && !o_gate_ready |=> i_gate_valid && $stable(
       i_gate
   ))
   else $error("bat_ds_mac_mpcp: GATE descriptor changed before it was taken");
 
   a_no_load_while_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_sent |=> !load [* 3])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take_sent |=> !load [* 2])
   else $error("bat_ds_mac_mpcp: frame reloaded while its beats were read");
 `endif
 
