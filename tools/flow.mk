@@ -21,6 +21,8 @@ elab: builds
 	$(foreach list,$(BUILDS),$(call elab_build,$(list)))
 
 # SYNTHESIS AND LAYOUT
-synth pnr:
+include tools/synth.mk
+
+pnr:
 	@echo "make $@: not provided yet"
 	@exit 1
