@@ -1,0 +1,45 @@
+# CLOCK
+set clock_period 12.8
+create_clock -name clk -period $clock_period [get_ports i_clk]
+
+# The setup margin covers jitter and what the router loses against the
+# estimate of synthesis.
+set_clock_uncertainty -setup 0.25 [get_clocks clk]
+set_clock_uncertainty -hold 0.05 [get_clocks clk]
+
+# PORT BUDGET
+# Every port meets a register on the same clock outside the block. The far
+# side takes 30% of the period (3.84 ns) on each maximum delay, so 70% is left
+# inside. For hold, the far register launches no earlier than 5% of the period
+# (0.64 ns) after the edge and needs its data held for 0.1 ns.
+set io_max [expr {0.30 * $clock_period}]
+set in_min [expr {0.05 * $clock_period}]
+set out_min -0.1
+
+# The resets come from the chip's reset synchronizers, placed beside the
+# block, so they get 10% of the period and the rest goes to their fan-out.
+set reset_max [expr {0.10 * $clock_period}]
+
+set clock_port [get_ports i_clk]
+set reset_ports [get_ports {i_rst_n i_presetn}]
+set data_inputs [delete_from_list [all_inputs] [concat $clock_port $reset_ports]]
+
+# INPUTS
+set_input_delay -max $io_max -clock clk $data_inputs
+set_input_delay -min $in_min -clock clk $data_inputs
+set_input_delay -max $reset_max -clock clk $reset_ports
+set_input_delay -min $in_min -clock clk $reset_ports
+
+# OUTPUTS
+set_output_delay -max $io_max -clock clk [all_outputs]
+set_output_delay -min $out_min -clock clk [all_outputs]
+
+# DRIVE AND LOAD
+set_driving_cell -lib_cell sg13g2_buf_4 -pin X [delete_from_list [all_inputs] $clock_port]
+set_load 0.01 [all_outputs]
+
+# ASYNCHRONOUS INPUTS
+# Signal detect comes from the burst-mode receiver with no timing relation to
+# i_clk. It reaches only the first stage of the synchronizer in the burst
+# receiver, so the path is cut. The stages of the synchronizer stay timed.
+set_false_path -from [get_ports i_pma_rx_sd]
