@@ -141,6 +141,9 @@ TVALID falls inside it (underrun; the rest of it is consumed and discarded).
 The client must keep TVALID high through a frame once its first beat is
 accepted, because the line cannot wait.
 
+The payload signals of a stream (data, keep, last, user) are undefined
+while its valid is low, after reset included.
+
 An upstream frame is delivered from DA to the end of the payload, FCS removed,
 with the link index of the LLID that sent it. TUSER error is set on the last
 beat of a frame whose FCS passed but which touched a codeword the FEC decoder
@@ -806,3 +809,7 @@ Numbers
      - 8 cycles
    * - sweep after ``i_rst_n``
      - 256 cycles
+   * - port timing budget
+     - 30% of the period (3.84 ns) outside the block on every input and
+       output, 10% on the two resets; minimum input delay 0.64 ns, minimum
+       output delay -0.1 ns
