@@ -428,7 +428,9 @@ delimiter.
 
 ``o_pma_rx_reset`` is high for 8 cycles from the first cycle in which
 ``localTime`` reaches a window's start less ``RX_RESET_LEAD`` while no burst is
-being received.
+being received. A burst is being received from its delimiter's arrival until
+its end delimiter has been found or the burst has been cut, which is 6 or 7
+cycles after the end delimiter's last bit was at ``i_pma_rx_data``.
 
 Registers
 ---------
