@@ -98,7 +98,7 @@ module bat_disc
 
   // TIME
   unit_t                                      now_unit;
-  tq_t                                        timeout;
+  tq_t                                        timeout_r;
   tq_t                                        quar_delay;
   unit_t                                      timeout_units;
   unit_t                                      release_unit;
@@ -200,12 +200,17 @@ module bat_disc
 
   // TIME
   assign now_unit = i_now.tq[UNIT_LSB+:UNIT_W];
-  assign timeout = i_cfg.onu_timeout > TIMEOUT_MAX ? TIMEOUT_MAX : i_cfg.onu_timeout;
-  assign timeout_units = unit_t'(timeout >> UNIT_LSB);
+  // The clamped timeout is registered to keep its compare off the sweeper
+  // decision. It follows a write one cycle later.
+  always_ff @(posedge i_clk) begin
+    timeout_r <= i_cfg.onu_timeout > TIMEOUT_MAX ? TIMEOUT_MAX : i_cfg.onu_timeout;
+  end
+
+  assign timeout_units = unit_t'(timeout_r >> UNIT_LSB);
   // A GATE sent just before the deregistration restarts the ONU's timer when it
   // lands, so quarantine also covers the longest one-way delay.
-  assign quar_delay = (i_horizon > timeout ? (i_horizon > TIMEOUT_MAX ? TIMEOUT_MAX : i_horizon)
-      : timeout) + tq_t'(ONU_DELAY_MAX_TQ);
+  assign quar_delay = (i_horizon > timeout_r ? (i_horizon > TIMEOUT_MAX ? TIMEOUT_MAX : i_horizon)
+      : timeout_r) + tq_t'(ONU_DELAY_MAX_TQ);
   assign release_unit = unit_t'((i_now.tq + quar_delay) >> UNIT_LSB) + 1'b1;
 
   // MESSAGE FIFO

@@ -51,6 +51,7 @@ module bat_disc_req
   logic hold_r;
   logic hold_started_r;
   tq_t hold_start_r;
+  tq_t hold_limit_r;
   tq_t hold_elapsed;
 
   // ACK REQUEST QUEUE
@@ -80,9 +81,12 @@ module bat_disc_req
   // RESET HOLD
   // Discovery stays closed for ONU_TIMEOUT after the sweep, plus the longest
   // one-way delay, because the last GATE sent before the reset can still reach
-  // an ONU and restart its timer. The live register value is compared, so a
-  // timeout written during the hold still applies.
+  // an ONU and restart its timer. The limit follows the configuration one
+  // cycle behind, so a timeout written during the hold still applies, and the
+  // addition stays out of the compare.
   assign hold_elapsed = i_now.tq - hold_start_r;
+
+  always_ff @(posedge i_clk) hold_limit_r <= i_cfg.onu_timeout + tq_t'(ONU_DELAY_MAX_TQ);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -93,7 +97,7 @@ module bat_disc_req
       if (!hold_started_r) begin
         hold_started_r <= 1'b1;
         hold_start_r   <= i_now.tq;
-      end else if (hold_r && hold_elapsed >= i_cfg.onu_timeout + tq_t'(ONU_DELAY_MAX_TQ)) begin
+      end else if (hold_r && hold_elapsed >= hold_limit_r) begin
         hold_r <= 1'b0;
       end
     end

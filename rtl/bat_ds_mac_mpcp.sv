@@ -114,6 +114,7 @@ module bat_ds_mac_mpcp
   logic [31:0] ts_delta;
   tq_t ts_next;
   tq_t ts_r;
+  tq_t start_less_lead_r;  // first grant start of the candidate, less GATE_LEAD
   logic late_r;
   logic inactive_r;
   tq_t ts_out_r;
@@ -180,10 +181,18 @@ module bat_ds_mac_mpcp
 
   assign ts_next = time_round(time_add(i_now, AHEAD_TQ, AHEAD_FIFTH));
 
+  // The lead comes off the grant start as the candidate loads, so the late
+  // check is a single compare with the timestamp. A GATE_LEAD write reaches
+  // the check one cycle later than it would otherwise.
+  always_ff @(posedge i_clk) begin
+    start_less_lead_r <= (load ? i_gate.grants[0].start : cand_r.gate.grants[0].start)
+        - tq_t'(i_cfg.gate_lead);
+  end
+
   always_ff @(posedge i_clk) begin
     fcs_base_r <= ~fcs_base;
     ts_r <= ts_next;
-    late_r <= tq_before(cand_r.gate.grants[0].start, ts_next + tq_t'(i_cfg.gate_lead));
+    late_r <= tq_before(start_less_lead_r, ts_next);
     inactive_r <= !cand_r.gate.disc && !i_llid_active[cand_r.gate.llid];
     if (take_sent) begin
       ts_out_r    <= ts_r;

@@ -25,7 +25,6 @@ module bat_ds_mac_sched
 );
 
   localparam logic [4:0] PHASE_LAST = 5'(CW_DATA - 1);
-  localparam logic [8:0] CW_SPAN = 9'(CW_DATA);
   // The PCS counts the idle blocks already in the transmit pipeline when the
   // sweep ends, so the first scheduled block takes this position.
   localparam logic [4:0] SWEEP_PHASE = 5'(SLOTS * TX_LAT);
@@ -41,6 +40,27 @@ module bat_ds_mac_sched
     logic [4:0]           phase;
     logic [DEFICIT_W-1:0] deficit;
   } mirror_t;
+
+  // A span as codewords completed and the data position in the next one
+  typedef struct packed {
+    logic [3:0] cw;
+    logic [4:0] pos;
+  } split_t;
+
+  // Adds fewer blocks than a codeword, so at most one boundary is crossed.
+  function automatic split_t split_add(input split_t s, input logic [2:0] blocks);
+    split_t n;
+    logic [5:0] sum;
+    sum = 6'(s.pos) + 6'(blocks);
+    if (sum >= 6'(CW_DATA)) begin
+      n.cw  = s.cw + 1'b1;
+      n.pos = 5'(sum - 6'(CW_DATA));
+    end else begin
+      n.cw  = s.cw;
+      n.pos = 5'(sum);
+    end
+    return n;
+  endfunction
 
   // One block as the PCS treats it: an all-idle block meeting a deficit is
   // deleted, any other block is kept and takes the next data position.
@@ -64,7 +84,8 @@ module bat_ds_mac_sched
   logic mpcp_r;
   logic pad_r;
   logic [INDEX_W-1:0] index_r;
-  logic [8:0] span_r;  // /S/ position plus blocks of the frame so far
+  logic [8:0] span_r;  // /S/ position plus blocks of the frame so far, for the checks
+  split_t split_r;  // the same span as the logic uses it
   logic [1:0] rot_r;
   logic [15:0] llid_r;
   logic pre_hi_r;
@@ -135,6 +156,7 @@ module bat_ds_mac_sched
   logic [INDEX_W-1:0] cur_index;
   logic [1:0] cur_rot;
   logic [8:0] cur_span;
+  split_t cur_split;
   logic from_fifo;
   logic starve;
   logic stray;
@@ -152,6 +174,7 @@ module bat_ds_mac_sched
   assign cur_index = body_r ? index_r : '0;
   assign cur_rot = body_r ? rot_r : start_rot;
   assign cur_span = body_r ? span_r : {4'b0, start_phase};
+  assign cur_split = body_r ? split_r : '{cw: '0, pos: start_phase};
   assign from_fifo = due && !cur_mpcp && !cur_pad;
   assign starve = from_fifo && !i_head_valid;
 
@@ -191,6 +214,7 @@ module bat_ds_mac_sched
   logic [3:0] next_quads;  // next nominal /S/ lane / 4 from this cycle
   logic [2:0] busy_last;
   logic [8:0] span;
+  split_t end_split;
   logic [3:0] cw;
   logic [4:0] next_phase;
   logic [1:0] dic_nxt;
@@ -214,9 +238,12 @@ module bat_ds_mac_sched
     end
   end
 
+  // The codeword count comes from the split span, which keeps the ladder
+  // compare off the path from the start decision.
   assign span = cur_span + 9'(next_quads[3:1]);
-  assign cw = codewords(span);
-  assign next_phase = 5'(span - 9'(cw) * CW_SPAN);
+  assign end_split = split_add(cur_split, next_quads[3:1]);
+  assign cw = end_split.cw;
+  assign next_phase = end_split.pos;
   assign earliest_end = QUAD_W'(next_quads) + {cw, 3'b000} - QUAD_W'(4);
 
   // MIRROR
@@ -254,6 +281,7 @@ module bat_ds_mac_sched
       pad_r <= 1'b0;
       index_r <= '0;
       span_r <= '0;
+      split_r <= '0;
       rot_r <= '0;
       llid_r <= '0;
       pre_hi_r <= 1'b0;
@@ -278,12 +306,14 @@ module bat_ds_mac_sched
           body_r  <= 1'b1;
           index_r <= cur_index + 1'b1;
           span_r  <= cur_span + 9'd2;
+          split_r <= split_add(cur_split, 3'd2);
           pad_r   <= cur_pad || pad_begin;
         end
       end else if (start) begin
         body_r  <= 1'b1;
         index_r <= '0;
         span_r  <= {4'b0, start_phase} + 9'd1;
+        split_r <= split_add('{cw: '0, pos: start_phase}, 3'd1);
         pad_r   <= 1'b0;
       end
 
@@ -371,6 +401,14 @@ module bat_ds_mac_sched
   a_span_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ends |-> span < 9'(11 * CW_DATA))
   else $error("bat_ds_mac_sched: frame span past the codeword ladder");
+
+  logic [3:0] ladder_cw;
+  assign ladder_cw = codewords(span);
+
+  a_split_span :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ends |-> cw == ladder_cw && 9'(cw) * 9'(CW_DATA) + 9'(next_phase) == span)
+  else $error("bat_ds_mac_sched: split span disagrees with the span");
 
   a_tail_before_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tail_r |-> !due)

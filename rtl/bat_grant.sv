@@ -111,7 +111,12 @@ module bat_grant
   tq_t s2_span_free_r;
   tq_t s2_bd_off_r;
   logic s2_place;
+  logic free_behind;  // next_free is before the earliest arrival
   tq_t arrival;
+  tq_t arrival_free;
+  tq_t arrival_bd;
+  tq_t arrival_stop;
+  tq_t arrival_onu;
   tq_t next_free_r;
 
   logic s3_valid_r;
@@ -281,14 +286,31 @@ module bat_grant
   // next_free is pulled up to now whenever it falls behind. A value left
   // behind for 2^31 TQ would otherwise read as a future time.
   assign s2_place = s2_valid_r && !s2_flush_r;
-  assign arrival  = tq_before(next_free_r, s2_earliest_r) ? s2_earliest_r : next_free_r;
+  assign free_behind = tq_before(next_free_r, s2_earliest_r);
+  assign arrival = free_behind ? s2_earliest_r : next_free_r;
+
+  // Each sum is formed from both candidates and picked by the compare, so the
+  // adders do not wait for it.
+  always_comb begin
+    if (free_behind) begin
+      arrival_free = s2_earliest_r + s2_span_free_r;
+      arrival_bd   = s2_earliest_r + s2_bd_off_r;
+      arrival_stop = s2_earliest_r + s2_span_stop_r;
+      arrival_onu  = s2_earliest_r - s2_rtt_r;
+    end else begin
+      arrival_free = next_free_r + s2_span_free_r;
+      arrival_bd   = next_free_r + s2_bd_off_r;
+      arrival_stop = next_free_r + s2_span_stop_r;
+      arrival_onu  = next_free_r - s2_rtt_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       next_free_r <= '0;
       horizon_r   <= '0;
     end else begin
-      if (s2_place) next_free_r <= arrival + s2_span_free_r;
+      if (s2_place) next_free_r <= arrival_free;
       else if (tq_before(next_free_r, i_now.tq)) next_free_r <= i_now.tq;
       horizon_r <= tq_before(next_free_r, i_now.tq) ? '0 : next_free_r - i_now.tq;
     end
@@ -313,9 +335,9 @@ module bat_grant
       s3_llid_r      <= s2_llid_r;
       s3_len_r       <= s2_len_r;
       s3_start_r     <= arrival;
-      s3_bd_r        <= arrival + s2_bd_off_r;
-      s3_stop_r      <= arrival + s2_span_stop_r;
-      s3_onu_start_r <= arrival - s2_rtt_r;
+      s3_bd_r        <= arrival_bd;
+      s3_stop_r      <= arrival_stop;
+      s3_onu_start_r <= arrival_onu;
     end
   end
 

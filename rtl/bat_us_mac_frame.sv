@@ -61,6 +61,33 @@ module bat_us_mac_frame
     return c;
   endfunction
 
+  // Each bit of a block step is written as the parity of a fixed set of
+  // register and data bits, taken from crc_word at elaboration. Synthesis
+  // kept the 64-shift chain of crc_word deep, and two slots of it in a row
+  // missed the clock.
+  localparam int CRC_IN_W = 32 + 64;
+
+  typedef logic [31:0][CRC_IN_W-1:0] crc_matrix_t;
+
+  function automatic crc_matrix_t crc_matrix();
+    crc_matrix_t m;
+    logic [31:0] column;
+    for (int i = 0; i < CRC_IN_W; i++) begin
+      if (i < 32) column = crc_word(32'h1 << i, 64'h0);
+      else column = crc_word(32'h0, 64'h1 << (i - 32));
+      for (int j = 0; j < 32; j++) m[j][i] = column[j];
+    end
+    return m;
+  endfunction
+
+  localparam crc_matrix_t CRC_MATRIX = crc_matrix();
+
+  function automatic logic [31:0] crc_step(input logic [31:0] crc, input logic [63:0] data);
+    logic [31:0] c;
+    for (int j = 0; j < 32; j++) c[j] = ^({data, crc} & CRC_MATRIX[j]);
+    return c;
+  endfunction
+
   // A start at byte 4 feeds its first block with four leading zero bytes,
   // from the register that those zeros turn into the initial value. A
   // terminate block is padded with zeros after its bytes, so the residue to
@@ -113,8 +140,14 @@ module bat_us_mac_frame
   fstat_t stat[SLOTS+1];
   pblk_t [SLOTS-1:0] pblk;
   logic [2:0] code_drops;  // a slot can fail two frames
-  outcome_e outcome;  // at most one frame per cycle ends other than on a coding error
+  logic ended_valid;  // at most one frame per cycle ends other than on a coding error
   logic [HEAD_BYTES-1:0][7:0] ended;  // head bytes of the frame that ended
+  logic ended_slot;
+  logic [31:0] ended_crc;
+  logic [2:0] ended_count;
+  logic ended_crc8_ok;
+  logic ended_llid_ok;
+  logic ended_bad;
 
   always_comb begin
     fblk_t b;
@@ -122,21 +155,19 @@ module bat_us_mac_frame
     logic [63:0] crc_data;
     logic [31:0] crc_out;
     logic [LEN_W-1:0] len_out;
-    logic fcs_ok;
-    logic mpcp;
-    logic [15:0] opcode;
-    logic known;
     logic [LEN_W:0] len_sum;
 
     stat[0] = stat_r;
     pblk = '0;
     code_drops = '0;
-    outcome = OUT_NONE;
+    ended_valid = 1'b0;
     ended = '0;
-    fcs_ok = 1'b0;
-    mpcp = 1'b0;
-    opcode = '0;
-    known = 1'b0;
+    ended_slot = 1'b0;
+    ended_crc = '0;
+    ended_count = '0;
+    ended_crc8_ok = 1'b0;
+    ended_llid_ok = 1'b0;
+    ended_bad = 1'b0;
 
     for (int s = 0; s < SLOTS; s++) begin
       b = i_blk[s];
@@ -168,7 +199,7 @@ module bat_us_mac_frame
       // Client bytes, FCS included
       crc_in   = b.first4 ? CRC_INIT4 : stat[s+1].crc;
       crc_data = b.first4 ? {b.data[31:0], 32'h0} : b.data;
-      crc_out  = crc_word(crc_in, crc_data);
+      crc_out  = crc_step(crc_in, crc_data);
       len_sum  = {1'b0, stat[s+1].len} + (LEN_W + 1)'(b.count);
       len_out  = len_sum[LEN_W] ? LEN_MAX : len_sum[LEN_W-1:0];
 
@@ -186,26 +217,22 @@ module bat_us_mac_frame
         pblk[s].count = b.count;
       end
 
-      // Frame end, checks in order
+      // Frame end, coding checks here and the others in the next cycle
       if (b.last && stat[s+1].open) begin
-        fcs_ok = crc_out == CRC_RESIDUE_PAD[b.count[2:0]];
-        mpcp = head16(stat[s+1].head, 12) == ETHERTYPE_MPCP;
-        opcode = head16(stat[s+1].head, 14);
-        known = opcode == OPC_REPORT || opcode == OPC_REG_REQ || opcode == OPC_REG_ACK;
         pblk[s].close = 1'b1;
-        pblk[s].err = stat[s+1].bad;
+        pblk[s].err   = stat[s+1].bad;
         if (b.code_err || !stat[s+1].hdr || stat[s+1].len < LEN_W'(FRAME_MIN)
             || stat[s+1].len > LEN_W'(FRAME_MAX)) begin
           code_drops = code_drops + 1'b1;
         end else begin
+          ended_valid = 1'b1;
           ended = stat[s+1].head;
-          if (!stat[s+1].crc8_ok) outcome = OUT_CRC8;
-          else if (!stat[s+1].llid_ok) outcome = OUT_LLID;
-          else if (!fcs_ok) outcome = OUT_FCS;
-          else if (mpcp && (!known || stat[s+1].bad)) outcome = OUT_MPCP_DROP;
-          else if (mpcp) outcome = OUT_MPCP;
-          else outcome = OUT_CLIENT;
-          pblk[s].deliver = outcome == OUT_CLIENT;
+          ended_slot = 1'(s);
+          ended_crc = crc_out;
+          ended_count = b.count[2:0];
+          ended_crc8_ok = stat[s+1].crc8_ok;
+          ended_llid_ok = stat[s+1].llid_ok;
+          ended_bad = stat[s+1].bad;
         end
         stat[s+1].open = 1'b0;
       end
@@ -215,10 +242,78 @@ module bat_us_mac_frame
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stat_r <= '0;
-      o_pblk <= '0;
     end else begin
       stat_r <= stat[SLOTS];
-      o_pblk <= pblk;
+    end
+  end
+
+  // CHECK STAGE
+  // The FCS compare, the outcome and the MPCP fields take one more cycle, so
+  // the packer input waits with them.
+  pblk_t [SLOTS-1:0] pblk_r;
+  logic check_r;
+  logic check_slot_r;
+  logic [31:0] check_crc_r;
+  logic [2:0] check_count_r;
+  logic check_crc8_ok_r;
+  logic check_llid_ok_r;
+  logic check_bad_r;
+  logic [HEAD_BYTES-1:0][7:0] ended_r;
+  llid_t msg_llid_r;
+  logic msg_disc_r;
+  tq_t arrival_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pblk_r  <= '0;
+      check_r <= 1'b0;
+    end else begin
+      pblk_r  <= pblk;
+      check_r <= ended_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ended_valid) begin
+      check_slot_r    <= ended_slot;
+      check_crc_r     <= ended_crc;
+      check_count_r   <= ended_count;
+      check_crc8_ok_r <= ended_crc8_ok;
+      check_llid_ok_r <= ended_llid_ok;
+      check_bad_r     <= ended_bad;
+      ended_r         <= ended;
+      msg_llid_r      <= i_tag.llid;
+      msg_disc_r      <= i_tag.disc;
+      arrival_r       <= ltime_round(i_tag.bd_time);
+    end
+  end
+
+  outcome_e outcome;
+
+  always_comb begin
+    logic fcs_ok;
+    logic mpcp;
+    logic [15:0] opcode;
+    logic known;
+    fcs_ok = check_crc_r == CRC_RESIDUE_PAD[check_count_r];
+    mpcp   = head16(ended_r, 12) == ETHERTYPE_MPCP;
+    opcode = head16(ended_r, 14);
+    known  = opcode == OPC_REPORT || opcode == OPC_REG_REQ || opcode == OPC_REG_ACK;
+    if (!check_r) outcome = OUT_NONE;
+    else if (!check_crc8_ok_r) outcome = OUT_CRC8;
+    else if (!check_llid_ok_r) outcome = OUT_LLID;
+    else if (!fcs_ok) outcome = OUT_FCS;
+    else if (mpcp && (!known || check_bad_r)) outcome = OUT_MPCP_DROP;
+    else if (mpcp) outcome = OUT_MPCP;
+    else outcome = OUT_CLIENT;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_pblk <= '0;
+    end else begin
+      o_pblk <= pblk_r;
+      o_pblk[check_slot_r].deliver <= outcome == OUT_CLIENT;
     end
   end
 
@@ -229,27 +324,27 @@ module bat_us_mac_frame
   mpcp_msg_t msg;
   tq_t timestamp;
 
-  assign timestamp = head32(ended, 16);
+  assign timestamp = head32(ended_r, 16);
 
   always_comb begin
     logic [15:0] opcode;
-    opcode = head16(ended, 14);
+    opcode = head16(ended_r, 14);
     msg = '0;
-    msg.llid = i_tag.llid;
-    msg.disc = i_tag.disc;
-    msg.mac = {head32(ended, 6), head16(ended, 10)};
-    msg.rtt = 16'(ltime_round(i_tag.bd_time) - timestamp);
+    msg.llid = msg_llid_r;
+    msg.disc = msg_disc_r;
+    msg.mac = {head32(ended_r, 6), head16(ended_r, 10)};
+    msg.rtt = 16'(arrival_r - timestamp);
     if (opcode == OPC_REPORT) begin
       msg.kind   = MSG_REPORT;
-      msg.report = head32(ended, 22);
+      msg.report = head32(ended_r, 22);
     end else if (opcode == OPC_REG_REQ) begin
       msg.kind    = MSG_REG_REQ;
-      msg.flags   = ended[20];
-      msg.pending = ended[21];
+      msg.flags   = ended_r[20];
+      msg.pending = ended_r[21];
     end else begin
       msg.kind  = MSG_REG_ACK;
-      msg.flags = ended[20];
-      msg.port  = head16(ended, 21);
+      msg.flags = ended_r[20];
+      msg.port  = head16(ended_r, 21);
     end
   end
 

@@ -39,6 +39,7 @@ module bat_us_sync_search
   time_t time0_r;
   time_t time1_r;
   time_t time2_r;
+  tq_t time2_up_r;  // time2_r.tq + 1
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -48,6 +49,7 @@ module bat_us_sync_search
       time0_r <= '0;
       time1_r <= '0;
       time2_r <= '0;
+      time2_up_r <= tq_t'(1);
     end else begin
       word0_r <= i_data;
       word1_r <= word0_r;
@@ -55,6 +57,7 @@ module bat_us_sync_search
       time0_r <= i_now;
       time1_r <= time0_r;
       time2_r <= time1_r;
+      time2_up_r <= time1_r.tq + 1'b1;
     end
   end
 
@@ -83,18 +86,23 @@ module bat_us_sync_search
   end
 
   // EARLIEST MATCH
-  logic [3:0] tol;
+  logic [3:0] tol_r;
   logic [PMA_W-1:0] match;
   logic [PMA_W-1:0] first;
   logic [SHIFT_W-1:0] shift;
   logic [1:0] fifth_add;
+  logic [3:0] fifth_sum;
   linebit_t lbit;
   time_t bd_coarse;
 
-  assign tol = (i_tol > 4'(BD_TOL_MAX)) ? 4'(BD_TOL_MAX) : i_tol;
+  // The tolerance is registered, so a BD_TOL write applies one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tol_r <= '0;
+    else tol_r <= (i_tol > 4'(BD_TOL_MAX)) ? 4'(BD_TOL_MAX) : i_tol;
+  end
 
   always_comb begin
-    for (int o = 0; o < PMA_W; o++) match[o] = distance_r[o] <= tol;
+    for (int o = 0; o < PMA_W; o++) match[o] = distance_r[o] <= tol_r;
   end
 
   // Isolate the lowest set bit, then read the offset's constants through it
@@ -113,7 +121,11 @@ module bat_us_sync_search
     end
   end
 
-  assign bd_coarse = time_add(time2_r, '0, {1'b0, fifth_add});
+  // The carry into the TQ picks a precomputed increment, so the offset
+  // search does not feed a 32-bit carry chain.
+  assign fifth_sum = {1'b0, time2_r.fifth} + 4'(fifth_add);
+  assign bd_coarse.tq = fifth_sum >= 4'd5 ? time2_up_r : time2_r.tq;
+  assign bd_coarse.fifth = fifth_sum >= 4'd5 ? 3'(fifth_sum - 4'd5) : 3'(fifth_sum);
 
   // HIT STAGE
   always_ff @(posedge i_clk) begin

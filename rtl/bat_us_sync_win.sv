@@ -188,6 +188,7 @@ module bat_us_sync_win
   logic rx_fire;
   logic [3:0] rx_count_r;
   logic head_seen_r;  // head shown for a cycle, so its fields are settled
+  tq_t head_reset_at_r;  // the head's receiver reset time, valid with head_seen_r
 
   always_comb begin
     rx_target   = TARGET_NONE;
@@ -200,7 +201,7 @@ module bat_us_sync_win
       rx_reset_at = slot_r[1].reset_at;
     end else if (i_win_valid && head_seen_r && !head_reset_done_r && !pop_r) begin
       rx_target   = TARGET_HEAD;
-      rx_reset_at = i_win.start - lead;
+      rx_reset_at = head_reset_at_r;
     end
   end
 
@@ -219,8 +220,10 @@ module bat_us_sync_win
       rx_count_r        <= '0;
       head_reset_done_r <= 1'b0;
       head_seen_r       <= 1'b0;
+      head_reset_at_r   <= '0;
     end else begin
       head_seen_r <= i_win_valid && !pop_r;
+      head_reset_at_r <= i_win.start - lead;
       if (rx_fire) rx_count_r <= 4'(RX_RESET_CYCLES);
       else if (rx_count_r != '0) rx_count_r <= rx_count_r - 1'b1;
       if (take) head_reset_done_r <= 1'b0;
