@@ -13,7 +13,7 @@ PARAMS_bat_olt_min = DBA_EN=0 STATS_EN=0
 PARAMS_bat_olt = DBA_EN=1 STATS_EN=1
 params = $(addprefix -G,$(PARAMS_$(basename $(notdir $(1)))))
 
-.PHONY: builds lint format elab test test-verilator coverage mutants model synth pnr venv
+.PHONY: builds lint format elab test test-verilator coverage mutants model formal synth pnr venv
 
 builds:
 	@test -f rtl/bat_olt_min.f || { echo "rtl/bat_olt_min.f is missing"; exit 1; }
@@ -48,6 +48,27 @@ mutants: venv
 
 model:
 	$(MAKE) -C model
+
+# Every task of every proof in formal/ must end in PASS. A failed, undecided,
+# timed-out or crashed task fails the target, and so does a proof that lists no
+# task or a prover that does not run.
+formal:
+	@mkdir -p $(BUILD)/formal
+	@failed=; proofs=$$(ls formal/*.sby 2>/dev/null); \
+	test -n "$$proofs" || { echo "formal: no proofs in formal/"; exit 1; }; \
+	for proof in $$proofs; do \
+	  name=$$(basename $$proof .sby); \
+	  tasks=$$(sby --dumptasks $$proof 2>/dev/null); \
+	  test -n "$$tasks" || failed="$$failed $$name"; \
+	  sby -f --prefix $(BUILD)/formal/$$name $$proof > $(BUILD)/formal/$$name.log 2>&1 \
+	    || failed="$$failed $$name"; \
+	  for task in $$tasks; do \
+	    status=$$(cat $(BUILD)/formal/$${name}_$$task/status 2>/dev/null); \
+	    echo "formal: $$name $$task $${status:-no status}"; \
+	    test "$${status%% *}" = PASS || failed="$$failed $${name}_$$task"; \
+	  done; \
+	done; \
+	test -z "$$failed" || { echo "formal: not proved:$$failed"; exit 1; }
 
 venv: $(BUILD)/venv/.installed
 

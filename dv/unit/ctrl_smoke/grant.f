@@ -5,4 +5,7 @@ rtl/bat_fifo.sv
 rtl/bat_grant_rtt.sv
 rtl/bat_grant_list.sv
 rtl/bat_grant.sv
+formal/bat_fv_grant_chk.sv
+formal/bat_fv_grant_list_chk.sv
+formal/bat_fv_grant_bind.sv
 dv/unit/ctrl_smoke/tb_grant.sv

@@ -11,6 +11,10 @@ rtl/bat_ds_mac.sv
 rtl/bat_rs_enc.sv
 rtl/bat_ds_pcs_enc.sv
 rtl/bat_ds_pcs.sv
+formal/bat_fv_ds_side_rule.sv
+formal/bat_fv_ds_pcs_chk.sv
+formal/bat_fv_ds_mac_chk.sv
+formal/bat_fv_ds_bind.sv
 +incdir+dv/unit/ds
 dv/unit/ds/tb_ds_pkg.sv
 dv/unit/ds/tb_ds.sv

@@ -1,0 +1,303 @@
+Formal proofs
+=============
+
+We prove with SymbiYosys the two invariants of the requirements that random
+simulation is least likely to break: the downstream FEC buffer never holds more
+than the bound MAC Control computed, and placed upstream windows never overlap.
+Each proof is a harness in ``formal/`` that instantiates the unit, constrains
+its inputs with assumptions and binds a checker module into it. ``make formal``
+runs every ``formal/*.sby`` in ``build/formal``, with each proof's log in
+``build/formal/<proof>.log``, and fails unless every task of every proof ends
+in PASS. A failed, undecided, timed-out or crashed task is a failure.
+
+The checker modules hold each property twice. With ``FORMAL`` defined it is an
+immediate assertion, which is the form that Yosys takes, and otherwise it is a
+concurrent assertion, so the same modules can be bound into a simulation
+(see `Simulation`_).
+
+Downstream FEC buffer
+---------------------
+
+The bound is split at the link from ``bat_ds_mac`` to ``bat_ds_pcs``. A rule on
+that link, in ``bat_fv_ds_side_rule``, is assumed at the PCS input in one proof
+and checked at the MAC output in the other, from the same module, so the two
+halves meet exactly.
+
+The rule mirrors the stream as the interface specification describes it
+(Downstream codeword stream). Blocks count from the first cycle after the
+sweep, slot 0 before slot 1. An all-idle block that meets a deficit is deleted,
+any other block takes the next data position, and the 27th data block adds 4
+to the deficit. On this mirror the rule is:
+
+- An /S/ sideband is never given during the sweep.
+- At every /S/ block the deficit is zero, ``side.phase`` is the mirrored data
+  position and ``side.bound`` is at most 40.
+- Until the next /S/ block, the deficit after every block is at most the bound
+  of the latest /S/.
+- Before the first /S/ block after reset, every block is all-idle.
+
+PCS under the rule
+~~~~~~~~~~~~~~~~~~
+
+``ds_pcs_bound.sby`` takes ``bat_ds_pcs`` with free blocks and sideband,
+reset first, and a sweep that ends once per reset. Resets may come at any
+time after that. It is a full proof by k-induction at depth 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``a_occupancy_bound``
+     - ``occ_r`` is at most 2 plus the bound latched with the latest /S/
+       block written into the buffer
+   * - ``a_no_overflow``
+     - the buffer never overflows and ``o_fatal`` never rises
+   * - ``a_no_underflow``
+     - the line never reads a block that was not written
+   * - ``a_occupancy_exact``
+     - four cycles after a block enters, ``occ_r`` equals the kept blocks that
+       the line's data slots have not read, computed from the mirror
+   * - ``a_line_exact``
+     - the line schedule is at slot ``(pos - deficit) mod 31`` of the mirror
+       four cycles earlier
+   * - ``a_state_exact``, ``a_live_exact``, ``a_bound_exact``
+     - the PCS's own position, deficit, pipeline start and latched bound
+       follow the mirror, one to four cycles behind
+   * - ``a_rule_state``
+     - the mirror stays inside a codeword and within the latest bound
+
+Before the first /S/ the PCS latches a bound of 0, and idle alone keeps the
+occupancy at 2, which is why the rule asks for idle there.
+
+MAC against the rule
+~~~~~~~~~~~~~~~~~~~~
+
+``ds_mac_side.sby`` takes the whole ``bat_ds_mac`` and checks the rule on
+``o_xgmii`` and ``o_side``. It is a bounded check: 24 cycles from reset. The
+inputs are free except for the interface rules: TKEEP contiguous from byte 0
+and full on every beat but a last one, an AXI-S offer held until it is taken
+(its data may change, because no data byte reaches the rule), REGISTER and
+GATE descriptors held until taken, and a GATE count of 1 to 4.
+``i_now``, ``i_cfg`` and the LLID masks are free. The beat data, the FCS and
+the GATE lateness and LLID checks are cut points (free values), because no data
+byte can make a block all-idle and a cancel only withholds a start.
+
+The cover task reaches, within the same 24 cycles, a frame that crosses a
+codeword boundary, two deleted gap blocks in one cycle, an /S/ in slot 1 after
+a deletion in slot 0 of the same cycle, and an MPCP /S/ with bound 4.
+
+``bat_fv_ds_mac_chk`` also holds the lemmas that an inductive proof of this
+half would need: the transmit pipeline follows the scheduler four cycles later,
+the scheduler's mirror follows the span of the frame in progress, the FEC hold
+ends with the deficit (as a count identity over the blocks left before the
+earliest start), and the FIFO holds frames of at most 125 beats, each indexed
+from its first beat. They run in simulation and pass there. In formal they are
+switched off, because k-induction with them did not close (see `Not proved`_).
+
+Window placement
+----------------
+
+``grant_overlap.sby`` takes ``bat_grant`` at full width, with the three
+request ports, RTT writes, GATE handshakes, list pops and host reads free.
+It is a full proof by k-induction at depth 8.
+
+The environment keeps to these rules:
+
+- ``localTime`` is zero after reset and advances by 0 or 1 TQ per cycle, as
+  ``bat_time`` gives. The induction step starts from any value, so the 2^32
+  wrap is covered.
+- The configuration is held after reset.
+- A requester holds its offer until it is taken, and no request is offered
+  while ``o_horizon`` is above 2^27 TQ. The expected-arrival list holds at
+  most 512 windows of at most 209,117 TQ each (length, discovery span, laser
+  off and guard), so popped in time order the schedule stays below this.
+- The list is popped only when it has a head, and host reads are reads.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``a_no_overlap``
+     - a window appended to the list starts no earlier than the end of the
+       previous window plus ``LASER_OFF + GUARD``, while that end is not yet
+       past
+   * - ``a_no_overlap_clocked``
+     - the unit's own assertion of the same rule, taken as it is
+   * - ``a_not_in_past``
+     - a window never starts before last cycle's ``localTime``
+   * - ``a_list_credit``, ``a_gate_credit``
+     - list and GATE FIFO credits plus entries in flight plus entries held
+       equal the depths, so no request is lost or placed twice
+   * - ``a_count_range``, ``a_count_split``, ``a_pointers``
+     - the list's count, unread count and pointers agree
+   * - ``a_free_ahead``, ``a_free_after_prev``, ``a_free_after_append``,
+       ``a_earliest_range``, ``a_span_range``, ``a_unit_reference``
+     - lemmas: ``next_free`` is never behind ``localTime`` nor more than 2^28
+       TQ ahead, is the latest window's end plus gap, and the stage 2 earliest
+       arrival and spans are in range
+
+The cover task reaches a window placed exactly at the previous end plus gap, a
+discovery window placed behind an earlier window, and the whole GATE FIFO
+credit in use.
+
+How the RTL is read
+-------------------
+
+Yosys reads SystemVerilog with ``read_slang``, which stops on concurrent
+assertions with implication, sequences, ``$past``, ``$stable``,
+``$isunknown`` or ``$onehot0``. ``bat_grant``, ``bat_grant_list`` and
+``bat_grant_rtt`` keep those under ``ifndef FORMAL`` and are read as they are.
+The other files that the proofs use still have them, so the scripts read them
+as a separate compilation unit with ``SYNTHESIS`` defined (``ds_rtl.units``,
+``grant_rtl.units``), which drops all their assertions. For the RAM wrappers
+this would select SRAM macros above 4,096 bits, so the expected-arrival list
+RAM is read on its own at 512 x 105 with assertions ignored, and the grant
+harness stops at elaboration if the list entry width changes. Once those files
+guard their assertions the same way, these steps go and the units' own
+one-expression assertions join the proofs.
+
+Simulation
+----------
+
+``formal/bat_fv_ds_bind.sv`` binds the PCS and MAC checkers (rule checked, not
+assumed) and ``formal/bat_fv_grant_bind.sv`` binds the grant and list checkers.
+We ran them on the simulator with the unit testbenches, adding the checker and
+bind files to the test's file list by hand. No test in ``dv/tests/tests.txt``
+includes them yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seeds
+     - checkers
+     - result
+   * - ``ds_throughput`` (600 frames)
+     - 1
+     - rule, PCS, MAC lemmas
+     - pass
+   * - ``ds_cw_boundary``
+     - 1, 2
+     - rule, PCS, MAC lemmas
+     - pass
+   * - ``ds_idle_cross``, ``ds_drops``
+     - 1
+     - rule, PCS, MAC lemmas
+     - pass
+   * - ``ds_reset``
+     - 1, 2
+     - rule, PCS, MAC lemmas
+     - pass
+   * - ``ds_pcs_smoke``
+     - 1, 2
+     - rule, PCS
+     - pass
+   * - ``grant_smoke``
+     - 1, 2, 3
+     - grant, list
+     - pass
+   * - ``grant_smoke`` from a random start state
+     - 3
+     - grant, list
+     - pass
+
+With ``BUF_BASE`` changed to 1 in a copy of the PCS checker, ``ds_cw_boundary``
+fails on ``a_occupancy_bound``, so the bound checkers are live in simulation.
+``ds_pcs_overflow`` breaks the rule on purpose to reach the overflow, and it
+fails with the PCS checker bound, as it should, so the checker must not be
+bound in that test.
+
+The grant bench moves ``localTime`` forward by up to a million TQ in one cycle.
+The grant lemmas are therefore stated against last cycle's ``localTime``,
+which the unit itself samples, and they hold on that bench.
+
+Results
+-------
+
+From one ``make formal`` pinned to two cores, which took 2 min 36 s:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - task
+     - engine
+     - depth
+     - result
+     - seconds
+   * - ``ds_pcs_bound``
+     - prove
+     - smtbmc yices
+     - k-induction, 8
+     - PASS
+     - 7
+   * - ``ds_pcs_bound``
+     - cover
+     - smtbmc yices
+     - 40
+     - PASS, 4 of 4 reached
+     - 18
+   * - ``ds_mac_side``
+     - bmc
+     - smtbmc yices
+     - 24 from reset
+     - PASS
+     - 137
+   * - ``ds_mac_side``
+     - cover
+     - smtbmc yices
+     - 24
+     - PASS, 4 of 4 reached
+     - 34
+   * - ``grant_overlap``
+     - prove
+     - smtbmc bitwuzla
+     - k-induction, 8
+     - PASS
+     - 24
+   * - ``grant_overlap``
+     - cover
+     - smtbmc bitwuzla
+     - 20
+     - PASS, 3 of 3 reached
+     - 13
+
+Each proof was also run against planted faults in a copy of the RTL or the
+harness, and each run failed:
+
+- The rule's bound weakened by one block: a bounded PCS run of 40 cycles fails
+  on ``a_rule_state`` at step 16, and with that lemma taken out on
+  ``a_occupancy_bound`` at step 22.
+- The PCS deficit growing by 3 per codeword: the induction fails on
+  ``a_state_exact``.
+- The scheduler's mirror growing by 3 per codeword: ``ds_mac_side`` fails on
+  ``a_sop`` at step 16.
+- An MPCP bound of 0 instead of 4 when the frame crosses no codeword
+  boundary: ``ds_mac_side`` fails on ``a_deficit_bound`` at step 14.
+- ``next_free`` pulled up to ``localTime`` by an unsigned compare: the
+  induction fails on ``a_free_ahead``, which is the 2^32 wrap.
+- The placement taking the earlier of ``next_free`` and the earliest arrival:
+  ``a_not_in_past`` fails at step 5.
+
+Not proved
+----------
+
+- The MAC half of the buffer bound is bounded at 24 cycles from reset. That is
+  enough for the first frames, a codeword boundary inside a frame and the hold
+  after it, but not for a 2,000-byte frame. A 30-cycle run took 7 minutes
+  with other jobs on the machine. With the lemmas switched on, k-induction
+  fails at depth 6 on ``a_out_idle``, because the output in a frame's tail
+  cycle depends on the transmit stage of the cycle before the window. At depth
+  8 the induction step took 9 minutes and failed on ``a_hold_state``, so the
+  lemmas still miss an invariant of the hold after a frame end.
+- The FEC buffer's data path (that each kept block leaves once, in order) is
+  not proved, only its occupancy.
+- The overflow behaviour after ``o_fatal`` is outside the PCS proof, because
+  the rule excludes an overflow.
+- Placement is proved with the configuration held and ``localTime`` advancing
+  by at most one TQ per cycle. A configuration change between placements and
+  a schedule running beyond 2^27 TQ are not covered.

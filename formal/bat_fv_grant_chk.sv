@@ -1,0 +1,184 @@
+// Placed upstream windows against each other and against the list and GATE credits.
+module bat_fv_grant_chk
+  import bat_pkg::*;
+#(
+    parameter tq_t DRAIN = 32'd200,  // GATE queue drain bound of the unit
+    parameter tq_t DISC_SPAN = 32'd12512,  // added to a discovery window
+    localparam int CNT_W = $clog2(WIN_LIST_DEPTH + 1),
+    localparam int GCREDIT_W = $clog2(GATE_FIFO_DEPTH + 1)
+) (
+    input logic  i_clk,
+    input logic  i_rst_n,
+    input cfg_t  i_cfg,
+    input time_t i_now,
+
+    // Grant state
+    input logic                 s1_valid_r,
+    input logic                 s1_flush_r,
+    input logic                 s1_close_r,
+    input logic                 s2_valid_r,
+    input logic                 s2_flush_r,
+    input logic                 s2_close_r,
+    input logic                 s2_place,
+    input tq_t                  s2_earliest_r,
+    input tq_t                  s2_span_stop_r,
+    input tq_t                  s2_span_free_r,
+    input tq_t                  next_free_r,
+    input logic                 unit_prev_valid_r,  // the unit's own overlap reference
+    input tq_t                  unit_prev_end_r,
+    input logic                 s3_append,
+    input win_t                 s3_entry,
+    input logic                 gate_push,
+    input logic [    CNT_W-1:0] list_credit_r,
+    input logic [    CNT_W-1:0] list_count,
+    input logic [GCREDIT_W-1:0] gate_credit_r,
+    input logic [GCREDIT_W-1:0] gate_level
+);
+
+  // LAST WINDOW
+  // The latest appended window, forgotten once now has passed its end plus
+  // laser off and guard, because nothing can then be placed against it.
+  tq_t  gap;
+  tq_t  prev_free_r;
+  logic prev_valid_r;
+
+  assign gap = tq_t'(i_cfg.laser_off) + tq_t'(i_cfg.guard);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r <= 1'b0;
+      prev_free_r  <= '0;
+    end else if (s3_append) begin
+      prev_valid_r <= 1'b1;
+      prev_free_r  <= s3_entry.stop + gap;
+    end else if (tq_before(prev_free_r, i_now.tq)) begin
+      prev_valid_r <= 1'b0;
+    end
+  end
+
+  // PLACEMENT STATE
+  // What the placement rule keeps between requests: next_free is the end plus
+  // gap of the latest placed window, or now once that has passed, and it stays
+  // within the horizon that the requesters keep to. Every signed time
+  // comparison is then taken well inside 2^31. The unit samples now a cycle
+  // before it uses it, so these are stated against last cycle's now, which
+  // also keeps them true on a bench that moves time forward in large steps.
+  localparam tq_t SPAN_MAX = tq_t'(2 ** 16 - 1) + DISC_SPAN;
+  localparam tq_t EARLIEST_MAX = tq_t'(2 * (2 ** 16 - 1)) + DRAIN;
+  localparam tq_t AHEAD_MAX = 32'h1000_0000;
+
+  tq_t  now_q;
+  logic run_q;
+  logic free_ahead;
+  logic free_after_prev;
+  logic free_after_append;
+  logic earliest_range;
+  logic span_range;
+  logic unit_reference;
+
+  always_ff @(posedge i_clk) begin
+    now_q <= i_now.tq;
+    run_q <= i_rst_n;
+  end
+
+  always_comb begin
+    free_ahead = !run_q ||
+        (!tq_before(next_free_r, now_q) && tq_diff(next_free_r, now_q) <= $signed(AHEAD_MAX));
+    free_after_prev = !prev_valid_r || !tq_before(next_free_r, prev_free_r);
+    free_after_append = !s3_append || next_free_r == s3_entry.stop + gap;
+    earliest_range = !s2_place || !run_q ||
+        (tq_diff(s2_earliest_r, now_q) >= $signed(DRAIN) &&
+         tq_diff(s2_earliest_r, now_q) <= $signed(EARLIEST_MAX));
+    span_range = !s2_place || (s2_span_stop_r <= SPAN_MAX
+        && s2_span_free_r == s2_span_stop_r + gap);
+    unit_reference = !unit_prev_valid_r || unit_prev_end_r == next_free_r;
+  end
+
+  // PROPERTIES
+  logic [CNT_W:0] list_inflight;
+  logic [GCREDIT_W:0] gate_inflight;
+  logic after_prev;
+  logic not_in_past;
+  logic list_credit;
+  logic gate_credit;
+
+  always_comb begin
+    list_inflight = (CNT_W + 1)'(s1_valid_r && !s1_flush_r) + (CNT_W + 1)'(s2_place)
+        + (CNT_W + 1)'(s3_append);
+    gate_inflight = (GCREDIT_W + 1)'(s1_valid_r && s1_close_r)
+        + (GCREDIT_W + 1)'(s2_valid_r && s2_close_r) + (GCREDIT_W + 1)'(gate_push);
+    after_prev = !s3_append || !prev_valid_r || !tq_before(s3_entry.start, prev_free_r);
+    not_in_past = !s3_append || !run_q || !tq_before(s3_entry.start, now_q);
+    list_credit = (CNT_W + 1)'(list_credit_r) + list_inflight + (CNT_W + 1)'(list_count)
+        == (CNT_W + 1)'(WIN_LIST_DEPTH);
+    gate_credit = (GCREDIT_W + 1)'(gate_credit_r) + gate_inflight + (GCREDIT_W + 1)'(gate_level)
+        == (GCREDIT_W + 1)'(GATE_FIFO_DEPTH);
+  end
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      a_no_overlap : assert (after_prev);
+      a_not_in_past : assert (not_in_past);
+      a_list_credit : assert (list_credit);
+      a_gate_credit : assert (gate_credit);
+      a_free_ahead : assert (free_ahead);
+      a_free_after_prev : assert (free_after_prev);
+      a_free_after_append : assert (free_after_append);
+      a_earliest_range : assert (earliest_range);
+      a_span_range : assert (span_range);
+      a_unit_reference : assert (unit_reference);
+
+      c_back_to_back : cover (s3_append && prev_valid_r && s3_entry.start == prev_free_r);
+      c_discovery : cover (s3_append && s3_entry.disc && prev_valid_r);
+      c_credit_low : cover (list_credit_r < CNT_W'(WIN_LIST_DEPTH - 2) && gate_credit_r == '0);
+    end
+  end
+`else
+  a_no_overlap :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_prev)
+  else
+    $error(
+        "grant check: window at %0d before the previous end plus gap %0d",
+        s3_entry.start,
+        prev_free_r
+    );
+
+  a_not_in_past :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) not_in_past)
+  else $error("grant check: window at %0d placed in the past", s3_entry.start);
+
+  a_list_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) list_credit)
+  else $error("grant check: list credit lost or duplicated");
+
+  a_gate_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gate_credit)
+  else $error("grant check: GATE FIFO credit lost or duplicated");
+
+  a_free_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ahead)
+  else $error("grant check: next_free %0d out of range of now %0d", next_free_r, now_q);
+
+  a_free_after_prev :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_after_prev)
+  else $error("grant check: next_free %0d behind the last window", next_free_r);
+
+  a_free_after_append :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_after_append)
+  else $error("grant check: next_free %0d is not the appended window's end plus gap", next_free_r);
+
+  a_earliest_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) earliest_range)
+  else $error("grant check: earliest arrival %0d out of range of now", s2_earliest_r);
+
+  a_span_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) span_range)
+  else $error("grant check: window span out of range");
+
+  a_unit_reference :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_reference)
+  else $error("grant check: the unit's overlap reference %0d is not next_free", unit_prev_end_r);
+`endif
+
+endmodule
