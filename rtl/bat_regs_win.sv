@@ -47,6 +47,8 @@ module bat_regs_win
   logic cfg_en;
   logic cfg_we;
   llid_t cfg_addr;
+  localparam logic [31:0] LLID_CFG_MASK = 32'hFFFF_7FFF;  // admin, max and guaranteed rates
+
   logic [31:0] cfg_wdata;
   logic [31:0] cfg_rdata;
 
@@ -112,11 +114,12 @@ module bat_regs_win
   assign o_grant_host = req_r;
 
   // LLID CONFIG TABLE
+  // Bit 15 is not a field, so it is never stored and reads zero
   always_comb begin
     cfg_en    = 1'b0;
     cfg_we    = 1'b0;
     cfg_addr  = req_r.llid;
-    cfg_wdata = req_r.wdata;
+    cfg_wdata = req_r.wdata & LLID_CFG_MASK;
     if (!i_rst_n) begin
       cfg_en = 1'b0;
     end else if (i_sweep_busy) begin

@@ -634,7 +634,7 @@ module tb_regs;
       llid  = int'(rnd() % LLID_N);
       value = rnd();
       wr_check(16'(hdr_addr(9) + 4 * llid), value, 4'(rnd()), 1'b0, ram_wait_max);
-      lcfg_model[llid] = value;
+      lcfg_model[llid] = value & 32'hFFFF_7FFF;  // bit 15 is not a field
       llid = int'(rnd() % LLID_N);
       rd_check(16'(hdr_addr(9) + 4 * llid), lcfg_model[llid], 1'b0, ram_wait_max);
     end
@@ -817,7 +817,7 @@ module tb_regs;
         2: begin
           value = rnd();
           wr_check(16'(hdr_addr(9) + 4 * 33), value, 4'hF, 1'b0, ram_wait_max);
-          lcfg_model[33] = value;
+          lcfg_model[33] = value & 32'hFFFF_7FFF;
         end
         default: rd_check(16'(hdr_addr(9) + 4 * 33), lcfg_model[33], 1'b0, ram_wait_max);
       endcase
