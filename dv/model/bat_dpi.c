@@ -244,7 +244,8 @@ int bm_dpi_onu_clock(int onu, long long t, int *tq, int *bits) {
 /* BURSTS */
 
 /* what: 0 ONU, 1 link, 2 discovery, 3 LLID, 4 timestamp, 5 client frames,
-   6 data blocks, 7 MPCP frames, 8 grant TQ, 9 grant start, 10 first MPCP opcode */
+   6 data blocks, 7 MPCP frames, 8 grant TQ, 9 grant start, 10 first MPCP opcode,
+   11 REPORT queued bytes (-1 without a REPORT) */
 int bm_dpi_burst_info(int id, int what) {
   const bm_burst_t *b = bm_burst(id);
   if (!b) return -1;
@@ -260,6 +261,7 @@ int bm_dpi_burst_info(int id, int what) {
     case 8: return b->grant_tq;
     case 9: return (int)b->grant_start;
     case 10: return b->nmpcp ? b->mpcp_kind[0] : 0;
+    case 11: return b->report_bytes > 0x7FFFFFFF ? 0x7FFFFFFF : (int)b->report_bytes;
     default: return -1;
   }
 }

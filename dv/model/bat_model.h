@@ -20,7 +20,8 @@ extern "C" {
 #define BM_LLID_BCAST 0x7FFF
 #define BM_FRAME_MAX 2000
 #define BM_REPORT_FOOTPRINT 84
-#define BM_MAX_ONUS 128
+/* One ONU past the block's 128, so that a registration can meet a full free list */
+#define BM_MAX_ONUS 129
 #define BM_MAX_LINKS 2
 #define BM_ONU_LOOKAHEAD (4 * BM_BITS_PER_CYCLE)
 
@@ -199,6 +200,7 @@ typedef struct {
   int frame_ids[64];      /* client frames carried, in order */
   int mpcp_kind[4];       /* MPCP frames carried, first is first */
   int nmpcp;
+  int64_t report_bytes;   /* queued bytes in its REPORT, -1 without one */
   int grant_tq;
   uint32_t grant_start;
   uint8_t *line;          /* packed line bits, bit 0 first */

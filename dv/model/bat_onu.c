@@ -347,6 +347,7 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   b->onu_start = start_bits;
   b->ts = p->start + (uint32_t)(o->laser_on + o->sync_time);
   b->llid = b->disc ? BM_LLID_BCAST : (uint16_t)k->llid;
+  b->report_bytes = -1;
 
   int max_blocks = bm_max_data_blocks(p->len, o->laser_on, o->sync_time);
   uint8_t mpcp[3][60];
@@ -397,6 +398,7 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
     fields[1] = 0x01;
     for (int i = 0; i < 4; i++) fields[2 + i] = (uint8_t)(queued >> (8 * (3 - i)));
     bm_mpcp_build(mpcp[nmpcp], k->mac, BM_OPC_REPORT, b->ts, fields, 6);
+    b->report_bytes = queued;
     b->mpcp_kind[nmpcp++] = BM_OPC_REPORT;
     o->count[BM_ONU_CNT_REPORT_SENT]++;
   }

@@ -4,85 +4,30 @@
 module bat_cover
   import bat_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic                   i_presetn,
-    input logic                   i_ds_tlast,
-    input logic                   i_ds_tvalid,
-    input logic                   o_ds_tready,
-    input logic                   o_us_tlast,
-    input logic                   o_us_tvalid,
-    input logic                   i_us_tready,
-    input logic                   o_pma_tx_laser_en,
-    input logic                   o_pma_rx_reset,
-    input logic                   i_psel,
-    input logic                   i_penable,
-    input logic                   o_irq
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_presetn,
+    input logic o_pma_tx_laser_en,
+    input logic o_us_tvalid
 );
-
-  localparam int HOLD_LONG = 1000;  // cycles of client backpressure
 
   logic rst_n_q;
   logic presetn_q;
-  logic ds_in_frame;
-  logic us_in_frame;
-  logic ds_beat_q;
-  logic ds_last_q;
-  int   us_hold;
 
   always @(posedge i_clk) begin
     rst_n_q   <= i_rst_n;
     presetn_q <= i_presetn;
-    if (!i_rst_n) begin
-      ds_beat_q <= 1'b0;
-      ds_last_q <= 1'b0;
-    end else begin
-      ds_beat_q <= i_ds_tvalid && o_ds_tready;
-      ds_last_q <= i_ds_tlast;
-    end
   end
 
-  // The client side is not reset with the datapath, so these follow the handshakes only
-  always @(posedge i_clk) begin
-    if (i_ds_tvalid && o_ds_tready) ds_in_frame <= !i_ds_tlast;
-    if (o_us_tvalid && i_us_tready) us_in_frame <= !o_us_tlast;
-    if (!i_rst_n) us_in_frame <= 1'b0;
-    us_hold <= (o_us_tvalid && !i_us_tready) ? us_hold + 1 : 0;
-  end
-
-  c_apb_first_after_rst :
-  cover property (@(posedge i_clk) i_rst_n && !rst_n_q && i_psel && !i_penable);
-
-  c_apb_first_after_presetn :
-  cover property (@(posedge i_clk) i_presetn && !presetn_q && i_psel && !i_penable);
-
-  c_apb_in_rst :
-  cover property (@(posedge i_clk) !i_rst_n && i_psel && i_penable);
-
-  c_presetn_mid_access :
-  cover property (@(posedge i_clk) !i_presetn && presetn_q && i_psel && i_penable);
+  // Each reset alone, with the downstream line running
+  c_rst_mid_traffic :
+  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && i_presetn && o_pma_tx_laser_en);
 
   c_presetn_mid_traffic :
-  cover property (@(posedge i_clk) !i_presetn && i_rst_n && o_pma_tx_laser_en);
+  cover property (@(posedge i_clk) !i_presetn && presetn_q && i_rst_n && o_pma_tx_laser_en);
 
-  c_rst_mid_ds_frame :
-  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && ds_in_frame);
-
-  c_rst_mid_us_frame :
-  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && us_in_frame);
-
-  c_ds_back_to_back :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n)
-      ds_beat_q && ds_last_q && i_ds_tvalid && o_ds_tready);
-
-  c_us_hold_long :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) us_hold == HOLD_LONG);
-
-  c_rx_reset :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pma_rx_reset);
-
-  c_irq :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
+  c_presetn_mid_upstream :
+  cover property (@(posedge i_clk) !i_presetn && i_rst_n && o_us_tvalid);
 
 endmodule
 
@@ -90,25 +35,38 @@ endmodule
 module bat_cover_ds_mac
   import bat_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input logic      [LLID_N-1:0] i_llid_active,
-    input logic                   i_reg_valid,
-    input reg_desc_t              i_reg,
-    input logic                   o_reg_ready,
-    input logic                   i_gate_valid,
-    input gate_desc_t             i_gate,
-    input logic                   o_gate_ready,
-    input logic                   o_gate_done_valid,
-    input gate_done_t             o_gate_done,
-    input xgmii_blk_t [SLOTS-1:0] o_xgmii,
-    input evt_vec_t               o_evt
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_tlast,
+    input logic                    i_tvalid,
+    input logic                    o_tready,
+    input logic       [LLID_N-1:0] i_llid_active,
+    input logic                    i_reg_valid,
+    input reg_desc_t               i_reg,
+    input logic                    o_reg_ready,
+    input logic                    i_gate_valid,
+    input gate_desc_t              i_gate,
+    input logic                    o_gate_ready,
+    input logic                    o_gate_done_valid,
+    input gate_done_t              o_gate_done,
+    input xgmii_blk_t [ SLOTS-1:0] o_xgmii,
+    input evt_vec_t                o_evt
 );
 
   logic gate_inactive_q;
+  logic rst_n_q;
+  logic in_frame;
+  logic last_taken_q;
 
   always @(posedge i_clk) begin
     if (o_gate_ready) gate_inactive_q <= !i_gate.disc && !i_llid_active[i_gate.llid];
+    rst_n_q <= i_rst_n;
+    last_taken_q <= i_rst_n && i_tvalid && o_tready && i_tlast;
+  end
+
+  // The client is not reset with the MAC, so the frame state follows the handshake only
+  always @(posedge i_clk) begin
+    if (i_tvalid && o_tready) in_frame <= !i_tlast;
   end
 
   logic start_lane4;
@@ -152,6 +110,13 @@ module bat_cover_ds_mac
   c_reg_meets_gate :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       i_reg_valid && i_gate_valid && o_reg_ready);
+
+  // CLIENT
+  c_rst_mid_ds_frame :
+  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && in_frame);
+
+  c_ds_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) last_taken_q && i_tvalid && o_tready);
 
   // LINE
   c_start_lane4 :
@@ -208,19 +173,21 @@ module bat_cover_ds_pcs
     input evt_vec_t               o_evt
 );
 
+  localparam int DEEP = 32;  // occupancy that long frames reach
   localparam int HIGH_WATER = 40;
-  // A block offered at the input is counted in the buffer 4 cycles later, and
-  // a data block on the line left the buffer 5 cycles earlier.
+  // A block offered at the input enters the buffer 4 cycles later, and a data
+  // block on the line left it 5 cycles earlier. The mirror is registered, so
+  // it trails the buffer's own count by 6 cycles.
   localparam int IN_TO_LINE = 9;
 
   // Mirror of the idle deletion, from the first cycle after the sweep
   logic started;
   int position;  // codeword data position of the next kept block
   int deficit;
-  int in_frame_position;  // -1 outside a frame
+  logic in_frame;
+  logic idle_crossed;
   int occupancy;
   int kept_delay[IN_TO_LINE];
-  logic idle_crossed;
   logic end_exact;
   logic end_past;
   logic sop_after_cross;
@@ -232,18 +199,22 @@ module bat_cover_ds_pcs
 
   // Lane of /T/ in a block, or 8 when there is none
   function automatic int term_lane(input xgmii_blk_t block);
-    for (int lane = 0; lane < 8; lane++) if (block.ctrl[lane] && block.data[8*lane+:8] == XC_TERM) return lane;
-    return 8;
+    int found;
+    found = 8;
+    for (int lane = 7; lane >= 0; lane--) begin
+      if (block.ctrl[lane] && block.data[8*lane+:8] == XC_TERM) found = lane;
+    end
+    return found;
   endfunction
 
   always @(posedge i_clk) begin
-    int pos;
-    int def;
-    int frame_pos;
-    int kept;
-    int line_data;
-    int lane;
-    logic crossed;
+    int   position_now;
+    int   deficit_now;
+    logic in_frame_now;
+    logic crossed_now;
+    int   kept;
+    int   line_data;
+    int   lane;
     end_exact <= 1'b0;
     end_past <= 1'b0;
     sop_after_cross <= 1'b0;
@@ -252,60 +223,63 @@ module bat_cover_ds_pcs
       started <= 1'b0;
       position <= 0;
       deficit <= 0;
-      in_frame_position <= -1;
-      occupancy <= 0;
+      in_frame <= 1'b0;
       idle_crossed <= 1'b0;
+      occupancy <= 0;
       for (int stage = 0; stage < IN_TO_LINE; stage++) kept_delay[stage] <= 0;
     end else begin
-      pos = position;
-      def = deficit;
-      frame_pos = in_frame_position;
-      crossed = idle_crossed;
+      position_now = position;
+      deficit_now = deficit;
+      in_frame_now = in_frame;
+      crossed_now = idle_crossed;
       kept = 0;
       if (started || !i_sweep_busy) begin
         for (int s = 0; s < SLOTS; s++) begin
-          if (is_idle(i_xgmii[s]) && def != 0) begin
-            def--;
+          if (is_idle(i_xgmii[s]) && deficit_now != 0) begin
+            deficit_now--;
             continue;
           end
           kept++;
           if (i_side[s].sop) begin
-            frame_pos = 0;
-            sop_after_cross <= crossed;
-            sop_phase_last <= i_side[s].phase == 5'(CW_DATA - 1);
-            crossed = 1'b0;
-          end else if (frame_pos >= 0) begin
-            frame_pos++;
+            in_frame_now = 1'b1;
+            sop_after_cross <= crossed_now;
+            sop_phase_last  <= i_side[s].phase == 5'(CW_DATA - 1);
+            crossed_now = 1'b0;
           end
+
+          // The last byte of the frame is the one before /T/
           lane = term_lane(i_xgmii[s]);
-          if (frame_pos >= 0 && lane < 8) begin
-            // the last byte is the one before /T/
-            if (lane == 0 && pos == 0) end_exact <= 1'b1;
-            if (lane == 1 && pos == 0) end_past <= 1'b1;
-            frame_pos = -1;
-          end else if (frame_pos >= 0 && i_xgmii[s].ctrl == 8'hFF) begin
-            frame_pos = -1;
+          if (in_frame_now && lane < 8) begin
+            if (lane == 0 && position_now == 0) end_exact <= 1'b1;
+            if (lane == 1 && position_now == 0) end_past <= 1'b1;
+            in_frame_now = 1'b0;
+          end else if (in_frame_now && i_xgmii[s].ctrl == 8'hFF) begin
+            in_frame_now = 1'b0;
           end
-          if (frame_pos < 0 && is_idle(i_xgmii[s]) && pos == CW_DATA - 1) crossed = 1'b1;
-          if (pos == CW_DATA - 1) begin
-            pos = 0;
-            def += CW_PAR;
+
+          if (!in_frame_now && is_idle(i_xgmii[s]) && position_now == CW_DATA - 1)
+            crossed_now = 1'b1;
+          if (position_now == CW_DATA - 1) begin
+            position_now = 0;
+            deficit_now += CW_PAR;
           end else begin
-            pos++;
+            position_now++;
           end
         end
         started <= 1'b1;
       end
-      position <= pos;
-      deficit <= def;
-      in_frame_position <= frame_pos;
-      idle_crossed <= crossed;
+      position <= position_now;
+      deficit <= deficit_now;
+      in_frame <= in_frame_now;
+      idle_crossed <= crossed_now;
 
       // Occupancy from the kept blocks and the data blocks on the line
       line_data = 0;
-      if (o_pma_laser_en)
-        for (int s = 0; s < SLOTS; s++)
+      if (o_pma_laser_en) begin
+        for (int s = 0; s < SLOTS; s++) begin
           if (o_pma_data[BLK_W*s+:2] == SH_DATA || o_pma_data[BLK_W*s+:2] == SH_CTRL) line_data++;
+        end
+      end
       kept_delay[0] <= kept;
       for (int stage = 1; stage < IN_TO_LINE; stage++) kept_delay[stage] <= kept_delay[stage-1];
       occupancy <= occupancy + kept_delay[IN_TO_LINE-1] - line_data;
@@ -324,6 +298,9 @@ module bat_cover_ds_pcs
 
   c_sop_after_idle_cross :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) sop_after_cross);
+
+  c_fec_buf_above_32 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) occupancy > DEEP);
 
   c_fec_buf_above_40 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n || o_fatal) occupancy > HIGH_WATER);
@@ -390,17 +367,18 @@ module bat_cover_us_sync
         recent_valid <= {recent_valid[RECENT-2:0], 1'b1};
       end
       active = in_burst;
-      count = blocks;
-      sign = edge_sign;
-      span = 40'sd165 * $signed({32'd0, i_cfg.win_tol});
+      count  = blocks;
+      sign   = edge_sign;
+      span   = 40'sd165 * $signed({32'd0, i_cfg.win_tol});
       for (int s = 0; s < SLOTS; s++) begin
         if (!o_slot[s].valid) continue;
         if (o_slot[s].burst_start) begin
           active = 1'b1;
-          count = 0;
-          sign = 0;
+          count  = 0;
+          sign   = 0;
           for (int k = 0; k < RECENT; k++) begin
-            if (!recent_valid[k] || recent[k].disc || recent[k].llid != o_tag.llid || o_tag.disc) continue;
+            if (!recent_valid[k] || recent[k].disc || recent[k].llid != o_tag.llid || o_tag.disc)
+              continue;
             offset = offset_bits(o_tag, recent[k]);
             if (offset == span) sign = 1;
             if (offset == -span) sign = -1;
@@ -497,25 +475,27 @@ endmodule
 module bat_cover_us_fec
   import bat_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input us_slot_t   [SLOTS-1:0] i_slot,
-    input fec_slot_t  [SLOTS-1:0] o_slot,
-    input logic       [      4:0] o_sym_corr,
-    input evt_vec_t               o_evt
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input us_slot_t  [SLOTS-1:0] i_slot,
+    input fec_slot_t [SLOTS-1:0] o_slot,
+    input logic      [      4:0] o_sym_corr,
+    input evt_vec_t              o_evt
 );
 
   localparam int LANE_STAGE = 16;  // cycles of one lane stage
+  localparam int VERDICT_OK = 0;
   localparam int VERDICT_CORR = 1;
+  localparam int VERDICT_FAIL = 2;
 
   typedef struct {
-    int          blocks;  // data blocks
+    int          blocks;          // data blocks
     logic        shortened_last;  // the burst's last codeword, k below 27, ended by its parity
-    logic [64:0] check;  // XOR of the data blocks without bit 1
+    logic [64:0] check;           // XOR of the data blocks without bit 1
   } codeword_t;
 
   codeword_t arrived[$];
-  int verdicts[$];  // 0 ok, 1 corrected, 2 failed
+  int verdicts[$];
   int pending;
   int since_start;
   logic open_word;
@@ -557,9 +537,9 @@ module bat_cover_us_fec
       out_blocks <= 0;
       out_check <= '0;
     end else begin
-      if (o_evt[EV_FEC_CW_OK]) verdicts.push_back(0);
+      if (o_evt[EV_FEC_CW_OK]) verdicts.push_back(VERDICT_OK);
       if (o_evt[EV_FEC_CW_CORR]) verdicts.push_back(VERDICT_CORR);
-      if (o_evt[EV_FEC_CW_FAIL]) verdicts.push_back(2);
+      if (o_evt[EV_FEC_CW_FAIL]) verdicts.push_back(VERDICT_FAIL);
       decided = int'(o_evt[EV_FEC_CW_OK]) + int'(o_evt[EV_FEC_CW_CORR]) + int'(o_evt[EV_FEC_CW_FAIL]);
 
       // Codewords as they arrive: each ends where the next starts or at the burst end
@@ -578,9 +558,9 @@ module bat_cover_us_fec
           end
           if (since_start < LANE_STAGE) close_pair <= 1'b1;
           started++;
-          open = 1'b1;
+          open   = 1'b1;
           blocks = 0;
-          check = '0;
+          check  = '0;
         end
         if (open && i_slot[s].kind != BK_PARITY) begin
           blocks++;
@@ -619,7 +599,7 @@ module bat_cover_us_fec
         end
       end
       out_blocks <= done;
-      out_check <= done_check;
+      out_check  <= done_check;
     end
   end
 
@@ -654,33 +634,40 @@ endmodule
 module bat_cover_us_mac
   import bat_pkg::*;
 (
-    input logic                   i_clk,
-    input logic                   i_rst_n,
-    input fec_slot_t  [SLOTS-1:0] i_slot,
-    input burst_tag_t             i_tag,
-    input logic [AXIS_KEEP_W-1:0] o_tkeep,
-    input logic                   o_tlast,
-    input logic                   o_tvalid,
-    input logic                   i_tready,
-    input logic                   o_msg_valid,
-    input mpcp_msg_t              o_msg,
-    input logic                   i_msg_ready,
-    input logic                   o_rpt_valid,
-    input logic                   i_rpt_ready,
-    input evt_vec_t               o_evt
+    input logic                         i_clk,
+    input logic                         i_rst_n,
+    input fec_slot_t  [      SLOTS-1:0] i_slot,
+    input burst_tag_t                   i_tag,
+    input logic       [AXIS_KEEP_W-1:0] o_tkeep,
+    input logic                         o_tlast,
+    input logic                         o_tvalid,
+    input logic                         i_tready,
+    input logic                         o_msg_valid,
+    input mpcp_msg_t                    o_msg,
+    input logic                         i_msg_ready,
+    input logic                         o_rpt_valid,
+    input logic                         i_rpt_ready,
+    input evt_vec_t                     o_evt
 );
 
   localparam int LONGEST_BEATS = 125;  // 1,996 bytes without FCS
   localparam int SHORTEST_BEATS = 4;  // 60 bytes without FCS
+  localparam int HOLD_LONG = 1000;  // cycles of client backpressure
 
-  tq_t arrival_tq;
-  int beats;
+  tq_t  arrival_tq;
+  int   beats;
+  int   hold;
+  logic rst_n_q;
 
   always @(posedge i_clk) begin
+    rst_n_q <= i_rst_n;
+    hold <= (i_rst_n && o_tvalid && !i_tready) ? hold + 1 : 0;
     if (!i_rst_n) begin
       beats <= 0;
     end else begin
-      for (int s = 0; s < SLOTS; s++) if (i_slot[s].valid && i_slot[s].burst_start) arrival_tq <= i_tag.bd_time.tq;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (i_slot[s].valid && i_slot[s].burst_start) arrival_tq <= i_tag.bd_time.tq;
+      end
       if (o_tvalid && i_tready) beats <= o_tlast ? 0 : beats + 1;
     end
   end
@@ -694,6 +681,12 @@ module bat_cover_us_mac
 
   c_report_queue_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid && !i_rpt_ready);
+
+  c_rst_mid_us_frame :
+  cover property (@(posedge i_clk) !i_rst_n && rst_n_q && beats != 0);
+
+  c_us_hold_long :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) hold == HOLD_LONG);
 
   c_longest_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -793,9 +786,12 @@ module bat_cover_disc
       was_released <= '0;
       registered_q <= '0;
     end else begin
-      if (i_hdereg_valid && o_hdereg_ready && o_llid_active[i_hdereg_llid]) host_asked[i_hdereg_llid] <= 1'b1;
-      if (msg_taken && i_msg.kind == MSG_REG_REQ && i_msg.flags == REQ_FLAG_DEREGISTER) onu_asked[i_msg.llid] <= 1'b1;
-      if (msg_taken && i_msg.kind == MSG_REG_ACK && i_msg.flags != ACK_FLAG_ACK) ack_refused[i_msg.llid] <= 1'b1;
+      if (i_hdereg_valid && o_hdereg_ready && o_llid_active[i_hdereg_llid])
+        host_asked[i_hdereg_llid] <= 1'b1;
+      if (msg_taken && i_msg.kind == MSG_REG_REQ && i_msg.flags == REQ_FLAG_DEREGISTER)
+        onu_asked[i_msg.llid] <= 1'b1;
+      if (msg_taken && i_msg.kind == MSG_REG_ACK && i_msg.flags != ACK_FLAG_ACK)
+        ack_refused[i_msg.llid] <= 1'b1;
       for (int llid = 0; llid < LLID_N; llid++) begin
         if (o_llid_registered[llid]) was_registered[llid] <= 1'b1;
         if (o_llid_registered[llid] && !registered_q[llid] && was_released[llid]) reused <= 1'b1;
@@ -919,21 +915,21 @@ endmodule
 module bat_cover_regs
   import bat_pkg::*;
 (
-    input logic        i_clk,
-    input logic        i_rst_n,
-    input logic        i_presetn,
-    input logic        i_psel,
-    input logic        i_penable,
-    input logic        i_pwrite,
-    input logic [15:0] i_paddr,
-    input logic [31:0] i_pwdata,
-    input logic        o_pready,
-    input logic        o_pslverr,
-    input logic        i_sweep_busy,
-    input evt_vec_t    i_evt,
-    input logic        o_cnt_clear,
-    input logic        i_rpt_valid,
-    input logic        o_rpt_ready
+    input logic            i_clk,
+    input logic            i_rst_n,
+    input logic            i_presetn,
+    input logic            i_psel,
+    input logic            i_penable,
+    input logic            i_pwrite,
+    input logic     [15:0] i_paddr,
+    input logic     [31:0] i_pwdata,
+    input logic            o_pready,
+    input logic            o_pslverr,
+    input logic            o_irq,
+    input logic            i_sweep_busy,
+    input evt_vec_t        i_evt,
+    input logic            i_rpt_valid,
+    input logic            o_rpt_ready
 );
 
   // Byte addresses of the map
@@ -964,10 +960,35 @@ module bat_cover_regs
       || (i_pwdata[IRQ_BURST_UNEXPECTED] && i_evt[EV_BURST_UNEXPECTED])
       || (i_pwdata[IRQ_HGRANT_OVERFLOW] && i_evt[EV_HGRANT_OVERFLOW]);
 
+  logic rst_n_q;
+  logic presetn_q;
+  logic pending_q;  // an access waiting for PREADY
+  logic window_pending_q;
+
   always @(posedge i_clk) begin
     if (!i_presetn || !(i_psel && i_penable) || o_pready) waits <= 0;
     else waits <= waits + 1;
+    rst_n_q <= i_rst_n;
+    presetn_q <= i_presetn;
+    pending_q <= i_presetn && i_psel && i_penable && !o_pready;
+    window_pending_q <= i_presetn && i_psel && i_penable && !o_pready && in_window;
   end
+
+  // RESETS
+  c_apb_first_after_rst :
+  cover property (@(posedge i_clk) i_rst_n && !rst_n_q && i_psel && !i_penable);
+
+  c_apb_first_after_presetn :
+  cover property (@(posedge i_clk) i_presetn && !presetn_q && i_psel && !i_penable);
+
+  c_apb_in_rst :
+  cover property (@(posedge i_clk) !i_rst_n && done);
+
+  c_presetn_mid_access :
+  cover property (@(posedge i_clk) !i_presetn && pending_q);
+
+  c_presetn_cuts_window :
+  cover property (@(posedge i_clk) !i_presetn && window_pending_q);
 
   // RAM WINDOWS
   c_window_llid_cfg :
@@ -997,9 +1018,6 @@ module bat_cover_regs
   c_window_most_waits :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) done && in_window && waits >= MOST_WAITS);
 
-  c_presetn_cuts_window :
-  cover property (@(posedge i_clk) !i_presetn && i_psel && i_penable && in_window);
-
   // FLOP REGISTERS
   c_undefined_address :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) done && o_pslverr && !in_window);
@@ -1015,14 +1033,29 @@ module bat_cover_regs
   c_dereg_refused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) done && i_pwrite && word_addr == ADDR_DEREG && o_pslverr);
 
-  c_clear_meets_event :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_cnt_clear && i_evt != '0);
-
   c_report_backpressure :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_rpt_valid && !o_rpt_ready);
 
+  c_irq :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_irq);
+
   c_ev_hgrant_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt[EV_HGRANT_OVERFLOW]);
+
+endmodule
+
+// PORT COUNTERS
+module bat_cover_stats_port
+  import bat_pkg::*;
+(
+    input logic     i_clk,
+    input logic     i_rst_n,
+    input evt_vec_t i_evt,
+    input logic     i_clear
+);
+
+  c_clear_meets_event :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && i_evt != '0);
 
 endmodule
 
@@ -1036,3 +1069,4 @@ bind bat_us_mac bat_cover_us_mac u_cover_us_mac (.*);
 bind bat_disc bat_cover_disc u_cover_disc (.*);
 bind bat_grant bat_cover_grant u_cover_grant (.*);
 bind bat_regs bat_cover_regs u_cover_regs (.*);
+bind bat_stats_port bat_cover_stats_port u_cover_stats_port (.*);

@@ -7,3 +7,4 @@ dv/tb/bat_tb_axis_src.sv
 dv/tb/bat_tb_axis_sink.sv
 dv/tb/bat_tb_pma.sv
 dv/tb/bat_tb.sv
+dv/tb/bat_cover.sv

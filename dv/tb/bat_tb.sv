@@ -163,6 +163,7 @@ module bat_tb;
   int     poll_interval = 1500;  // cycles between rounds
   int     poll_max_tq = 4000;
   int     poll_grants;
+  bit     poll_busy;
   longint poll_issued[256];  // cycle of the last host grant per LLID
 
   function void check(bit condition, string text);
@@ -259,6 +260,49 @@ module bat_tb;
     wait_cycles(200);
   endtask
 
+  // LOCAL TIME
+
+  // localTime in TQ of the current cycle, as the testbench counts it
+  function automatic int unsigned local_tq();
+    longint fifths;
+    fifths = (cycle - time_origin) * 4;
+    return 32'(fifths / 5);
+  endfunction
+
+  time_t preset_value;  // a force takes no automatic variable
+
+  // Backdoor into bat_time. The wrap and long-idle tests cannot run the
+  // billions of cycles that localTime takes to get there, so localTime is
+  // forced forward. It moves in steps of at most 2^30 TQ, 16 cycles apart, so
+  // that logic which follows localTime by signed differences sees what a long
+  // idle run would show it. Assertions in the design are off around each step,
+  // where localTime does not advance by four fifths. The target must be a
+  // multiple of 4 TQ, which keeps time_origin on a whole cycle.
+  task automatic preset_local_time(int unsigned target);
+    int unsigned from, value;
+    longint distance;
+    int steps;
+    check(target % 4 == 0, $sformatf("localTime preset %0d is not a multiple of 4 TQ", target));
+    from = local_tq();
+    distance = longint'(target - from);
+    steps = int'((distance + (64'd1 << 30) - 1) >> 30);
+    for (int i = 1; i <= steps; i++) begin
+      value = i == steps ? target : (from + 32'(distance * i / steps)) & ~32'd3;
+      preset_value = {value, 3'd0};
+      @(negedge clk);
+      $assertoff(0, dut);
+      force dut.u_time.now_r = preset_value;
+      @(negedge clk);
+      release dut.u_time.now_r;
+      // The value shows in this cycle and the one before, then advances
+      time_origin = cycle - longint'(value) * 5 / 4;
+      wait_cycles(3);
+      $asserton(0, dut);
+      wait_cycles(13);
+    end
+    $display("localTime preset to %0d in %0d step(s) at cycle %0d", target, steps, cycle);
+  endtask
+
   // HOST GRANTS
 
   task automatic host_grant(int link, int length_tq, bit last = 1'b1);
@@ -294,7 +338,9 @@ module bat_tb;
   initial begin
     forever begin
       wait (poll_on);
+      poll_busy = 1'b1;
       poll_round();
+      poll_busy = 1'b0;
       wait_cycles(poll_interval);
     end
   end
@@ -333,8 +379,10 @@ module bat_tb;
     end
   endtask
 
-  // Checks that the OLT and the model agree on who owns each LLID
-  task automatic check_ownership(int links_per_onu);
+  // Checks that the OLT and the model agree on who owns each LLID. A model link
+  // may still hold held_llid after the OLT deregistered it, because its
+  // deregister REGISTER was lost.
+  task automatic check_ownership(int links_per_onu, int held_llid = -1);
     bit [255:0] bitmap;
     int owner[256];
     registered_bitmap(bitmap);
@@ -345,7 +393,7 @@ module bat_tb;
         if (llid < 0) continue;
         check(owner[llid] < 0, $sformatf("LLID %0d owned by two links of the model", llid));
         owner[llid] = 2 * k + l;
-        if (bm_dpi_onu_link_state(k, l) == 2)
+        if (bm_dpi_onu_link_state(k, l) == 2 && llid != held_llid)
           check(bitmap[llid], $sformatf("ONU %0d link %0d holds LLID %0d, which the OLT has not registered", k, l, llid));
       end
     for (int llid = 0; llid < 256; llid++)
@@ -378,6 +426,11 @@ module bat_tb;
     rtt_mean_error = count ? total / count : 0.0;
   endtask
 
+  // A TQ difference brought into -2^31 .. 2^31
+  function automatic real wrap_tq(real difference);
+    return difference - 4294967296.0 * $floor((difference + 2147483648.0) / 4294967296.0);
+  endfunction
+
   // Each ONU's clock against localTime less Lds and its own fiber delay. With
   // absolute set, each must be within the timestamp rounding of it; otherwise
   // the ONUs must agree with each other within twice that rounding.
@@ -392,8 +445,8 @@ module bat_tb;
     for (int k = 0; k < pma.onus; k++) begin
       if (!bm_dpi_onu_clock(k, now, tq, bits)) continue;
       olt_time = real'(now - time_origin * CYCLE_LINE_BITS) / TQ_LINE_BITS;
-      onu_time = real'(tq) + real'(bits) / TQ_LINE_BITS;
-      error = (olt_time - onu_time) - LDS_TQ - real'(pma.ds_delay[k]) / TQ_LINE_BITS;
+      onu_time = real'(longint'({32'd0, tq})) + real'(bits) / TQ_LINE_BITS;
+      error = wrap_tq(olt_time - onu_time - LDS_TQ - real'(pma.ds_delay[k]) / TQ_LINE_BITS);
       if ((error < 0.0 ? -error : error) > (worst < 0.0 ? -worst : worst)) worst = error;
       if (error < low) low = error;
       if (error > high) high = error;
@@ -462,11 +515,51 @@ module bat_tb;
       failures++;
       $error("PREADY stayed low %0d cycles, more than %0d", apb.max_wait, HOST_WAIT_MAX);
     end
+    if (apb.max_wait_after_cut > 2 * HOST_WAIT_MAX) begin
+      failures++;
+      $error("PREADY stayed low %0d cycles after a cut access, more than %0d", apb.max_wait_after_cut,
+             2 * HOST_WAIT_MAX);
+    end
     $display("RESULT: %s apb_max_wait_cycles=%0d cycles=%0d", test_name, apb.max_wait, cycle);
+    if (apb.max_wait_after_cut > 0)
+      $display("RESULT: %s apb_max_wait_after_cut_cycles=%0d", test_name, apb.max_wait_after_cut);
     failures += sb.ds_failures + sb.us_failures + pma.mpcp_errors + pma.overlaps + sink.protocol_errors;
     if (failures) $error("test %s: %0d failure(s)", test_name, failures);
     else $display("test %s passed", test_name);
     $finish;
   end
+
+  // ASSERTIONS
+
+  // PREADY wait bound. An i_presetn that cuts a RAM window access short leaves
+  // the window to finish it, so the next access may wait twice the bound.
+  logic apb_window;
+  logic apb_cut = 1'b0;
+
+  assign apb_window = paddr >= A_LLID_CFG;
+
+  always @(posedge clk) begin
+    if (!presetn && psel && apb_window) apb_cut <= 1'b1;
+    else if (presetn && psel && penable && pready) apb_cut <= 1'b0;
+  end
+
+  a_window_wait :
+  assert property (@(posedge clk) disable iff (!presetn)
+      psel && !penable && apb_window && !apb_cut |=> ##[0:HOST_WAIT_MAX] pready)
+  else $error("RAM window access to 0x%04h not complete within %0d wait states", paddr, HOST_WAIT_MAX);
+
+  a_flop_wait :
+  assert property (@(posedge clk) disable iff (!presetn) psel && !penable && !apb_window && !apb_cut |=> pready)
+  else $error("register access to 0x%04h took a wait state", paddr);
+
+  a_wait_after_cut :
+  assert property (@(posedge clk) disable iff (!presetn)
+      psel && !penable && apb_cut |=> ##[0:2*HOST_WAIT_MAX] pready)
+  else $error("access to 0x%04h after a cut window access not complete within %0d wait states", paddr,
+              2 * HOST_WAIT_MAX);
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!presetn) pready |-> psel && penable)
+  else $error("PREADY outside an access phase");
 
 endmodule

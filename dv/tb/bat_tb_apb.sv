@@ -17,6 +17,9 @@ module bat_tb_apb (
 
   int unsigned accesses;
   int          max_wait;
+  int          max_wait_after_cut;  // first accesses after an abandoned one
+  int          last_wait;  // wait states of the latest access
+  bit          after_cut;
   realtime     last_end = -1.0;
   semaphore    bus = new(1);
 
@@ -35,8 +38,10 @@ module bat_tb_apb (
                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
     int waited;
     bus.get(1);
-    // An idle cycle separates back-to-back accesses. Verilator can order the
-    // previous access's closing writes after this one's, leaving PENABLE high.
+    // Nonblocking writes that different statements make to one variable in one
+    // time step are committed in source order under Verilator, so the closing
+    // writes of the previous access would win over this setup. An idle cycle
+    // keeps them apart.
     if ($realtime == last_end) @(posedge i_clk);
     o_psel    <= 1'b1;
     o_penable <= 1'b0;
@@ -57,7 +62,13 @@ module bat_tb_apb (
     end while (!i_pready);
     rdata = i_prdata;
     error = i_pslverr;
-    if (waited > max_wait) max_wait = waited;
+    last_wait = waited;
+    if (after_cut) begin
+      if (waited > max_wait_after_cut) max_wait_after_cut = waited;
+      after_cut = 1'b0;
+    end else if (waited > max_wait) begin
+      max_wait = waited;
+    end
     o_psel    <= 1'b0;
     o_penable <= 1'b0;
     last_end = $realtime;
@@ -88,10 +99,28 @@ module bat_tb_apb (
     access(1'b1, addr, data, 4'hF, unused, error);
   endtask
 
+  // A read that is left in its access phase after the calling edge, for an
+  // i_presetn to cut short; abandon() ends it
+  task automatic start_read(input logic [15:0] addr);
+    bus.get(1);
+    if ($realtime == last_end) @(posedge i_clk);
+    o_psel    <= 1'b1;
+    o_penable <= 1'b0;
+    o_pwrite  <= 1'b0;
+    o_paddr   <= addr;
+    o_pwdata  <= 32'h0;
+    o_pstrb   <= 4'h0;
+    @(posedge i_clk);
+    o_penable <= 1'b1;
+  endtask
+
   // The access in flight is abandoned, as the slave's own reset does
   task automatic abandon();
     o_psel    <= 1'b0;
     o_penable <= 1'b0;
+    after_cut = 1'b1;
+    last_end  = $realtime;
+    bus.put(1);
   endtask
 
 endmodule

@@ -13,7 +13,7 @@ module bat_tb_axis_sink
     output logic         o_tready
 );
 
-  rng_c   rng;
+  rng_c   rng = new(64'h5EED_0002);  // bat_tb reseeds it at time zero
   int     ready_permille = 1000;
   bit     hold_low;
   int     frames;
@@ -23,7 +23,6 @@ module bat_tb_axis_sink
   int     protocol_errors;
 
   initial begin
-    rng = new(64'h5EED_0002);
     o_tready = 1'b0;
   end
 

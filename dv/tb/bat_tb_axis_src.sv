@@ -23,7 +23,7 @@ module bat_tb_axis_src
   } frame_t;
 
   frame_t queue[$];
-  rng_c   rng;
+  rng_c   rng = new(64'h5EED_0001);  // bat_tb reseeds it at time zero
   int     gap_max = 0;
   int     gap_permille = 0;  // chance of a gap before a frame
   int     accepted;
@@ -33,7 +33,6 @@ module bat_tb_axis_src
   bit     paused;
 
   initial begin
-    rng = new(64'h5EED_0001);
     o_tvalid = 1'b0;
     o_tdata = '0;
     o_tkeep = '0;
@@ -87,6 +86,13 @@ module bat_tb_axis_src
       end
       bytes_accepted += $countones(keep);
     end
+  endtask
+
+  // Nonblocking writes that different statements make to one variable in one
+  // time step are committed in source order under Verilator, not in the order
+  // they ran. The outputs therefore drop only where no beat is driven in the
+  // same step.
+  task automatic drive_idle();
     o_tvalid <= 1'b0;
     o_tlast  <= 1'b0;
   endtask
@@ -97,14 +103,15 @@ module bat_tb_axis_src
       @(posedge i_clk);
       if (queue.size() == 0 || paused) continue;
       busy = 1'b1;
-      frame = queue.pop_front();
-      if (gap_max > 0 && rng.chance(gap_permille)) repeat (rng.range(1, gap_max)) @(posedge i_clk);
-      drive_frame(frame);
       while (queue.size() > 0 && !paused) begin
         frame = queue.pop_front();
-        if (gap_max > 0 && rng.chance(gap_permille)) repeat (rng.range(1, gap_max)) @(posedge i_clk);
+        if (gap_max > 0 && rng.chance(gap_permille)) begin
+          drive_idle();
+          repeat (rng.range(1, gap_max)) @(posedge i_clk);
+        end
         drive_frame(frame);
       end
+      drive_idle();
       busy = 1'b0;
     end
   end

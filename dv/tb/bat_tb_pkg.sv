@@ -57,9 +57,10 @@ package bat_tb_pkg;
   localparam int CYCLE_LINE_BITS = 132;
   localparam int TQ_LINE_BITS = 165;
   localparam int LDS_TQ = 8;
+  localparam int DISC_SPAN_TQ = 12512;  // discovery window end past its grant
   localparam int ONU_LOOKAHEAD = 4 * CYCLE_LINE_BITS;
   localparam int LLID_BCAST = 16'h7FFF;
-  localparam int MAX_ONUS = 128;
+  localparam int MAX_ONUS = 129;  // one past the block's 128 for the deny case
   localparam longint ONU_MAC_BASE = 64'h0000_0200_0010_0000;
 
   // Downstream frame flags from the model
@@ -142,6 +143,7 @@ package bat_tb_pkg;
   localparam int BI_FRAMES = 5;
   localparam int BI_BLOCKS = 6;
   localparam int BI_MPCP = 7;
+  localparam int BI_REPORT = 11;
   localparam int BL_ONU_START = 0;
   localparam int BL_BD_OFFSET = 1;
   localparam int BL_BITS = 2;

@@ -21,6 +21,13 @@ module bat_tb_pma
     bit [479:0] frame;
   } delivery_t;
 
+  // A unicast burst as the OLT will see it
+  typedef struct {
+    longint bd_cycle;      // cycle in which its delimiter reaches the OLT
+    longint end_cycle;     // cycle in which its last bit does
+    longint report_bytes;  // queued bytes of its REPORT, -1 without one
+  } us_burst_t;
+
   // FIBER
   int        onus;
   longint    ds_delay[MAX_ONUS];  // line bits, OLT to ONU
@@ -66,13 +73,28 @@ module bat_tb_pma
   int        sd_cycles;
   longint    llid_burst_cycle[256];  // last unicast burst launched per LLID
   int        llid_owner[256];  // ONU named by the latest REGISTER for the LLID
+  us_burst_t llid_bursts[256][$];  // latest unicast bursts per LLID, oldest first
+  longint    deny_mac;  // DA of the latest REGISTER with the deny flag
+  int unsigned disc_start;  // start of the latest discovery GATE, OLT time
 
-  rng_c      rng;
+  // FAULTS
+  bit        drop_dereg;  // deregister REGISTERs are lost on the fiber
+  int        registers_dropped;
+
+  // WRAP CORNERS
+  // A grant whose ONU-time span or discovery window runs across 2^32, a burst
+  // on the line while localTime wraps, and an RTT taken across the wrap
+  int        grants_across_wrap;
+  int        bursts_across_wrap;
+  int        rtt_across_wrap;
+
+  // Built here rather than in an initial block, so that the seed that bat_tb
+  // sets at time zero cannot be overwritten by it
+  rng_c      rng = new(64'h5EED_0003);
   bit        verbose;
 
   initial begin
     verbose = $test$plusargs("verbose");
-    rng = new(64'h5EED_0003);
     o_rx_data = '0;
     o_rx_sd = 1'b0;
     for (int i = 0; i < 256; i++) begin
@@ -98,6 +120,19 @@ module bat_tb_pma
     due[onu] = 64'h7FFF_FFFF_FFFF_FFFF;
     onus++;
     return onu;
+  endfunction
+
+  // Sets one ONU's fiber to exact delays, in line bits
+  function void set_fiber(int onu, longint ds_bits, longint us_bits);
+    ds_delay[onu] = ds_bits;
+    us_delay[onu] = us_bits;
+  endfunction
+
+  // localTime in TQ at an OLT line bit, modulo 2^32
+  function automatic int unsigned olt_tq(longint line_bit);
+    longint whole;
+    whole = (line_bit - i_time_origin * CYCLE_LINE_BITS) / TQ_LINE_BITS;
+    return whole[31:0];
   endfunction
 
   function real fiber_rtt_tq(int onu);
@@ -163,7 +198,7 @@ module bat_tb_pma
   function void mpcp_frame(longint s_bit, int llid, int flags, int len);
     bit [479:0] frame;
     int opcode, count, onu;
-    int unsigned ts, start;
+    int unsigned ts, start, grant_start, grant_end;
     bm_dpi_ds_mpcp(frame);
     opcode = be16(frame, 14);
     ts = be32(frame, 16);
@@ -189,8 +224,15 @@ module bat_tb_pma
         gate_late++;
         $error("GATE for LLID 0x%04h starts %0d TQ after its timestamp, lead %0d", llid, start - ts, gate_lead);
       end
+      for (int g = 0; g < count && g < 4; g++) begin
+        grant_start = be32(frame, 21 + 6 * g);
+        grant_end = grant_start + be16(frame, 25 + 6 * g);
+        if (llid == LLID_BCAST) grant_end += DISC_SPAN_TQ;
+        if (grant_end < grant_start) grants_across_wrap++;
+      end
       if (llid == LLID_BCAST) begin
         gates_disc++;
+        disc_start = start;
         for (int k = 0; k < onus; k++) deliver(s_bit + ds_delay[k], k, llid, frame);
       end else begin
         // The REGISTER may still be on its way to the ONU, so the owner comes from it
@@ -212,12 +254,16 @@ module bat_tb_pma
         $error("REGISTER with LLID 0x%04h in its preamble", llid);
       end
       if (frame[8*22+1]) registers_dereg++;
-      if (frame[8*22+2]) registers_deny++;
+      if (frame[8*22+2]) begin
+        registers_deny++;
+        deny_mac = mac;
+      end
       if (be16(frame, 20) < 256) reg_llid[be16(frame, 20)] = frame[8*22+:8];
       onu = int'((mac - ONU_MAC_BASE) / 2);
       if (mac >= ONU_MAC_BASE && onu < onus) begin
         if (frame[8*22] && be16(frame, 20) < 256) llid_owner[be16(frame, 20)] = onu;
-        deliver(s_bit + ds_delay[onu], onu, llid, frame);
+        if (drop_dereg && frame[8*22+1]) registers_dropped++;
+        else deliver(s_bit + ds_delay[onu], onu, llid, frame);
       end
     end else begin
       mpcp_errors++;
@@ -247,10 +293,17 @@ module bat_tb_pma
   // UPSTREAM
 
   function void launch(int onu, int id, longint start);
-    longint at;
+    longint at, bd_bit, end_bit;
     int placed_over, llid, frames;
+    int unsigned ts;
     bit disc;
+    us_burst_t entry;
     at = start + us_delay[onu];
+    bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
+    end_bit = at + bm_dpi_burst_long(id, BL_BITS);
+    ts = bm_dpi_burst_info(id, BI_TS);
+    if (olt_tq(end_bit) < olt_tq(bd_bit)) bursts_across_wrap++;
+    if (olt_tq(bd_bit) < ts) rtt_across_wrap++;
     placed_over = bm_dpi_us_place(id, at);
     disc = bm_dpi_burst_info(id, BI_DISC) != 0;
     if (verbose)
@@ -266,7 +319,14 @@ module bat_tb_pma
       $error("burst of ONU %0d at line bit %0d overlaps %0d other burst(s)", onu, at, placed_over);
     end
     llid = bm_dpi_burst_info(id, BI_LLID);
-    if (llid < 256) llid_burst_cycle[llid] = i_cycle;
+    if (llid < 256) begin
+      llid_burst_cycle[llid] = i_cycle;
+      entry.bd_cycle = bd_bit / CYCLE_LINE_BITS;
+      entry.end_cycle = end_bit / CYCLE_LINE_BITS + 1;
+      entry.report_bytes = bm_dpi_burst_info(id, BI_REPORT);
+      llid_bursts[llid].push_back(entry);
+      if (llid_bursts[llid].size() > 16) void'(llid_bursts[llid].pop_front());
+    end
     frames = bm_dpi_burst_info(id, BI_FRAMES);
     for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
   endfunction

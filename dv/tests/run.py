@@ -3,6 +3,7 @@ import argparse
 import concurrent.futures
 import hashlib
 import os
+import re
 import shutil
 import signal
 import subprocess
@@ -13,6 +14,7 @@ from pathlib import Path
 
 OPTION_KEYS = ("model", "gen", "timeout", "random_init")
 DEFAULT_TIMEOUT = 300
+COVERAGE_TARGET = 90.0
 
 
 class ListError(Exception):
@@ -220,7 +222,7 @@ class VerilatorBuilds:
             objects.append(target)
 
         command = [
-            "verilator", "--binary", "--timing", "--assert", "--coverage-line",
+            "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
             "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
             "--build-jobs", str(self.options.jobs),
             "-f", test.filelist, "--top-module", test.top, "-Mdir", folder / "obj", "-o", "sim",
@@ -262,11 +264,69 @@ def run_verilator(options, builds, test, seed):
 # COVERAGE
 
 
+def parse_exclusions(path):
+    """Rows of FILE:LINE "TEXT" REASON. TEXT must match the line, so an edit that moves it is caught."""
+    exclusions = {}
+    if not path.exists():
+        return exclusions
+    row = re.compile(r'^(\S+):(\d+)\s+"(.*)"\s+(\S.*)$')
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        match = row.match(text)
+        if not match:
+            raise ListError(f'{path}:{number}: expected FILE:LINE "TEXT" REASON')
+        name, line_number, line, reason = match.groups()
+        exclusions[(name, line_number)] = (line, reason, f"{path}:{number}")
+    return exclusions
+
+
+def check_exclusions(exclusions, files):
+    problems = []
+    for (name, number), (line, _, where) in sorted(exclusions.items()):
+        source = Path(name)
+        lines = source.read_text().splitlines() if source.is_file() else []
+        if int(number) > len(lines) or lines[int(number) - 1].strip() != line:
+            moved = [str(n) for n, text in enumerate(lines, 1) if text.strip() == line]
+            hint = f" (the text is now at line {', '.join(moved)})" if moved else ""
+            problems.append(f"{where}: {name}:{number} no longer reads \"{line}\"{hint}")
+        elif number not in files.get(name, {}).get("lines", {}):
+            problems.append(f"{where}: {name}:{number} has no coverage point")
+        elif files[name]["lines"][number] or any(
+            count for place, count in files[name]["branches"].items() if place[0] == number
+        ):
+            problems.append(f"{where}: {name}:{number} is excluded but was hit")
+    return problems
+
+
+def cover_points(data):
+    """Hits of each cover property, keyed by its bind instance and label, with the tests that hit it."""
+    record = re.compile(r"^C '(.*)' (\d+)$")
+    points = {}
+    for path in data:
+        test = Path(path).parent.parent.name
+        for text in open(path, errors="replace"):
+            match = record.match(text.rstrip("\n"))
+            if not match:
+                continue
+            fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01") if "\x02" in field)
+            if not fields.get("page", "").startswith("v_user"):
+                continue
+            name = ".".join(fields.get("h", "").split(".")[-2:])
+            entry = points.setdefault(name, [0, set()])
+            entry[0] += int(match.group(2))
+            if int(match.group(2)):
+                entry[1].add(test)
+    return points
+
+
 def coverage_report(options, tests):
     folder = options.build / "coverage"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    data = sorted(str(path) for test in tests for path in (options.build / "test" / test.name).glob("seed*/coverage.dat"))
+    runs = [options.build / "test" / test.name / f"seed{seed}" for test in tests for seed in test.seeds]
+    data = sorted(str(run / "coverage.dat") for run in runs if (run / "coverage.dat").is_file())
     if not data:
         print("coverage: no coverage data was written")
         return False
@@ -290,31 +350,68 @@ def coverage_report(options, tests):
             hits = 0 if count == "-" else int(count)
             current["branches"][place] = max(current["branches"].get(place, 0), hits)
 
+    try:
+        exclusions = parse_exclusions(options.exclude)
+    except ListError as error:
+        print(f"coverage: {error}")
+        return False
+    problems = check_exclusions(exclusions, files)
+
+    # Raw figures first, then the same with the excluded lines and their branches left out
     rows = []
+    raw = [0, 0, 0, 0]
     totals = [0, 0, 0, 0]
     for name in sorted(files):
         if not name.startswith("rtl/"):
             continue
-        lines = list(files[name]["lines"].values())
-        branches = list(files[name]["branches"].values())
-        counts = [sum(1 for count in lines if count), len(lines), sum(1 for count in branches if count), len(branches)]
+        lines = files[name]["lines"]
+        branches = files[name]["branches"]
+        counts = [sum(1 for count in lines.values() if count), len(lines),
+                  sum(1 for count in branches.values() if count), len(branches)]
+        raw = [total + count for total, count in zip(raw, counts)]
+        kept_lines = [count for number, count in lines.items() if (name, number) not in exclusions]
+        kept_branches = [count for place, count in branches.items() if (name, place[0]) not in exclusions]
+        counts = [sum(1 for count in kept_lines if count), len(kept_lines),
+                  sum(1 for count in kept_branches if count), len(kept_branches)]
         totals = [total + count for total, count in zip(totals, counts)]
         rows.append((name, counts))
     rows.append(("total", totals))
+    rows.append(("total without exclusions", raw))
 
     def percent(hit, total):
         return f"{100.0 * hit / total:6.1f}%" if total else "     -"
 
-    text = [f"{'file':40} {'lines':17} {'branches':17}"]
+    text = [f"coverage data from {len(data)} of {len(runs)} test runs (a failing run writes none)", ""]
+    text.append(f"{'file':40} {'lines':17} {'branches':17}")
     for name, (line_hit, line_total, branch_hit, branch_total) in rows:
         text.append(
             f"{name:40} {percent(line_hit, line_total)} {line_hit:4}/{line_total:<4} "
             f"{percent(branch_hit, branch_total)} {branch_hit:4}/{branch_total:<4}"
         )
+    text.append(f"{len(exclusions)} lines excluded by {options.exclude}")
+
+    points = cover_points(data)
+    missed = sorted(name for name, (hits, _) in points.items() if not hits)
+    text += ["", f"{'cover point':52} {'hits':>9}  tests"]
+    for name in sorted(points):
+        hits, hit_by = points[name]
+        text.append(f"{name:52} {hits:9}  {' '.join(sorted(hit_by))}")
+    text.append(f"cover points: {len(points) - len(missed)} of {len(points)} hit")
+
+    line_percent = 100.0 * totals[0] / totals[1] if totals[1] else 0.0
+    branch_percent = 100.0 * totals[2] / totals[3] if totals[3] else 0.0
+    met = line_percent >= COVERAGE_TARGET and branch_percent >= COVERAGE_TARGET and points and not missed
+    if not points:
+        problems.append("no cover point was compiled in")
+    text += [""] + problems
+    text.append(
+        f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}% against {COVERAGE_TARGET:.0f}%, "
+        f"{len(missed)} cover points not hit: {'met' if met and not problems else 'NOT MET'}"
+    )
     (folder / "summary.txt").write_text("\n".join(text) + "\n")
     print("\n".join(text))
     print(f"coverage: annotated sources in {folder / 'annotated'}, summary in {folder / 'summary.txt'}")
-    return True
+    return bool(met) and not problems
 
 
 # REPORT
@@ -357,6 +454,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--verilator", action="store_true", help="run the tests under Verilator with coverage")
     parser.add_argument("--coverage", action="store_true", help="with --verilator, write the coverage summary")
+    parser.add_argument("--exclude", type=Path, default=Path("dv/tests/coverage_exclude.txt"))
     parser.add_argument("--only", help="run one test, stopping at its first failing seed; exit 0 pass, 1 fail, 2 error")
     options = parser.parse_args()
     options.sim = os.environ.get("SIM", "")

@@ -9,3 +9,4 @@ formal/bat_fv_grant_chk.sv
 formal/bat_fv_grant_list_chk.sv
 formal/bat_fv_grant_bind.sv
 dv/unit/ctrl_smoke/tb_grant.sv
+dv/tb/bat_cover.sv

@@ -6,3 +6,4 @@ rtl/bat_regs_win.sv
 rtl/bat_regs.sv
 dv/unit/ctrl_smoke/tb_host_unit.sv
 dv/unit/ctrl_smoke/tb_regs.sv
+dv/tb/bat_cover.sv

@@ -18,3 +18,4 @@ formal/bat_fv_ds_bind.sv
 +incdir+dv/unit/ds
 dv/unit/ds/tb_ds_pkg.sv
 dv/unit/ds/tb_ds.sv
+dv/tb/bat_cover.sv

@@ -9,3 +9,4 @@ rtl/bat_ds_mac_sched.sv
 rtl/bat_ds_mac_tx.sv
 rtl/bat_ds_mac.sv
 dv/unit/ds_mac_smoke/tb_ds_mac.sv
+dv/tb/bat_cover.sv

@@ -3,3 +3,4 @@ rtl/bat_ds_pcs_enc.sv
 rtl/bat_rs_enc.sv
 rtl/bat_ds_pcs.sv
 dv/unit/ds_pcs_smoke/tb_ds_pcs.sv
+dv/tb/bat_cover.sv

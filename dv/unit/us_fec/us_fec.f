@@ -9,3 +9,4 @@ rtl/bat_us_fec_track.sv
 rtl/bat_us_fec_lane.sv
 rtl/bat_us_fec.sv
 dv/unit/us_fec/tb_us_fec_unit.sv
+dv/tb/bat_cover.sv

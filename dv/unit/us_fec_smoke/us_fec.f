@@ -8,3 +8,4 @@ rtl/bat_us_fec_chien.sv
 rtl/bat_us_fec_lane.sv
 rtl/bat_us_fec.sv
 dv/unit/us_fec_smoke/tb_us_fec.sv
+dv/tb/bat_cover.sv

@@ -5,3 +5,4 @@ rtl/bat_us_sync_win.sv
 rtl/bat_us_sync_align.sv
 rtl/bat_us_sync.sv
 dv/unit/us_smoke/tb_us_sync.sv
+dv/tb/bat_cover.sv

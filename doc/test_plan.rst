@@ -1,0 +1,736 @@
+Batna-OLT test plan
+===================
+
+The block is verified at two levels. The top-level testbench (``bat_tb``)
+drives ``bat_olt`` through its ports with the C reference model over DPI: the
+model decodes the downstream line, runs up to 128 ONUs with one or two LLIDs
+each behind a fiber model, and builds and checks every frame with its own
+FCS. The downstream MAC and PCS pair, the upstream decoder and the burst
+receiver have testbenches of their own, because their corner cases are hard
+to place from the ports of the whole block. The remaining units have smaller
+self-checking benches that reach their limits directly.
+
+Every test is one line of the test list (``dv/tests/tests.txt``) and runs on
+fixed seeds with assertions on. ``make test`` runs the list under the
+simulator. ``make coverage`` runs the same list under Verilator, which
+measures line and branch coverage and counts the cover points below. A test
+that is known to fail stays in the list and is named in
+``dv/tests/known_fail.txt`` with its reason.
+
+Tests
+-----
+
+Review findings are those of the design review note (Design review). A dash
+means that the test is not the main cover for any finding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 48 22 10
+
+   * - test
+     - what it checks
+     - requirement target or corner case
+     - finding
+   * - ``model_selftest``
+     - The reference model against committed and generated cases: line
+       coding, scrambler, RS codec from galois, MAC Control arithmetic.
+     - expected values come from an independent implementation
+     - \-
+   * - ``top_ds_bcast``
+     - Broadcast client frames from scapy and random ones, padding, the
+       first frame after reset discarded, unicast frames to an LLID that is
+       not registered dropped.
+     - every client frame leaves once and in order, or is counted
+     - S6
+   * - ``top_ds_errors``
+     - TUSER error, two oversize frames, an underrun, each ended with an
+       error block and counted, with good frames around them.
+     - frames counted with a reason
+     - \-
+   * - ``top_ds_throughput``
+     - 2,000 back-to-back random frames of 64 to 2,000 bytes against the
+       model's exact bound. Checks that at least one frame ends exactly on a
+       codeword boundary and one a byte past it.
+     - throughput at least 99.9% of the bound, codeword boundary corner case
+     - R1
+   * - ``top_ds_rst_midframe``
+     - ``i_rst_n`` inside a long broadcast frame. The cut frame never
+       arrives, the frames behind it do, one reset discard is counted.
+     - reset in mid-traffic
+     - S6
+   * - ``top_register``
+     - Discovery and registration of 8 ONUs from 0 to 20 km, ONU MAC
+       windows, LLID state, RTT against the fiber.
+     - ranging within 1 TQ
+     - R3
+   * - ``top_timestamp``
+     - As ``top_register``, with each ONU clock checked against
+       ``localTime`` less Lds and its fiber.
+     - timestamp exactness
+     - R3
+   * - ``top_traffic``
+     - Client traffic both ways on 4 ONUs with two LLIDs each under host
+       grants, then a long idle stretch and traffic again.
+     - per-LLID order, arrivals in their windows without overlap
+     - \-
+   * - ``top_us_backpressure``
+     - Upstream client holding TREADY low for long stretches. Whole frames
+       are dropped and counted, never truncated.
+     - frames counted with a reason
+     - \-
+   * - ``top_rst_datapath``
+     - ``i_rst_n`` inside a downstream frame with ONUs registered. APB
+       access in the first cycle after the reset, PSLVERR on a RAM window
+       in the sweep, discovery held for the ONU timeout, no LLID with two
+       owners, re-registration.
+     - reset alone, in mid-traffic, first-cycle access
+     - R7
+   * - ``top_rst_apb``
+     - ``i_presetn`` in mid-traffic with non-default configuration. Traffic
+       continues, configuration survives, access in the first cycle after.
+     - reset alone, in mid-traffic, first-cycle access
+     - R8
+   * - ``top_random_init``
+     - Registration of 2 ONUs from random initial state of every flop.
+     - nothing relies on initial values
+     - \-
+   * - ``top_dereg_inflight``
+     - DEREG of three LLIDs with a grant just written, with the GATE on the
+       line and with the burst on the fiber. Each grant ends cancelled,
+       missed or discarded, no frame is delivered, no quarantined LLID is
+       handed out.
+     - deregistering an LLID whose grant is in flight
+     - R7
+   * - ``top_rtt_drift``
+     - Fiber drift of 4 TQ round trip during traffic. RTT follows from the
+       REPORTs and no LLID times out.
+     - ranging within 1 TQ
+     - S2
+   * - ``top_scale_128``
+     - 128 ONUs registered through discovery collisions, then traffic from
+       every link.
+     - 128 ONUs, ranging within 1 TQ
+     - \-
+   * - ``top_collision``
+     - Two ONUs at the same distance answer one discovery window, so their
+       bursts overlap and the OLT sees signal detect without a delimiter.
+       Later windows separate them and both register.
+     - discovery collisions counted
+     - \-
+   * - ``top_collision_in_burst``
+     - As ``top_collision`` with the bursts 14,300 line bits apart, so the
+       second delimiter arrives inside the first burst and cuts it.
+     - discovery collisions counted
+     - \-
+   * - ``top_deny``
+     - 128 ONUs with two links each take all 256 LLIDs, then a 129th ONU
+       asks and gets a REGISTER with the deny flag.
+     - REGISTER deny
+     - \-
+   * - ``top_lost_dereg``
+     - A DEREG right behind a GATE whose deregister REGISTER is lost on the
+       fiber. The LLID stays in quarantine until the ONU has let it go.
+     - deregistering an LLID whose grant is in flight
+     - R7
+   * - ``top_apb_windows``
+     - Every RAM window read under traffic and checked, the PREADY wait
+       bound, and a window access cut by ``i_presetn``.
+     - PREADY bound on every RAM window
+     - R6
+   * - ``top_wrap``
+     - ``localTime`` started 200,000 TQ before the 2^32 wrap. A discovery
+       window spans the wrap, a REGISTER_REQ sent before it arrives after
+       it, and REPORTs are timed across it.
+     - ``localTime`` wrapping during a grant and during an RTT computation
+     - \-
+   * - ``top_idle_schedule``
+     - ``localTime`` moved to 40 s with nothing placed, then discovery is
+       enabled. The first window is placed from the request, not from a
+       stale schedule pointer.
+     - \-
+     - S5
+   * - ``ds_throughput``
+     - Back-to-back random frames through ``bat_ds_mac`` and ``bat_ds_pcs``
+       against the model's bound and FEC buffer high-water mark.
+     - throughput, high-water mark at most 48
+     - R1
+   * - ``ds_cw_boundary``
+     - Frames ending one byte before, exactly at and one byte past a
+       codeword end, /S/ in lane 0 and lane 4.
+     - codeword boundary corner case
+     - R1
+   * - ``ds_idle_cross``
+     - Idle stretches that cross a codeword boundary before a GATE and
+       before a maximum frame, at every deletion deficit.
+     - FEC buffer bound
+     - R1
+   * - ``ds_decode``
+     - Mixed client, GATE and REGISTER traffic decoded by the model.
+       Timestamps, GATEs cancelled for lateness and for an inactive LLID,
+       GATEs at the lead, REGISTER and GATE offered together.
+     - timestamp exactness
+     - \-
+   * - ``ds_drops``
+     - Short frames (14 to 60 bytes), unregistered LLID, TUSER error,
+       oversize and underrun at the MAC.
+     - frames counted with a reason
+     - \-
+   * - ``ds_reset``
+     - Reset in mid-frame with the frame continued from the first cycle
+       after the sweep, a frame, GATE and REGISTER offered in that cycle,
+       and a one-cycle reset under full traffic with a GATE waiting.
+     - reset in mid-traffic
+     - S6
+   * - ``ds_rs_galois``
+     - Downstream parity against galois, bit for bit.
+     - RS(255,223) encoding
+     - \-
+   * - ``ds_mac_smoke``
+     - ``bat_ds_mac`` alone: CRC-8, FCS, padding, MPCP frames among client
+       frames, GATE lead check, throughput, reset during the sweep.
+     - \-
+     - \-
+   * - ``ds_pcs_smoke``
+     - ``bat_ds_pcs`` alone with random traffic from random initial state,
+       descrambled and checked.
+     - \-
+     - \-
+   * - ``ds_pcs_overflow``
+     - A run of 320 data blocks with no hold, which overflows the FEC
+       buffer. Fatal status, the event and idle-only output are checked,
+       then traffic after the next reset.
+     - overflow is a hard error
+     - \-
+   * - ``us_fec_correct``
+     - Random bursts of full and shortened codewords with up to 16 errors,
+       and every error count from 0 to 16 in a full and a one-block
+       codeword.
+     - every codeword with up to 16 errors corrected
+     - \-
+   * - ``us_fec_miscorrect``
+     - 10,000 codewords with 17 to 24 errors checked against galois. Every
+       frame touching a failed codeword is marked bad.
+     - no miscorrection in 10,000 codewords
+     - R9
+   * - ``us_fec_latency``
+     - Latency from input to output for every block.
+     - fixed latency under 80 cycles
+     - D2
+   * - ``us_fec_backtoback``
+     - 220 back-to-back codewords with errors, with the lane-busy
+       assertion.
+     - decoder rate
+     - D1, D2
+   * - ``us_fec_shortened``
+     - Every shortened length k = 1 to 27, with errors in parity only.
+     - shortened last codeword with errors only in parity
+     - S1
+   * - ``us_fec_cut``
+     - Bursts cut inside a codeword, which must fail and be marked.
+     - \-
+     - \-
+   * - ``us_fec_reset``
+     - Reset in mid-burst from random initial state.
+     - reset in mid-traffic
+     - \-
+   * - ``us_fec_smoke``
+     - Decoder against galois files on random bursts.
+     - \-
+     - \-
+   * - ``us_sync_delim``
+     - Delimiters at every bit offset of the word with 0, 4 and 8 tolerated
+       errors, one error more lost, end delimiter at and past the
+       tolerance.
+     - delimiter with the tolerated bit errors and one more
+     - \-
+   * - ``us_sync_tolerance``
+     - Bursts at plus and minus the arrival tolerance for every line block
+       count mod 5, one and two codewords, and one line bit past it.
+     - landing within the tolerance
+     - R5
+   * - ``us_sync_tight``
+     - The same with windows packed as close as placement allows.
+     - landing within the tolerance
+     - R5
+   * - ``us_sync_windows``
+     - Missed, cancelled, unexpected, cut and inactive-LLID windows,
+       discovery with several bursts, collisions, reset in mid-burst.
+     - arrivals never overlap, each lands in its window
+     - \-
+   * - ``us_sync_wrap``
+     - The window scenarios with ``localTime`` starting 5,000 TQ before
+       the 2^32 wrap.
+     - ``localTime`` wrapping during a grant
+     - \-
+   * - ``us_sync_tol_wrap``
+     - The tolerance scenarios with ``localTime`` starting 4,096 TQ before
+       the wrap, so windows and their tolerance zones span it.
+     - ``localTime`` wrapping during a grant
+     - R5
+   * - ``us_sync_smoke``
+     - ``bat_us_sync`` alone on a short line with the same scenario kinds.
+     - \-
+     - \-
+   * - ``us_mac_smoke``
+     - Every frame length class at each start position, coding faults,
+       CRC-8, LLID and FCS errors, client backpressure, MPCP messages with
+       RTT, reset in mid-traffic.
+     - frames counted with a reason
+     - \-
+   * - ``disc_smoke``
+     - Reset hold, registration, MPCP timeout, host deregistration and
+       quarantine release, ONU deregister request, refused and missing
+       REGISTER_ACK, deny with no free LLID, reset in mid-traffic.
+     - deregistration with a grant in flight (unit level)
+     - R7
+   * - ``disc_smoke_rinit``
+     - As ``disc_smoke`` from random initial state.
+     - nothing relies on initial values
+     - \-
+   * - ``grant_smoke``
+     - Placement against a model with GATE grouping, backpressure, cancels,
+       a full arrival list, reset in mid-traffic and 40 s of idle before a
+       discovery window.
+     - windows never overlap
+     - S5
+   * - ``grant_smoke_rinit``
+     - As ``grant_smoke`` from random initial state.
+     - nothing relies on initial values
+     - \-
+   * - ``regs_smoke``
+     - Register map against a model, strobes, W1C against a same-cycle
+       event, RAM windows with the wait bound, APB access in the first
+       cycle after each reset, access cut by ``i_presetn``.
+     - first-cycle access after each reset
+     - R6, R8
+   * - ``regs_smoke_rinit``
+     - As ``regs_smoke`` from random initial state.
+     - nothing relies on initial values
+     - \-
+   * - ``stats_port_smoke``
+     - Port counters under random events and clears, an event in the clear
+       cycle.
+     - \-
+     - \-
+
+The upstream efficiency target and findings R2, R4, S3 and S4 belong to the
+allocator, which is not in this release, so no test covers them yet.
+
+Cover points
+------------
+
+The cover points are ``cover property`` statements in ``dv/tb/bat_cover.sv``.
+Each group is a module bound to the ports of ``bat_olt`` or of one unit, so no
+point reads a signal inside a unit. A point is counted in every testbench
+whose file list includes the file, and Verilator counts it with
+``--coverage-user``. The coverage summary lists each point with its hits and
+the tests that hit it. Every point must be hit at least once.
+
+The last column gives the first two tests, in list order, that hit each point
+in a run of the whole list under Verilator with the file in every testbench
+that contains the bound unit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 40 20
+
+   * - cover point
+     - bound to
+     - condition
+     - hit by
+   * - ``c_rst_mid_traffic``
+     - ``bat_olt``
+     - ``i_rst_n`` asserted alone with the downstream laser on
+     - ``top_ds_rst_midframe``, ``top_rst_datapath``
+   * - ``c_presetn_mid_traffic``
+     - ``bat_olt``
+     - ``i_presetn`` asserted alone with the downstream laser on
+     - ``top_rst_apb``
+   * - ``c_presetn_mid_upstream``
+     - ``bat_olt``
+     - ``i_presetn`` low while an upstream frame is offered
+     - ``top_rst_apb``
+   * - ``c_gate_cancel_late``
+     - ``bat_ds_mac``
+     - a GATE for an active LLID cancelled, which only lateness can cause
+     - ``ds_mac_smoke``, ``ds_decode``
+   * - ``c_gate_cancel_dereg``
+     - ``bat_ds_mac``
+     - a unicast GATE cancelled for an inactive LLID
+     - ``top_rst_datapath``, ``top_dereg_inflight``
+   * - ``c_gate_four_grants``
+     - ``bat_ds_mac``
+     - a GATE with four grants sent
+     - ``ds_mac_smoke``, ``ds_cw_boundary``
+   * - ``c_gate_discovery``
+     - ``bat_ds_mac``
+     - a discovery GATE taken
+     - ``top_register``, ``top_timestamp``
+   * - ``c_reg_deny_taken``
+     - ``bat_ds_mac``
+     - a REGISTER with the deny flag taken
+     - ``ds_decode``, ``ds_reset``
+   * - ``c_reg_dereg_taken``
+     - ``bat_ds_mac``
+     - a REGISTER with the deregister flag taken
+     - ``top_dereg_inflight``, ``top_lost_dereg``
+   * - ``c_reg_meets_gate``
+     - ``bat_ds_mac``
+     - REGISTER and GATE offered together, REGISTER taken
+     - ``ds_mac_smoke``, ``ds_decode``
+   * - ``c_rst_mid_ds_frame``
+     - ``bat_ds_mac``
+     - ``i_rst_n`` asserted inside a client frame
+     - ``top_ds_rst_midframe``, ``top_rst_datapath``
+   * - ``c_ds_back_to_back``
+     - ``bat_ds_mac``
+     - a client frame starts in the cycle after the last beat of another
+     - ``top_ds_bcast``, ``top_ds_errors``
+   * - ``c_start_lane4``
+     - ``bat_ds_mac``
+     - a frame starts at byte 4 of a block
+     - ``top_ds_bcast``, ``top_ds_errors``
+   * - ``c_start_slot1``
+     - ``bat_ds_mac``
+     - a frame starts in slot 1
+     - ``top_ds_bcast``, ``top_ds_errors``
+   * - ``c_error_block``
+     - ``bat_ds_mac``
+     - a block of eight /E/ leaves the MAC
+     - ``top_ds_errors``, ``ds_mac_smoke``
+   * - ``c_cw_end_exact``
+     - ``bat_ds_pcs``
+     - a frame's last byte is the last byte of codeword data position 26
+     - ``top_ds_bcast``, ``top_ds_throughput``
+   * - ``c_cw_end_past``
+     - ``bat_ds_pcs``
+     - a frame's last byte is the first byte of data position 0
+     - ``top_ds_bcast``, ``top_ds_throughput``
+   * - ``c_sop_phase_last``
+     - ``bat_ds_pcs``
+     - an /S/ block at data position 26
+     - ``top_ds_bcast``, ``top_ds_throughput``
+   * - ``c_sop_after_idle_cross``
+     - ``bat_ds_pcs``
+     - an /S/ block after an idle stretch that crossed a codeword boundary
+     - ``top_ds_bcast``, ``top_ds_errors``
+   * - ``c_fec_buf_above_32``
+     - ``bat_ds_pcs``
+     - FEC buffer occupancy above 32 blocks, mirrored from the ports
+     - ``top_ds_bcast``, ``top_ds_errors``
+   * - ``c_fec_buf_above_40``
+     - ``bat_ds_pcs``
+     - FEC buffer occupancy above 40 blocks
+     - not hit
+   * - ``c_tol_plus_mod0`` to ``c_tol_plus_mod4``
+     - ``bat_us_sync``
+     - a unicast delimiter exactly ``WIN_TOL`` late, the burst's line blocks (data, parity, both delimiters) 0 to 4 mod 5
+     - ``us_sync_smoke``, ``us_sync_delim``
+   * - ``c_tol_minus_mod0`` to ``c_tol_minus_mod4``
+     - ``bat_us_sync``
+     - the same exactly ``WIN_TOL`` early
+     - ``us_sync_smoke``, ``us_sync_delim``
+   * - ``c_wrap_in_burst``
+     - ``bat_us_sync``
+     - ``localTime`` wraps at 2^32 while a burst leaves the receiver
+     - not hit
+   * - ``c_window_over_wrap``
+     - ``bat_us_sync``
+     - a window that spans the wrap is popped
+     - ``top_wrap``, ``us_sync_wrap``
+   * - ``c_window_cancelled_popped``
+     - ``bat_us_sync``
+     - the window of a cancelled GATE is popped
+     - ``top_rst_datapath``, ``top_dereg_inflight``
+   * - ``c_discovery_burst``
+     - ``bat_us_sync``
+     - a burst accepted in a discovery window
+     - ``top_register``, ``top_timestamp``
+   * - ``c_rx_reset_pulse``
+     - ``bat_us_sync``
+     - a receiver reset pulse
+     - ``top_register``, ``top_timestamp``
+   * - ``c_fec_both_lanes``
+     - ``bat_us_fec``
+     - a codeword starts less than 16 cycles after the previous one, so both lanes are busy
+     - ``top_traffic``, ``top_us_backpressure``
+   * - ``c_fec_three_pending``
+     - ``bat_us_fec``
+     - three codewords in the decoder without a verdict
+     - ``top_traffic``, ``top_us_backpressure``
+   * - ``c_fec_short_parity_only``
+     - ``bat_us_fec``
+     - a shortened last codeword corrected while its data blocks leave unchanged (errors in parity only)
+     - ``us_fec_correct``, ``us_fec_miscorrect``
+   * - ``c_fec_single_block``
+     - ``bat_us_fec``
+     - a codeword of one data block
+     - ``top_rst_datapath``, ``top_scale_128``
+   * - ``c_fec_sixteen_corrected``
+     - ``bat_us_fec``
+     - a codeword with 16 symbols corrected
+     - ``us_fec_correct``, ``us_fec_miscorrect``
+   * - ``c_rtt_over_wrap``
+     - ``bat_us_mac``
+     - an MPCP message whose timestamp lies before the wrap and its arrival after it
+     - ``top_wrap``
+   * - ``c_msg_queue_full``
+     - ``bat_us_mac``
+     - an MPCP message offered to a full queue
+     - ``us_mac_smoke``
+   * - ``c_report_queue_full``
+     - ``bat_us_mac``
+     - a REPORT offered to a full queue
+     - ``us_mac_smoke``
+   * - ``c_rst_mid_us_frame``
+     - ``bat_us_mac``
+     - ``i_rst_n`` asserted inside an upstream client frame
+     - ``us_mac_smoke``
+   * - ``c_us_hold_long``
+     - ``bat_us_mac``
+     - upstream TVALID held for 1,000 cycles without TREADY
+     - ``top_us_backpressure``
+   * - ``c_longest_frame``
+     - ``bat_us_mac``
+     - an upstream frame of 1,996 bytes delivered
+     - ``top_wrap``, ``us_mac_smoke``
+   * - ``c_shortest_frame``
+     - ``bat_us_mac``
+     - an upstream frame of 60 bytes delivered
+     - ``us_mac_smoke``
+   * - ``c_dereg_host``
+     - ``bat_disc``
+     - a deregister REGISTER after a DEREG write
+     - ``top_dereg_inflight``, ``top_lost_dereg``
+   * - ``c_dereg_onu_request``
+     - ``bat_disc``
+     - a deregister REGISTER after an ONU's deregister request
+     - ``disc_smoke``, ``disc_smoke_rinit``
+   * - ``c_dereg_ack_refused``
+     - ``bat_disc``
+     - a deregister REGISTER after a refused REGISTER_ACK
+     - ``disc_smoke``, ``disc_smoke_rinit``
+   * - ``c_dereg_timeout``
+     - ``bat_disc``
+     - a deregister REGISTER for a registered LLID with no other cause (MPCP timeout)
+     - ``disc_smoke``, ``disc_smoke_rinit``
+   * - ``c_dereg_no_ack``
+     - ``bat_disc``
+     - a deregister REGISTER for an LLID never registered (missing REGISTER_ACK)
+     - ``disc_smoke``, ``disc_smoke_rinit``
+   * - ``c_register_deny``
+     - ``bat_disc``
+     - a REGISTER with the deny flag queued
+     - ``disc_smoke``, ``disc_smoke_rinit``
+   * - ``c_llid_reused``
+     - ``bat_disc``
+     - an LLID registered again after its quarantine
+     - not hit
+   * - ``c_request_in_hold``
+     - ``bat_disc``
+     - a REGISTER_REQ offered while discovery is held after reset
+     - ``disc_smoke``, ``disc_smoke_rinit``
+   * - ``c_hold_ends``
+     - ``bat_disc``
+     - the discovery hold ends
+     - ``top_register``, ``top_timestamp``
+   * - ``c_report_meets_host``
+     - ``bat_disc``
+     - a REPORT and a host window access to the same LLID in one cycle
+     - ``top_lost_dereg``
+   * - ``c_gate_two_grants``
+     - ``bat_grant``
+     - a GATE group of two grants leaves
+     - ``grant_smoke``, ``grant_smoke_rinit``
+   * - ``c_gate_three_grants``
+     - ``bat_grant``
+     - a GATE group of three grants leaves
+     - ``grant_smoke``, ``grant_smoke_rinit``
+   * - ``c_gate_four_placed``
+     - ``bat_grant``
+     - a GATE group of four grants leaves
+     - ``grant_smoke``, ``grant_smoke_rinit``
+   * - ``c_discovery_meets_host``
+     - ``bat_grant``
+     - a discovery request and a host request in one cycle
+     - ``grant_smoke``, ``grant_smoke_rinit``
+   * - ``c_schedule_caught_up``
+     - ``bat_grant``
+     - the schedule pointer falls behind ``localTime`` and is moved up
+     - ``top_traffic``, ``top_us_backpressure``
+   * - ``c_rtt_write_meets_host``
+     - ``bat_grant``
+     - an RTT write and a host RTT read in one cycle
+     - ``top_scale_128``, ``grant_smoke``
+   * - ``c_window_over_wrap_placed``
+     - ``bat_grant``
+     - a window that spans the wrap is handed to the receiver
+     - ``top_wrap``
+   * - ``c_host_request_waits``
+     - ``bat_grant``
+     - a host request held back with no discovery request ahead of it
+     - ``top_traffic``, ``top_scale_128``
+   * - ``c_apb_first_after_rst``
+     - ``bat_regs``
+     - APB setup phase in the first cycle after ``i_rst_n`` is released
+     - ``top_rst_datapath``, ``regs_smoke``
+   * - ``c_apb_first_after_presetn``
+     - ``bat_regs``
+     - APB setup phase in the first cycle after ``i_presetn`` is released
+     - ``top_rst_apb``, ``regs_smoke``
+   * - ``c_apb_in_rst``
+     - ``bat_regs``
+     - an access completes while ``i_rst_n`` is low
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_presetn_mid_access``
+     - ``bat_regs``
+     - ``i_presetn`` asserted while an access waits for PREADY
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_presetn_cuts_window``
+     - ``bat_regs``
+     - the same for a RAM window access
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_window_llid_cfg`` to ``c_window_llid_state``
+     - ``bat_regs``
+     - an access completes without error in each of the seven RAM windows
+     - ``top_register``, ``top_timestamp``
+   * - ``c_window_in_sweep``
+     - ``bat_regs``
+     - a RAM window access ends with PSLVERR during the sweep
+     - ``top_rst_datapath``, ``regs_smoke``
+   * - ``c_window_most_waits``
+     - ``bat_regs``
+     - a RAM window access with 7 wait states
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_undefined_address``
+     - ``bat_regs``
+     - PSLVERR outside the RAM windows
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_w1c_meets_event``
+     - ``bat_regs``
+     - a W1C write of an interrupt bit in the cycle of its event
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_bd_tol_clamped``
+     - ``bat_regs``
+     - a BD_TOL write above 8
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_dereg_refused``
+     - ``bat_regs``
+     - a DEREG write refused while the previous one waits
+     - ``regs_smoke``, ``regs_smoke_rinit``
+   * - ``c_report_backpressure``
+     - ``bat_regs``
+     - a REPORT waits for the LLID_REPORT RAM
+     - not hit
+   * - ``c_irq``
+     - ``bat_regs``
+     - ``o_irq`` high
+     - ``top_rst_apb``, ``regs_smoke``
+   * - ``c_clear_meets_event``
+     - ``bat_stats_port``
+     - CNT_CLEAR in the cycle of an event
+     - ``stats_port_smoke``
+   * - ``c_ev_`` and the event name
+     - each owning unit
+     - each of the 32 port events pulses, from the unit that owns it, so every port counter becomes non-zero
+     - not hit: ``c_ev_fec_buf_fatal``
+
+The FEC buffer occupancy is rebuilt from the PCS ports as the kept input
+blocks less the data blocks on the line, with the idle deletion mirrored from
+the first cycle after the sweep. It trails the PCS's own count by 6 cycles.
+With legal traffic the downstream testbenches have seen at most 34 blocks
+displaced. The 251 blocks of a maximum frame span at most nine 31-block
+codeword periods on the line, so we expect legal traffic to stay near 38
+blocks, and ``c_fec_buf_above_40`` to be reached only by the overflow test.
+
+Coverage
+--------
+
+The target is 90% of the RTL's lines and 90% of its branches over the whole
+test list. Verilator 5.052 has no separate branch switch. Its line coverage
+also records both arms of each ``if``, ``case`` and conditional operator, and
+the summary reports those as branches. A run that fails writes no coverage
+data, so the summary states how many runs contributed. ``make coverage``
+fails when either figure is below the target, when a cover point is not hit,
+or when the exclusion list does not match the source.
+
+Lines that cannot be reached, or that have no meaning for coverage, are
+listed in ``dv/tests/coverage_exclude.txt``, one line each with the line's
+text and the reason. The summary gives the totals with and without the
+exclusions. It reports an exclusion whose text no longer matches its line,
+with the line where the text is now, and an excluded line that was hit. Only
+these kinds of line are excluded:
+
+- functions that run only at elaboration (constant tables, macro sizing),
+- defaults of a ``case`` that lists every value of its selector.
+
+Two behaviours of Verilator 5.052 matter here:
+
+- It records no hits in a function whose ``case`` or ``if`` arms end in
+  ``return``, although the function runs. Such lines in ``bat_regs``
+  (``cfg_known``, ``cfg_word``) and ``bat_us_sync_align`` (``count_kind``)
+  count as missed and are not excluded.
+- ``$assertoff`` on one assertion also stops every cover property. A
+  testbench that silences an RTL assertion must use
+  ``$assertcontrol(4, 1, 1, 0, <assertion>)`` and ``$assertcontrol(3, 1, 1,
+  0, <assertion>)`` to turn it off and on, which leave cover properties
+  running.
+
+Open gaps
+---------
+
+These are reachable lines and cover points that no test reaches yet, with
+the stimulus that reaches them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
+   * - where
+     - not reached
+     - stimulus
+   * - ``bat_ds_mac_ingress``, reset discard and unregistered drop
+     - the branch for a frame whose first beat is also its last
+     - a one-beat frame (14 to 16 bytes) as the first frame after the sweep,
+       and one to an LLID that is not registered (``ds_drops``)
+   * - ``bat_disc``, message decode
+     - a REGISTER_REQ with the register flag, or an unknown flag, in a
+       unicast window
+     - an ONU that repeats its REGISTER_REQ in its own grant, and one with
+       flags 0x05 (``disc_smoke``)
+   * - ``bat_us_mac_rx``, preamble state
+     - a terminate block right after a start at byte 4
+     - a frame cut to its lane-4 start block (``us_mac_smoke`` faults)
+   * - ``bat_us_mac_frame``, frame stage
+     - a start block while a frame is open, and the length saturating at
+       4,095 bytes
+     - a frame whose terminate block is lost so that the next start falls
+       inside it, and one of 520 data blocks with no terminate
+       (``us_mac_smoke`` faults)
+   * - ``bat_us_sync_search``, tolerance clamp
+     - a BD_TOL above 8 at the unit's input (``bat_regs`` clamps the
+       register, so only a unit test reaches it)
+     - ``i_cfg.bd_tol`` of 9 to 15 in the burst receiver testbench
+   * - ``bat_us_sync_win``, second window in the queue
+     - receiver reset and delimiter match for the second queued window, and
+       a window taken while the first slot is busy
+     - windows packed as close as placement allows (``us_sync_tight``,
+       which is a known failure and writes no coverage data)
+   * - ``c_wrap_in_burst``
+     - ``localTime`` wrapping while a burst is received
+     - a grant of a few thousand TQ whose delimiter arrives less than 20 TQ
+       before the wrap (``top_wrap`` or ``us_sync_wrap``)
+   * - ``c_llid_reused``
+     - an LLID handed out again after its quarantine
+     - a deregistration, the quarantine allowed to expire, then enough
+       registrations for the free list to come round to it
+       (``disc_smoke``)
+   * - ``c_report_backpressure``
+     - the REPORT FIFO of ``bat_regs`` full (the GATE rate keeps it from
+       filling at the top level)
+     - a REPORT every cycle while the host keeps the LLID RAMs busy
+       (``regs_smoke``)
+   * - ``c_fec_buf_above_40``, ``c_ev_fec_buf_fatal``
+     - reached by ``ds_pcs_overflow`` but not counted, because its
+       testbench silences the buffer assertions with ``$assertoff``
+     - ``$assertcontrol`` in that testbench, as above
