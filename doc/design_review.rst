@@ -38,7 +38,8 @@ exist yet the row says so.
      - high
      - MAC Control mirrors the phase and the deletion deficit, and no /S/
        leaves with a deficit.
-     - ``ds_idle_cross`` under the phase and deficit assertions
+     - ``ds_idle_cross`` under the phase and deficit assertions, and
+       ``make formal`` (PCS bound proved, MAC side checked to 24 cycles)
    * - R2
      - Grants sized from reported bytes alone never fit a frame plus the
        REPORT, and an idle LLID got too short a grant to report and timed
@@ -52,7 +53,8 @@ exist yet the row says so.
      - high
      - RTT is referenced to the PMA pins and includes Lds; ranging reports
        RTT less 8 TQ.
-     - ``top_ranging``
+     - ``top_register`` (RTT within 1 TQ of the model) and
+       ``top_rtt_drift``
    * - R4
      - Separate guaranteed and excess grants doubled the burst overhead, and
        uncharged laser-off and guard made the schedule drift.
@@ -81,13 +83,13 @@ exist yet the row says so.
      - Discovery is held closed for the ONU timeout after reset, and
        quarantine lasts the larger of the schedule horizon and the ONU
        timeout.
-     - ``top_reset_ownership``, ``top_lost_dereg`` and the registration
-       model
+     - ``top_rst_datapath``, ``top_lost_dereg`` and the registration
+       model (``make model``)
    * - R8
      - An APB reset cleared the configuration under live traffic.
      - high
      - ``i_presetn`` resets only the APB protocol state.
-     - ``top_presetn``
+     - ``top_rst_apb``
    * - R9
      - A 45-cycle decoder latency let a failed codeword's first blocks leave
        before the decision.
@@ -133,7 +135,7 @@ exist yet the row says so.
        signed comparison and pushes the next window 28 s out.
      - high
      - The pointer is moved up to ``localTime`` whenever it falls behind.
-     - ``top_idle_schedule``
+     - ``grant_smoke`` (40 s case) and ``top_idle_schedule``
    * - S6
      - A datapath reset in the middle of a broadcast frame makes the MAC
        send the rest of the frame as a new, valid frame.
@@ -141,4 +143,4 @@ exist yet the row says so.
      - After the sweep, input beats are discarded and counted through the
        first TLAST. The client discards an upstream frame left open by a
        reset.
-     - ``top_reset_mid_frame``
+     - ``top_ds_rst_midframe`` and ``ds_drops``
