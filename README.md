@@ -22,7 +22,7 @@ The specification is in `doc/`: `interface.rst` (ports, registers, line and
 frame formats, every number the tests use), `units.rst` (the contract between
 units), `mpcp_model.rst` (the registration protocol models),
 `design_review.rst` (the review findings and the tests that cover them),
-`test_plan.rst` and `formal.rst`. The register header for software is
+`test_plan.rst` (tests and cover points) and `formal.rst` (the proofs). The register header for software is
 `sw/bat_olt_regs.h`.
 
 ## Builds
@@ -67,15 +67,62 @@ reduced build only.
 
 ## Measured results
 
+Figures are from the reduced build. Each names the make target that measured
+it.
+
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| downstream throughput, back-to-back 64 to 2,000-byte frames | at least 99.9% of the exact bound | see below | `make test` (top_ds_throughput, ds_throughput) |
-
-(filled in from the final run)
+| downstream throughput, back-to-back 64 to 2,000-byte frames | at least 99.9% of the exact bound | 100.000% (top level), 99.998% and 100.005% (pair testbench) | `make test` (top_ds_throughput, ds_throughput) |
+| FEC buffer high-water mark | at most 48 blocks | 37 (2 base plus at most 35 displaced) | `make test` (ds_pcs_smoke, ds_throughput) |
+| ranging error, ONUs at 0 to 20 km | within 1 TQ | worst 0.897 TQ over 128 ONUs, 0.879 TQ with 4 TQ of fiber drift | `make test` (top_register, top_scale_128, top_rtt_drift) |
+| codewords with up to 16 symbol errors | all corrected | all corrected | `make test` (us_fec_correct, us_fec_shortened) |
+| miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
+| decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
+| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | not measured, the allocator is not built | none |
+| setup slack at 12.8 ns, slow corner, synthesis estimate | at least zero | +4.28 ns | `make synth` (outside CI) |
+| line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before) | `make coverage` (outside CI, see known issues) |
+| mutants | every one killed | 24 of 25 killed, 1 proved equivalent | `make mutants` |
+| FEC buffer bound and window non-overlap | proved | both proved by induction for the PCS and for placement; the MAC side checked to 24 cycles | `make formal` |
 
 ## Known issues
 
-(filled in)
+- The allocator `bat_dba` and the per-LLID statistics `bat_stats` are not
+  built, so the full build, the upstream efficiency target and the allocator's
+  review cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open. Their
+  rules are in `doc/units.rst`. Five of the 30 planned mutants belong to them
+  and are not drawn yet.
+- `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
+  discovery burst near a codeword end, or discovery bursts of many ONUs
+  collide, the decoder starts a codeword on a lane that is still busy. The
+  decoder needs codewords at least 35 blocks apart two places back, which
+  colliding discovery bursts do not keep. Codewords of that moment can be
+  decoded wrongly.
+- `us_sync_tight` fails: the test times the receiver reset from the end
+  delimiter at the pins, while the design and the specification count from its
+  detection, 6 or 7 cycles later.
+- A burst cut right after a complete codeword can end on its fourth parity
+  block marked as data, so the decoder fails a codeword that arrived whole.
+- `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
+  cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
+  has no separate branch coverage, so branches are the arms of each `if` and
+  `case` that its line coverage records.
+- The formal check of `bat_ds_mac`'s sideband rule is bounded at 24 cycles
+  from reset, which is shorter than a maximum frame. Induction did not close.
+- After the timing changes, `make synth-eq` (equivalence) and `make synth-sim`
+  (gate-level simulation) were not rerun. `make pnr` (layout) is not provided,
+  so hold time and the fast corner are unchecked.
+- The equivalent mutant's proof (`dv/mutants/equivalent.txt`) was run once and
+  is not rerun in CI.
+- An APB access that starts right after an `i_presetn` which cut a RAM window
+  access short can wait up to 16 cycles instead of 8.
+- The first client frame after every sweep is discarded, even from a client
+  that was reset at the same time.
+- The time-wrap tests preset `localTime` through a testbench backdoor, because
+  reaching 2^32 TQ from reset takes billions of cycles.
+- `top_rst_datapath` fails on seed 3 (not a listed seed) because the test
+  checks LLID ownership while a REGISTER_ACK is still on the fiber.
+- `bat_disc` takes the missed-window report from the burst receiver but does
+  not use it, because a missing REGISTER_ACK is found by its deadline.
 
 ## Build and test
 
@@ -83,3 +130,16 @@ The tools and the step each one runs are listed in `tools/README.rst`. The
 test command, which CI runs through `.ci/run`, is:
 
     make lint elab test mutants formal
+
+`make coverage`, `make model` (the Murphi models, which need the `rumur`
+package), `make synth`, `make synth-eq` and `make synth-sim` run outside CI.
+Build products go under `build/`.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check |
+| `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
+| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; each testbench is also built under Verilator; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
+| `make mutants` | the deliberate RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
+| `make formal` | the SymbiYosys proofs in `formal/` |
+| `make coverage` | the tests under Verilator with line and branch coverage and the cover points |
