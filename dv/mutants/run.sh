@@ -21,7 +21,7 @@ listed() {
 copy_tree() {
   rm -rf "$1"
   mkdir -p "$1"
-  cp -r rtl dv sw "$1"/
+  cp -r rtl dv sw formal "$1"/
 }
 
 # Exit 0 when the test passes, 1 when it fails and 2 when it cannot run.
