@@ -121,6 +121,9 @@ it.
   reaching 2^32 TQ from reset takes billions of cycles.
 - `top_rst_datapath` fails on seed 3 (not a listed seed) because the test
   checks LLID ownership while a REGISTER_ACK is still on the fiber.
+- A full CI run takes about 25 minutes on 8 cores (`make test` about 20),
+  above the ten-minute aim. Most of it is the Verilator builds of the large
+  testbenches.
 - `bat_disc` takes the missed-window report from the burst receiver but does
   not use it, because a missing REGISTER_ACK is found by its deadline.
 
