@@ -342,6 +342,84 @@ discovery grant is sent with start ``A`` and its window ends at
 ``A + length + 12512`` because the ONU's RTT is not known yet. The 12,512 TQ
 cover the longest fiber round trip (12,500 TQ), Lds and rounding.
 
+Allocation
+~~~~~~~~~~
+
+With the allocator built in (``DBA_EN = 1``), each LLID that is REGISTERED and
+has admin enable set in ``LLID_CFG`` (eligible) gets at most one grant per
+allocation cycle, sized from its latest REPORT and its rates. LLIDs without
+admin enable are left to the host, which can still grant any LLID through
+``HGRANT``. Sizes below are in bytes of REPORT units or in TQ, and every
+division rounds as written.
+
+A grant of length ``L`` TQ is charged its footprint ``L + OG``, with
+``OG = LASER_OFF + GUARD``. The grant needed for ``b`` payload bytes is
+``T(b) = LASER_ON + SYNC_TIME + ceil(2 (D + 4C + 2) / 5)`` with
+``D = ceil((b + 84) / 8)`` and ``C = ceil(D / 27)``, so ``T(0)`` is a
+REPORT-only grant. The footprint of ``b`` bytes is ``F(b) = T(b) + OG``.
+
+A pass works as follows, with every value latched at its boundary.
+
+1. Capacity. ``K = DBA_CYCLE - max(0, H - H0)``, where ``H`` is the schedule
+   horizon (``next_free`` less ``localTime``) and
+   ``H0 = GATE_LEAD + 200 + 12509``, the earliest arrival that any fiber
+   length allows. ``H - H0`` is everything placed beyond that point: the
+   windows that discovery, REGISTER_ACK grants and the host placed since the
+   last pass, and any excess of earlier passes. ``K`` below zero counts as
+   zero.
+2. Demand. For each eligible LLID with guaranteed rate ``g`` and maximum rate
+   ``m`` (fields of ``LLID_CFG``), ``Gb = 16 min(g, m)`` and ``Mb = 16 m``
+   bytes. Its wanted bytes are ``q = min(R, Mb)`` when its REPORT ``R`` is
+   fresh and zero otherwise. Its entitlement is ``E = Gb + c`` with ``c`` its
+   guaranteed credit, and its guaranteed bytes are ``gb = min(q, E)``. It
+   wants a grant when ``q > 0`` or a poll is due.
+3. Poll. A poll is due when the LLID was not eligible in the previous pass,
+   or when its age is at least ``min(DBA_POLL >> 11, ONU_TIMEOUT >> 13)``.
+   The age is ``localTime[26:11]`` at the boundary less the stamp of its last
+   grant, modulo 2^16, in units of 2,048 TQ.
+4. Guaranteed parts. The LLIDs are visited in rotation order, starting at the
+   pass's first LLID ``s``. Each one that wants a grant is served when
+   ``F(gb)`` fits in what is left of ``K``, which then shrinks by ``F(gb)``.
+   Otherwise it is left out, and the first LLID left out becomes the next
+   pass's ``s``. When no LLID is left out, the next pass starts at
+   ``s + 1``. The first LLID that wants a grant in a pass is never left
+   out: when ``F(gb)`` exceeds ``K`` it is served with footprint ``K`` if
+   ``K >= F(0)``, and left out otherwise.
+5. Excess. The capacity left, ``X``, is shared among the served LLIDs in up
+   to four rounds. An LLID's unmet excess is ``F(q)`` less its footprint so
+   far. In each round, with ``n`` served LLIDs having unmet excess, each of
+   them gets ``min(unmet, X_r >> ceil(log2 n))`` where ``X_r`` is ``X`` at
+   the start of the round. The rounds stop early when ``n`` is zero or the
+   share is zero. What is left then goes to the served LLIDs in rotation
+   order, each taking up to its unmet excess.
+6. Grants. A served LLID's grant is its footprint less ``OG``. A grant
+   longer than 65,535 TQ is sent as two grants in one GATE,
+   ``ceil((L - OG) / 2)`` and ``floor((L - OG) / 2)`` TQ, placed back to
+   back, so its footprint is unchanged.
+7. Credit and stamps. A served LLID's credit becomes zero, its stamp becomes
+   ``localTime[26:11]`` at the boundary, and its REPORT stops being fresh
+   unless a newer REPORT arrived after the pass read it. An LLID left out
+   keeps its credit plus ``Gb``, up to ``3 Gb``. Every other LLID's credit
+   becomes zero. A REPORT makes its LLID's REPORT fresh.
+
+``DBA_STATUS.OVERLOAD`` shows whether the last pass left an LLID out, and
+every such pass sets ``IRQ_STATUS.DBA_OVERLOAD``. When the guaranteed parts
+of the eligible LLIDs add up to more than ``K``, they are therefore served in
+rotation, a different set each pass, and those left out are served first in
+the next pass with their credit.
+
+The schedule horizon stays below ``H0 + DBA_CYCLE + W``, where ``W`` is the
+largest footprint that the other sources place in one allocation cycle. An
+eligible LLID is granted at least every ``min(DBA_POLL, ONU_TIMEOUT / 4)``
+plus the passes that the rotation takes to reach it, so when the footprints
+``F(gb)`` of all eligible LLIDs fit in two passes, no LLID waits more than
+half of ``ONU_TIMEOUT`` for a grant.
+
+An ONU given ``T(b)`` for ``b`` bytes sends every frame that its REPORT
+counted in those ``b`` bytes, with the REPORT. A REPORT that arrives while a
+pass is running is used whole: the pass that read its LLID before it arrived
+uses the older one, and the next pass uses it.
+
 Burst framing
 ~~~~~~~~~~~~~
 
@@ -473,7 +551,8 @@ only.
      - W1C
      - 0
      - [0] REG_DONE, [1] DEREG, [2] FEC_FATAL, [3] DENY, [4] GATE_CANCEL,
-       [5] BURST_MISSED, [6] BURST_UNEXPECTED, [7] HGRANT_OVERFLOW
+       [5] BURST_MISSED, [6] BURST_UNEXPECTED, [7] HGRANT_OVERFLOW,
+       [8] DBA_OVERLOAD
    * - 0x0014
      - IRQ_ENABLE
      - RW
@@ -585,6 +664,46 @@ only.
      - WO
      - n/a
      - [7:0] link index to deregister
+   * - 0x0080
+     - DBA_CYCLE
+     - RW
+     - 62,500
+     - [16:0] allocation cycle, TQ, 15,625 to 125,000 (250 us to 2 ms); a
+       write outside that range stores the nearer limit
+   * - 0x0084
+     - DBA_POLL
+     - RW
+     - 312,500
+     - polling interval for eligible LLIDs with nothing queued, TQ, used in
+       units of 2,048 TQ
+   * - 0x0088
+     - DBA_STATUS
+     - RO
+     - 0
+     - [0] OVERLOAD: the last pass left an LLID out; [1] BUSY: a pass is
+       running
+   * - 0x008C
+     - DBA_PASSES
+     - RO
+     - 0
+     - passes completed, wraps at 2^32
+   * - 0x0090
+     - DBA_RPT_DROP
+     - RO
+     - 0
+     - REPORTs ignored because their LLID was not REGISTERED, wraps at 2^32
+   * - 0x0094
+     - STATS_CMD
+     - WO
+     - n/a
+     - [7:0] link index; [8] SNAPSHOT: copy that LLID's counters to SNAP and
+       zero them; [9] CLEAR_ALL: zero every per-LLID counter
+   * - 0x0098
+     - STATS_STATUS
+     - RO
+     - 0
+     - [0] BUSY: a command is in progress; [15:8] link index of the last
+       snapshot
    * - 0x0100 + 4n
      - COUNT[n]
      - RO
@@ -595,6 +714,11 @@ only.
      - RO
      - 0
      - upstream symbols corrected
+   * - 0x0300 + 4k
+     - SNAP[k]
+     - RO
+     - 0
+     - counter ``k`` of the last snapshot (MIB counters below)
    * - 0x0200 + 4w
      - REGISTERED[w]
      - RO
@@ -645,6 +769,11 @@ only.
      - RO
      - 0
      - [1:0] 0 FREE, 1 REGISTERING, 2 REGISTERED, 3 QUARANTINE
+   * - 0x4000 + 128n + 4k
+     - MIB[n][k]
+     - RO
+     - 0
+     - per-LLID counter ``k`` of link index ``n`` (MIB counters below)
 
 Read data of a flop register is taken in the setup cycle, and a write takes
 effect at the end of the completing cycle. ``o_pready``, ``o_pslverr`` and
@@ -773,6 +902,119 @@ Port counters
      - HGRANT_OVERFLOW
      - host grant writes dropped on a full FIFO
 
+Per-LLID counters
+~~~~~~~~~~~~~~~~~
+
+With ``bat_stats`` built in (``STATS_EN = 1``), every event of the port
+counters that belongs to one link is also counted for that link. A frame's
+link is the link index of its LLID (TUSER downstream, the window's LLID
+upstream). Broadcast downstream frames, unexpected bursts and discovery
+windows belong to no link and are counted by the port counters only.
+Counters wrap at 2^32, and the octet counters at 2^48 (more than 60 hours
+at the line rate). Counters ``k`` of 26 to 31 read zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - k
+     - counter
+     - counts
+   * - 0
+     - DS_FRAMES
+     - downstream client frames sent for the link, errored ones included
+   * - 1
+     - DS_OCTETS_LO
+     - bits [31:0] of the bytes of those frames, DA to FCS
+   * - 2
+     - DS_OCTETS_HI
+     - bits [47:32] of the same count in [15:0]
+   * - 3
+     - DS_UNREG_DROP
+     - frames dropped because the link was not REGISTERED
+   * - 4
+     - DS_OVERSIZE
+     - frames ended early for passing 2,000 bytes
+   * - 5
+     - DS_CLIENT_ERR
+     - frames ended with an error for TUSER error
+   * - 6
+     - DS_UNDERRUN
+     - frames ended with an error for an underrun
+   * - 7
+     - DS_RESET_DISCARD
+     - frames discarded after a reset up to the first TLAST
+   * - 8
+     - US_FRAMES
+     - upstream frames delivered to the client
+   * - 9
+     - US_OCTETS_LO
+     - bits [31:0] of the bytes of those frames, DA to FCS
+   * - 10
+     - US_OCTETS_HI
+     - bits [47:32] of the same count in [15:0]
+   * - 11
+     - US_CRC8_DROP
+     - frames dropped for a preamble CRC-8 error
+   * - 12
+     - US_LLID_DROP
+     - frames dropped because their LLID did not match the window
+   * - 13
+     - US_FCS_DROP
+     - frames dropped for an FCS error
+   * - 14
+     - US_CODE_DROP
+     - frames dropped for a block coding error or a cut burst
+   * - 15
+     - US_FEC_MARKED
+     - frames delivered with TUSER error, or MPCP frames dropped, for a codeword the decoder could not correct
+   * - 16
+     - US_OVERFLOW_DROP
+     - frames dropped under client backpressure
+   * - 17
+     - MPCP_REPORT
+     - REPORTs passed to the control plane
+   * - 18
+     - MPCP_REG_REQ
+     - REGISTER_REQs passed to the control plane
+   * - 19
+     - MPCP_REG_ACK
+     - REGISTER_ACKs passed to the control plane
+   * - 20
+     - MPCP_DROP
+     - MPCP frames dropped (unknown opcode, full queue)
+   * - 21
+     - GRANTS
+     - unicast windows placed for the LLID, from any source
+   * - 22
+     - BURST_OK
+     - bursts accepted in the LLID's windows
+   * - 23
+     - BURST_MISSED
+     - windows of the LLID closed with no burst
+   * - 24
+     - BURST_CUT
+     - bursts of the LLID cut at their window end
+   * - 25
+     - BURST_DEREG
+     - bursts discarded because the LLID was not active
+
+Every event is counted, whatever the traffic, in the cycle range that
+``bat_stats`` states, and a read of ``MIB`` returns a count that includes
+every event up to 16 cycles before its setup cycle. ``STATS_CMD`` with
+SNAPSHOT copies the 26 counters of one link to ``SNAP`` and zeroes them in
+one step, so an event of that link is counted either in the snapshot or in
+the counter afterwards, never in both or neither. CLEAR_ALL zeroes every
+link's counters over 256 cycles, and an event that meets the clear of its
+link lands after it. A command written while ``STATS_STATUS.BUSY`` is set
+completes with PSLVERR and is dropped. ``CTRL.CNT_CLEAR`` clears the port
+counters only. Without ``bat_stats`` the ``MIB``, ``SNAP``, ``STATS_CMD`` and
+``STATS_STATUS`` addresses read zero, and a write to ``STATS_CMD`` completes
+with PSLVERR.
+
+Without the allocator, ``DBA_CYCLE`` and ``DBA_POLL`` hold what is written,
+and ``DBA_STATUS``, ``DBA_PASSES`` and ``DBA_RPT_DROP`` read zero.
+
 Numbers
 -------
 
@@ -806,7 +1048,11 @@ Numbers
      - 84 bytes (64 + preamble + gap)
    * - FIFO depths
      - GATE 4, REGISTER 4, MPCP message 8, report 8, host grant 16,
-       expected arrivals 512, upstream output 256 beats
+       expected arrivals 512, upstream output 256 beats, allocator REPORTs 8
+   * - allocation pass, boundary to last request offered
+     - at most 4,096 cycles (52 us)
+   * - earliest arrival used by the allocator, ``H0``
+     - ``GATE_LEAD + 200 + 12509`` TQ
    * - PREADY wait bound on a RAM window
      - 8 cycles
    * - sweep after ``i_rst_n``

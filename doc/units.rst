@@ -270,24 +270,46 @@ rules:
 bat_dba
 -------
 
-The allocator is not part of this release, and the host grant FIFO is the only
-source of unicast grants. The rules below are fixed now so that the
-allocator's tests can be written against them.
+The allocator runs one pass at each cycle boundary and sends its grants to
+``bat_grant`` as requests on the ``dba`` port. The rules that decide each
+grant are in the interface specification (Allocation), and this section gives
+the contract with the neighbouring units.
 
-- A pass runs at each cycle boundary over the registered LLIDs with admin
-  enable set. Each LLID gets at most one grant per cycle, sized by the byte to
-  TQ arithmetic of the interface specification and charged its whole
-  footprint (grant length plus ``LASER_OFF + GUARD``).
-- Capacity is the cycle length less every window placed since the last pass
-  by anyone else (discovery, REGISTER_ACK and host grants). Any excess is
-  carried into later passes, so the schedule pointer stays within one cycle
-  of the allocator.
-- When the LLIDs with work do not all fit, the pass serves as many as fit
-  with payload, and the next pass starts at the first LLID left out. An LLID
-  left out keeps its guaranteed credit, and no registered LLID waits longer
-  than half of ``ONU_TIMEOUT`` for a grant.
-- An LLID with nothing queued gets a REPORT-only polling grant once per
-  polling interval.
+- Boundaries. The first boundary is the first cycle after the sweep. Each
+  boundary latches ``DBA_CYCLE``, the burst overheads, ``DBA_POLL``,
+  ``ONU_TIMEOUT``, ``o_horizon`` and ``localTime``, and the next boundary is
+  the first cycle whose ``localTime`` is at or past the latched boundary time
+  plus the latched cycle. A pass still running at a boundary finishes first,
+  and the new pass starts in the cycle after, with the values of that
+  boundary. The pass length bound (Numbers) keeps this from happening at any
+  legal cycle.
+- State. The unit holds, per LLID, a copy of ``LLID_CFG`` with one pending
+  write, the latest REPORT with a fresh flag, the guaranteed credit, the
+  eligibility of the previous pass and the last-grant stamp, in RAM behind
+  ``bat_ram_1p`` or ``bat_ram_2p``, cleared by the sweep.
+- Configuration writes. ``bat_regs`` passes every host write of
+  ``LLID_CFG[n]`` on ``i_cfg_wr`` (a pulse, one per APB write, at most one
+  every second cycle). The allocator takes every pulse. A write is applied
+  at the first boundary after it, so a pass in progress never sees it.
+- REPORTs. ``bat_us_mac`` offers each REPORT to ``bat_regs`` and to the
+  allocator at once (``o_rpt``), and it counts as taken only when both are
+  ready. The allocator queues REPORTs in a FIFO of 8 and writes them in
+  cycles the pass does not use, so the FIFO drains faster than the GATE
+  rate fills it. A REPORT for an LLID that is not REGISTERED when it is
+  dequeued is dropped and counted in ``DBA_RPT_DROP``.
+- Requests. Each grant is one request, or two for a split grant (the first
+  with ``last`` clear). Requests leave in the pass's rotation order. Just
+  before a request is offered the LLID's ``i_llid_registered`` bit is read
+  again, and the request is not sent when it is clear, so no grant follows a
+  deregistration that was visible in that cycle. A grant already taken by
+  ``bat_grant`` follows the GATE cancel rule of ``bat_ds_mac``.
+- ``i_rst_n`` in the middle of a pass abandons it. No request is offered
+  until the sweep is over, and the first pass after it starts at LLID 0 with
+  every credit, REPORT and stamp at zero.
+- Status. ``o_status`` carries ``OVERLOAD`` and ``BUSY`` for ``DBA_STATUS``,
+  ``o_passes`` and ``o_rpt_drop`` the two counters, and ``o_overload``
+  pulses at the end of every pass that left an LLID out, which sets
+  ``IRQ_STATUS.DBA_OVERLOAD``.
 
 bat_grant
 ---------
@@ -329,6 +351,18 @@ by the matching events of ``i_evt`` and by ``i_fatal``. REPORTs from
 ``bat_us_mac`` wait in an 8-deep FIFO and are written to LLID_REPORT in cycles
 the host does not use.
 
+
+bat_stats
+---------
+
+With ``STATS_EN = 1`` the top instantiates ``bat_stats`` in place of
+``bat_stats_port``, which it contains. The units that see a per-link event
+report it on a per-LLID event port of their own, with the link index and,
+for frames, the byte count. ``bat_stats`` counts them in RAM by
+read-modify-write, with forwarding for back-to-back events on one link, and
+answers the host's ``MIB`` window, ``STATS_CMD`` and ``SNAP`` reads through
+``bat_regs``. The event ports, the worst-case event rate, the queue depths
+and the RAM layout are given here with the unit.
 
 bat_stats_port
 --------------

@@ -1,6 +1,14 @@
 // Top-level testbench of bat_olt with the ONU and fiber model.
 `timescale 1ns / 1ps
 
+// The bench file list picks the build
+`ifndef BAT_DBA_EN
+`define BAT_DBA_EN 0
+`endif
+`ifndef BAT_STATS_EN
+`define BAT_STATS_EN 0
+`endif
+
 module bat_tb;
   import bat_pkg::*;
   import bat_tb_pkg::*;
@@ -56,7 +64,13 @@ module bat_tb;
   logic pslverr;
   logic irq;
 
-  bat_olt dut (
+  localparam bit DBA_EN = `BAT_DBA_EN;
+  localparam bit STATS_EN = `BAT_STATS_EN;
+
+  bat_olt #(
+      .DBA_EN  (DBA_EN),
+      .STATS_EN(STATS_EN)
+  ) dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_presetn        (presetn),
