@@ -507,6 +507,8 @@ module bat_tb;
     check(done, $sformatf("%0d link(s) of %0d ONUs not registered after %0d cycles", links, count, limit_cycles));
   endtask
 
+  `include "bat_tb_tests_dba.svh"
+  `include "bat_tb_tests_stats.svh"
   `include "bat_tb_tests.svh"
 
   // MAIN

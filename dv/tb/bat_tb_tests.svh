@@ -1206,6 +1206,11 @@ task automatic run_test(string name);
     "apb_windows": test_apb_windows();
     "wrap": test_wrap();
     "idle_schedule": test_idle_schedule();
-    default: $fatal(1, "unknown test %s", name);
+    default: begin
+      bit found;
+      run_test_dba(name, found);
+      if (!found) run_test_stats(name, found);
+      if (!found) $fatal(1, "unknown test %s", name);
+    end
   endcase
 endtask

@@ -1,0 +1,8 @@
+// ALLOCATOR TESTS
+
+task automatic run_test_dba(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask

@@ -1,0 +1,8 @@
+// STATISTICS TESTS
+
+task automatic run_test_stats(string name, output bit found);
+  found = 1'b1;
+  case (name)
+    default: found = 1'b0;
+  endcase
+endtask
