@@ -10,6 +10,12 @@ receiver have testbenches of their own, because their corner cases are hard
 to place from the ports of the whole block. The remaining units have smaller
 self-checking benches that reach their limits directly.
 
+The burst receiver testbench reads its line, window list and expected outcome
+from one generator (``dv/scripts/gen_us_sync.py``), which models the unit from
+the interface specification. Each block is checked with its kind, its flags
+and the cycle and slot it leaves in, and each receiver reset pulse to the
+cycle.
+
 Every test is one line of the test list (``dv/tests/tests.txt``) and runs on
 fixed seeds with assertions on. ``make test`` runs the list under the
 simulator. ``make coverage`` runs the same list under Verilator, which
@@ -268,7 +274,11 @@ means that the test is not the main cover for any finding.
      - ``localTime`` wrapping during a grant
      - R5
    * - ``us_sync_smoke``
-     - ``bat_us_sync`` alone on a short line with the same scenario kinds.
+     - Every scenario kind above on one short line, with the whole window
+       list written at reset: each bit offset, the tolerance edges, lost
+       delimiters, cuts, windows that close before the second block,
+       overlapping discovery bursts. A reset inside a burst, then the line
+       again from the start.
      - \-
      - \-
    * - ``us_mac_smoke``

@@ -31,7 +31,12 @@ BURST_EVENTS = (EV_BURST_OK, EV_BURST_MISSED, EV_BURST_UNEXPECTED, EV_BURST_CUT,
 
 # Slack in cycles for events whose exact cycle the specification leaves open
 EVENT_SLACK = 64
-OUTPUT_SLACK = 120
+
+# Fixed timing of the burst receiver, in cycles from the cycle whose word holds a given bit
+FIRST_BLOCK_OUT = 11  # first block after the delimiter leaves, from the delimiter's first bit
+RECEIVING_FROM = 6  # a burst holds the receiver reset off, from the delimiter's first bit
+RECEIVING_UNTIL = 7  # and up to this many cycles after its end cycle
+RX_RESET_CYCLES = 8
 
 DEFAULT_CFG = {
     "laser_on": 32,
@@ -53,8 +58,11 @@ DEFAULT_CFG = {
 SHORT_CFG = {"laser_on": 4, "sync_time": 6, "laser_off": 16, "guard": 4, "rx_reset_lead": 8}
 
 # Windows packed as close as placement allows: LASER_OFF + GUARD is twice the largest tolerance used, and the
-# receiver reset falls at least 2 TQ after the latest end of the burst before
+# receiver reset falls due 2 TQ after the latest end of the burst before, so it often waits for that burst
 TIGHT_CFG = {"laser_off": 6, "guard": 2, "rx_reset_lead": 2}
+
+# A short line with every scenario kind, windows all in the list from the start
+SMOKE_CFG = {"laser_on": 4, "sync_time": 6, "laser_off": 4, "guard": 4, "win_tol": 2, "bd_tol": 4, "rx_reset_lead": 6}
 
 
 def to_bits(value, count=BLK):
@@ -96,14 +104,11 @@ def positional_kind(index):
 class Line:
     """Builds the received bit stream, the stimulus commands and the expected outcome."""
 
-    def __init__(self, args, rng):
+    def __init__(self, args, rng, cfg):
         self.rng = rng
         self.cfg = dict(DEFAULT_CFG)
-        if args.short:
-            self.cfg.update(SHORT_CFG)
+        self.cfg.update(cfg)
         self.tight = args.tight
-        if args.tight:
-            self.cfg.update(TIGHT_CFG)
         self.cfg["us_seed"] = rng.getrandbits(58)
         self.time_start = args.time_start
         self.writes = []
@@ -116,7 +121,11 @@ class Line:
         self.ebd_checks = []  # (first block bit, blocks, bd_tol) that must not read as an end delimiter
         self.windows = 0
         self.last_append = 0
+        self.segment = 0
         self.segment_start = 0
+        self.segment_ends = {}  # segment, cycle of the reset that ends it
+        self.pulse_windows = []  # windows owed a receiver reset pulse
+        self.receiving = []  # (segment, first cycle, last cycle) in which an accepted burst holds the pulse off
         self.origin = -self.time_start * BITS_PER_TQ
         self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 200
         self.end_bit = 0
@@ -191,14 +200,15 @@ class Line:
 
     # WINDOWS
 
-    def window(self, length, llid, disc=False, cancelled=False, gap=0, lead=None):
+    def window(self, length, llid, disc=False, cancelled=False, gap=0, lead=None, span=DISC_SPAN, append=None):
         cfg = self.cfg
         start = self.cursor + gap
         bd = start + cfg["laser_on"] + cfg["sync_time"]
-        stop = start + length + (DISC_SPAN if disc else 0)
-        # bat_grant appends a window some hundreds of TQ before its start
-        lead = lead or self.rng.randrange(60, 600)
-        append = max(self.last_append, self.cycle_reaching(start - lead), self.segment_start + SWEEP_CYCLES)
+        stop = start + length + (span if disc else 0)
+        if append is None:
+            # bat_grant appends a window some hundreds of TQ before its start
+            lead = lead or self.rng.randrange(60, 600)
+            append = max(self.last_append, self.cycle_reaching(start - lead), self.segment_start + SWEEP_CYCLES)
         assert append < self.cycle_reaching(start - cfg["rx_reset_lead"]) - 20
         self.last_append = append
         index = self.windows
@@ -207,10 +217,11 @@ class Line:
             append,
             f"W {start % (1 << 32):x} {bd % (1 << 32):x} {stop % (1 << 32):x} {llid:x} {int(disc)} {int(cancelled)}",
         )
-        pulse = self.cycle_reaching(start - cfg["rx_reset_lead"])
-        self.expect.append(("P", pulse, f"P {pulse}"))
+        pulse = {"segment": self.segment, "due": self.cycle_reaching(start - cfg["rx_reset_lead"]), "found": None}
+        self.pulse_windows.append(pulse)
         self.cursor = stop + cfg["laser_off"] + cfg["guard"]
-        return {"index": index, "start": start, "bd": bd, "stop": stop, "llid": llid, "disc": disc, "append": append}
+        return {"index": index, "start": start, "bd": bd, "stop": stop, "llid": llid, "disc": disc, "append": append,
+                "pulse": pulse}
 
     def close_cycle(self, window):
         return self.cycle_past(window["stop"] + self.cfg["win_tol"])
@@ -227,6 +238,45 @@ class Line:
         count = last - first
         raw = np.frombuffer(self.rng.randbytes(count // 8 + 1), dtype=np.uint8)
         self.writes.append((first, np.unpackbits(raw, bitorder="little")[:count].copy()))
+
+    # RECEIVER RESET
+
+    def found_in(self, window, bd_bit):
+        """A delimiter in the window's zone, which makes its receiver reset pulse unnecessary."""
+        pulse = window["pulse"]
+        cycle = self.cycle_of(bd_bit)
+        if pulse["found"] is None or cycle < pulse["found"]:
+            pulse["found"] = cycle
+
+    def hold_off(self, bd_bit, end_cycle):
+        """An accepted burst, which the receiver reset waits for until its end cycle."""
+        first = self.cycle_of(bd_bit) + RECEIVING_FROM
+        self.receiving.append((self.segment, first, end_cycle + RECEIVING_UNTIL))
+
+    def pulses(self):
+        """Each window's pulse rises at its due cycle, or once the bursts that hold it off have ended."""
+        for segment in range(self.segment + 1):
+            spans = [(lo, hi) for seg, lo, hi in self.receiving if seg == segment]
+            end = self.segment_ends.get(segment)
+            previous = None
+            for window in sorted((w for w in self.pulse_windows if w["segment"] == segment), key=lambda w: w["due"]):
+                rise = window["due"]
+                if previous is not None:
+                    rise = max(rise, previous + RX_RESET_CYCLES + 1)
+                moved = True
+                while moved:
+                    moved = False
+                    for lo, hi in spans:
+                        if lo <= rise <= hi:
+                            rise = hi + 1
+                            moved = True
+                if window["found"] is not None and window["found"] + RECEIVING_FROM <= rise:
+                    continue
+                if end is not None and rise > end:
+                    continue
+                assert end is None or rise + RX_RESET_CYCLES <= end, "a receiver reset pulse would meet the reset"
+                self.expect.append(("P", rise, f"P {rise}"))
+                previous = rise
 
     # BURSTS
 
@@ -267,47 +317,85 @@ class Line:
         self.sd_ranges.append((bd_bit - sync_bits - laser_bits, end + tail))
         return {"bd_bit": bd_bit, "blocks": blocks, "end": end, "data_blocks": data_blocks}
 
-    def expect_burst(self, window, burst, cut_at=None):
-        """Records a burst that must leave with its tag, or, with cut_at, leave cut at that bit."""
-        bd_bit = burst["bd_bit"]
+    def output(self, window, bd_bit, blocks, low=None, high=None, cut=None):
+        """A burst leaving the receiver: exactly the given blocks, or with low and high any prefix of them of that
+        many blocks. The first block leaves a fixed time after the delimiter's first bit."""
         tq, fifth, lbit = self.arrival(bd_bit)
-        first_done = self.cycle_of(bd_bit + 2 * BLK - 1)
-        lo, hi = first_done, first_done + OUTPUT_SLACK
+        first = self.cycle_of(bd_bit) + FIRST_BLOCK_OUT
+        tag = f"{window['llid']:x} {int(window['disc'])} {tq:x} {fifth} {lbit} {self.cfg['us_seed']:x}"
+        record = {"first": first, "low": low, "high": high, "tag": tag, "blocks": blocks, "cut": cut}
+        self.expect.append(("S", first, record))
+
+    def expect_burst(self, window, burst, cut_at=None):
+        """Records a burst that must leave with its tag, or, with cut_at, leave cut at that line bit."""
+        bd_bit = burst["bd_bit"]
         blocks = burst["blocks"]
+        self.found_bd.add(bd_bit)
+        self.found_in(window, bd_bit)
         if cut_at is None:
-            low = high = len(blocks)
-            self.found_bd.add(bd_bit)
             self.ebd_checks.append((bd_bit + BLK, len(blocks)))
             done = self.cycle_of(burst["end"] - 1)
+            self.hold_off(bd_bit, done)
             self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), done + EVENT_SLACK)
+            cut = None
         else:
-            # Without an end delimiter the blocks run on past the burst until the cut, kinds by position
-            count = (cut_at - bd_bit - BLK) // BLK
+            # Without an end delimiter the blocks run on until the cut, and their kinds and the last block are
+            # settled from the line once it is built
+            last = (cut_at - bd_bit) // BLK - 1
+            assert last >= 0
             blocks = []
-            for index in range(count + 8):
-                at = bd_bit + BLK * (index + 1)
+            for index in range(last + 1):
                 kind, start = positional_kind(index)
-                blocks.append([None, kind, start, index == 0, False, at])
-            low, high = count - 6, count + 1
-            self.found_bd.add(bd_bit)
-            self.ebd_checks.append((bd_bit + BLK, count + 8))
+                blocks.append([None, kind, start, index == 0, False, bd_bit + BLK * (index + 1)])
+            self.ebd_checks.append((bd_bit + BLK, last + 8))
             close = self.close_cycle(window)
+            self.hold_off(bd_bit, close)
             self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), close + EVENT_SLACK)
             self.event(EV_BURST_CUT, close - 1, close + EVENT_SLACK)
-        header = (
-            f"S {lo} {hi} {low} {high} {int(cut_at is not None)} {window['llid']:x} {int(window['disc'])} "
-            f"{tq:x} {fifth} {lbit} {self.cfg['us_seed']:x} {len(blocks)}"
-        )
-        self.expect.append(("S", lo, header, blocks))
+            cut = last
+        self.output(window, bd_bit, blocks, cut=cut)
+
+    def expect_truncated(self, window, burst, later_bd_bit):
+        """Records a discovery burst that a later delimiter truncates. Where it ends is left to the design, within
+        a few blocks of the later delimiter, but it must end on a block that is not parity by position."""
+        bd_bit = burst["bd_bit"]
+        self.found_bd.add(bd_bit)
+        self.found_in(window, bd_bit)
+        reach = (later_bd_bit - bd_bit) // BLK
+        low, high = max(1, reach - 20), reach + 8
+        blocks = []
+        for index in range(high):
+            kind, start = positional_kind(index)
+            blocks.append([None, kind, start, index == 0, False, bd_bit + BLK * (index + 1)])
+        self.ebd_checks.append((bd_bit + BLK, high))
+        self.hold_off(bd_bit, self.cycle_of(later_bd_bit))
+        self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), self.cycle_of(bd_bit + BLK - 1) + EVENT_SLACK)
+        self.output(window, bd_bit, blocks, low, high)
 
     # RESET
 
     def reset(self, cycle, length=3):
         self.resets.append((cycle, length))
+        self.segment_ends[self.segment] = cycle
+        self.segment += 1
         self.segment_start = cycle + length
         self.origin = self.segment_start * WORD - self.time_start * BITS_PER_TQ
         self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 120
         self.last_append = 0
+
+    def abandon(self, lo, cycle):
+        """Drops what the current segment would have shown from cycle lo on, for a reset at cycle."""
+        self.ignore(BURST_EVENTS, lo, cycle + 4)
+        self.ignore_output(lo, cycle + 4)
+        self.expect = [item for item in self.expect if item[0] not in "EMS" or item[1] < lo]
+        self.commands = [command for command in self.commands if command[0] < cycle]
+        self.end_bit = (cycle + 3) * WORD
+        self.writes = [(bit, bits) for bit, bits in self.writes if bit + len(bits) <= cycle * WORD]
+        self.sd_ranges = [(lo_bit, min(hi_bit, cycle * WORD)) for lo_bit, hi_bit in self.sd_ranges
+                          if lo_bit < cycle * WORD]
+        self.found_bd = {bit for bit in self.found_bd if bit + BLK <= cycle * WORD}
+        self.ebd_checks = [(first, min(blocks, (cycle * WORD - first) // BLK)) for first, blocks in self.ebd_checks
+                           if first + BLK <= cycle * WORD]
 
 
 # SCENARIOS
@@ -444,6 +532,7 @@ def plan_windows(line, rng, args):
     line.set_active(window["append"], 0x29, False)
     burst = line.burst(unicast_offset(line, window, rng), 8, 0, 0)
     line.found_bd.add(burst["bd_bit"])
+    line.found_in(window, burst["bd_bit"])
     line.event(EV_BURST_DEREG, line.cycle_of(burst["bd_bit"] + BLK - 1), line.cycle_of(burst["end"]) + EVENT_SLACK)
     line.set_active(line.close_cycle(window) + 10, 0x29, True)
     normal(line, rng, 0x2A)
@@ -473,6 +562,9 @@ def plan_windows(line, rng, args):
     assert second + BLK < burst["end"]
     later = line.burst(second, 10, 0, 0)
     line.noise(later["end"], burst["end"] + BLK)
+    line.found_in(window, first)
+    line.hold_off(first, line.cycle_of(second))
+    line.hold_off(second, line.cycle_of(later["end"] - 1))
     close = line.close_cycle(window)
     lo = line.cycle_of(first - 10)
     line.ignore([EV_BURST_OK, EV_BURST_CUT, EV_BURST_UNEXPECTED], lo, close + EVENT_SLACK)
@@ -496,14 +588,8 @@ def plan_windows(line, rng, args):
     window = line.window(window_length(line, 150), 0x32)
     burst = line.burst(unicast_offset(line, window, rng), 150, 0, 0)
     reset_cycle = line.cycle_of(burst["bd_bit"]) + rng.randrange(30, 60)
-    lo = line.cycle_of(burst["bd_bit"]) - 4
-    line.ignore(BURST_EVENTS, lo, reset_cycle + 4)
-    line.ignore_output(lo, reset_cycle + 4)
-    line.expect = [item for item in line.expect if not (item[0] == "P" and item[1] > reset_cycle)]
     line.found_bd.add(burst["bd_bit"])
-    line.end_bit = (reset_cycle + 3) * WORD
-    line.writes = [(bit, bits) for bit, bits in line.writes if bit + len(bits) <= reset_cycle * WORD]
-    line.sd_ranges = [(lo_bit, min(hi_bit, reset_cycle * WORD)) for lo_bit, hi_bit in line.sd_ranges]
+    line.abandon(line.cycle_of(burst["bd_bit"]) - 4, reset_cycle)
     line.reset(reset_cycle)
     for llid in (0x40, 0x41, 0x42):
         normal(line, rng, llid)
@@ -511,7 +597,140 @@ def plan_windows(line, rng, args):
     line.missed(window)
 
 
-PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows}
+def smoke_scenario(line, rng):
+    """Every scenario kind on one short line, with every window in the list from the start of the segment."""
+    cfg = line.cfg
+    tol = cfg["win_tol"]
+    tol_bits = tol * BITS_PER_TQ
+    bd_tol = cfg["bd_tol"]
+    append = line.segment_start
+    normal_bursts = []
+    line.set_active(append, 250, False)
+    line.cursor = line.time_start + 400
+
+    def window(length, llid, **options):
+        placed = line.window(length, llid, append=append, **options)
+        line.gap(rng.randint(12, 30))
+        return placed
+
+    # every bit offset in the word, tolerated errors in both delimiters
+    for offset in range(WORD):
+        data_blocks = CW_DATA * rng.randint(1, 3) if offset % 9 == 0 else rng.randint(1, 70)
+        placed = window(window_length(line, data_blocks), offset)
+        bd_bit = unicast_offset(line, placed, rng, target=offset)
+        burst = line.burst(bd_bit, data_blocks, rng.randint(0, bd_tol), rng.randint(0, bd_tol))
+        line.expect_burst(placed, burst)
+        normal_bursts.append(burst)
+
+    # landing at the tolerance and one bit past it, at every block count mod 5
+    for index in range(20):
+        data_blocks = 10 + index
+        placed = window(window_length(line, data_blocks), index)
+        edge = (-tol_bits, tol_bits, tol_bits + 1, -tol_bits - 1)[index % 4]
+        burst = line.burst(line.bit_at(placed["bd"]) + edge, data_blocks)
+        if index % 4 < 2:
+            line.expect_burst(placed, burst)
+        else:
+            line.found_bd.add(burst["bd_bit"])
+            line.event(EV_BURST_UNEXPECTED, line.cycle_of(burst["bd_bit"] + BLK - 1),
+                       line.cycle_of(burst["end"]) + EVENT_SLACK)
+            line.missed(placed)
+
+    # one bit error too many in the delimiter
+    for _ in range(3):
+        data_blocks = rng.randint(5, 40)
+        placed = window(window_length(line, data_blocks), 200)
+        burst = line.burst(line.bit_at(placed["bd"]) + rng.randint(0, 300), data_blocks, bd_tol + 1, 0)
+        line.missed(placed)
+        line.ignore([EV_COLLISION], line.cycle_of(burst["bd_bit"] - 2000), line.close_cycle(placed) + EVENT_SLACK)
+
+    # no end delimiter, so the burst is cut at the window end
+    for _ in range(3):
+        data_blocks = rng.randint(20, 60)
+        placed = window(window_length(line, data_blocks) + 6, 201)
+        burst = line.burst(line.bit_at(placed["bd"]) + rng.randint(0, WORD - 1), data_blocks, 0, bd_tol + 3)
+        line.expect_burst(placed, burst, cut_at=line.bit_at(placed["stop"] + tol))
+
+    # windows that close before the second block after the delimiter starts, in a discovery window and in a
+    # unicast window that ends at its expected delimiter, the close at each place a TQ boundary has in a word
+    for index in range(40):
+        disc = index % 2 == 0
+        length = 40 if disc else cfg["laser_on"] + cfg["sync_time"]
+        line.gap((index // 10 + 4 - (line.cursor + length + tol) % 4) % 4)
+        placed = window(length, 0 if disc else 202, disc=disc, span=0)
+        close = line.bit_at(placed["stop"] + tol)
+        burst = line.burst(close - (BLK + 1 + 7 * (index % 10)), 8, 0, bd_tol + 3)
+        line.expect_burst(placed, burst, cut_at=close)
+
+    # inactive LLID
+    placed = window(window_length(line, 12), 250)
+    burst = line.burst(line.bit_at(placed["bd"]) + 40, 12)
+    line.found_bd.add(burst["bd_bit"])
+    line.found_in(placed, burst["bd_bit"])
+    line.event(EV_BURST_DEREG, line.cycle_of(burst["bd_bit"] + BLK - 1), line.cycle_of(burst["end"]) + EVENT_SLACK)
+
+    # cancelled windows, one of them with a burst
+    window(window_length(line, 12), 5, cancelled=True)
+    placed = window(window_length(line, 12), 6, cancelled=True)
+    burst = line.burst(line.bit_at(placed["bd"]) + 70, 12)
+    line.found_bd.add(burst["bd_bit"])
+    line.found_in(placed, burst["bd_bit"])
+    line.event(EV_BURST_UNEXPECTED, line.cycle_of(burst["bd_bit"] + BLK - 1),
+               line.cycle_of(burst["end"]) + EVENT_SLACK)
+
+    # delimiter between windows
+    burst = line.burst(line.bit_at(line.cursor + 10) + 3, 8)
+    line.found_bd.add(burst["bd_bit"])
+    line.event(EV_BURST_UNEXPECTED, line.cycle_of(burst["bd_bit"] + BLK - 1),
+               line.cycle_of(burst["end"]) + EVENT_SLACK)
+    line.gap(60)
+
+    # missed window
+    line.missed(window(window_length(line, 12), 10))
+
+    # discovery window: three separate bursts, two that overlap, then signal detect with no delimiter
+    placed = window(400, 0, disc=True, span=0)
+    bd_bit = line.bit_at(placed["start"] + 20) + 17
+    for index in range(3):
+        data_blocks = 15 + 9 * index
+        burst = line.burst(bd_bit, data_blocks, 1, 1)
+        line.expect_burst(placed, burst)
+        bd_bit += (window_length(line, data_blocks) + 12) * BITS_PER_TQ + 51
+    older = line.burst(bd_bit, 40)
+    later_bit = bd_bit + 30 * BLK + 7
+    later = line.burst(later_bit, 20)
+    line.expect_truncated(placed, older, later_bit)
+    line.event(EV_COLLISION, line.cycle_of(later_bit), line.close_cycle(placed) + EVENT_SLACK)
+    line.expect_burst(placed, later)
+    start = later_bit + (window_length(line, 20) + 15) * BITS_PER_TQ
+    line.sd_ranges.append((start, start + 3000))
+    line.event(EV_COLLISION, line.cycle_of(start), line.close_cycle(placed) + EVENT_SLACK)
+
+    # one ordinary burst after the discovery window
+    placed = window(window_length(line, 30), 42)
+    burst = line.burst(line.bit_at(placed["bd"]) + 99, 30, 2, 2)
+    line.expect_burst(placed, burst)
+    normal_bursts.append(burst)
+    return normal_bursts
+
+
+def plan_smoke(line, rng, args):
+    layout = rng.getrandbits(32)
+    bursts = smoke_scenario(line, random.Random(layout))
+
+    # reset in mid-traffic some thousand cycles in, inside a burst, then the whole scenario again
+    target = line.segment_start + rng.randint(1000, 6000)
+    burst = next(b for b in bursts if line.cycle_of(b["bd_bit"]) >= target and b["data_blocks"] >= 20)
+    reset_cycle = line.cycle_of(burst["bd_bit"]) + rng.randrange(8, 20)
+    line.abandon(line.cycle_of(burst["bd_bit"]) - 4, reset_cycle)
+    line.reset(reset_cycle)
+    smoke_scenario(line, random.Random(layout))
+
+
+PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke}
+PLAN_CFG = {"smoke": SMOKE_CFG}
+# Each mode keeps its own random stream, so a new mode does not change the others' stimulus
+MODES = ["delim", "tolerance", "windows", "smoke"]
 
 
 # CHECKS
@@ -560,18 +779,31 @@ def build(line, rng, pad_cycles):
     return cycles, bits, sd
 
 
+def read_block(bits, at):
+    value = 0
+    for i, bit in enumerate(bits[at : at + BLK]):
+        value |= int(bit) << i
+    return value
+
+
+def end_cut(blocks):
+    """A cut burst ends on its latest block that is not parity by its codeword position."""
+    last = max(index for index, block in enumerate(blocks) if block[1] != BK_PARITY)
+    del blocks[last + 1 :]
+    blocks[last][4] = True
+
+
 def fill_blocks(line, bits):
     """Cut bursts run on into whatever the line holds, so their blocks are read back from it."""
     for item in line.expect:
         if item[0] != "S":
             continue
-        for block in item[3]:
+        record = item[2]
+        for block in record["blocks"]:
             if block[0] is None:
-                at = block[5]
-                value = 0
-                for i, bit in enumerate(bits[at : at + BLK]):
-                    value |= int(bit) << i
-                block[0] = value
+                block[0] = read_block(bits, block[5])
+        if record["cut"] is not None:
+            end_cut(record["blocks"])
 
 
 def write(folder, line, cycles, bits, sd, mode):
@@ -609,11 +841,18 @@ def write(folder, line, cycles, bits, sd, mode):
         for cycle, length in line.resets:
             out.write(f"R {cycle} {length}\n")
         for item in sorted(line.expect, key=lambda item: (item[1], item[0])):
-            out.write(item[2] + "\n")
-            if item[0] == "S":
-                for block, kind, cw_start, burst_start, burst_end, at in item[3]:
-                    flags = (int(cw_start) << 2) | (int(burst_start) << 1) | int(burst_end)
-                    out.write(f"K {block:017x} {kind} {flags} {(at + BLK - 1) // WORD}\n")
+            if item[0] != "S":
+                out.write(item[2] + "\n")
+                continue
+            record = item[2]
+            blocks = record["blocks"]
+            loose = record["low"] is not None
+            low = record["low"] if loose else len(blocks)
+            high = record["high"] if loose else len(blocks)
+            out.write(f"S {record['first']} {low} {high} {int(loose)} {record['tag']} {len(blocks)}\n")
+            for block, kind, cw_start, burst_start, burst_end, at in blocks:
+                flags = (int(cw_start) << 2) | (int(burst_start) << 1) | int(burst_end)
+                out.write(f"K {block:017x} {kind} {flags} {(at + BLK - 1) // WORD}\n")
         out.write("Q\n")
 
 
@@ -621,18 +860,24 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--mode", choices=sorted(PLANS), required=True)
+    parser.add_argument("--mode", choices=MODES, required=True)
     parser.add_argument("--short", action="store_true", help="short laser and sync times")
     parser.add_argument("--tight", action="store_true", help="windows packed at the placement minimum")
     parser.add_argument("--time-start", type=lambda text: int(text, 0), default=0, help="localTime after reset, TQ")
     args = parser.parse_args()
-    rng = random.Random(args.seed * 104729 + sorted(PLANS).index(args.mode))
+    rng = random.Random(args.seed * 104729 + MODES.index(args.mode))
 
-    line = Line(args, rng)
+    cfg = dict(PLAN_CFG.get(args.mode, {}))
+    if args.short:
+        cfg.update(SHORT_CFG)
+    if args.tight:
+        cfg.update(TIGHT_CFG)
+    line = Line(args, rng, cfg)
     PLANS[args.mode](line, rng, args)
     line.gap(100)
     end = line.cycle_reaching(line.cursor) + 200
     line.end_bit = max(line.end_bit, end * WORD)
+    line.pulses()
     cycles, bits, sd = build(line, rng, 8)
     check_line(line, bits)
     fill_blocks(line, bits)

@@ -7,5 +7,5 @@ rtl/bat_us_sync_search.sv
 rtl/bat_us_sync_win.sv
 rtl/bat_us_sync_align.sv
 rtl/bat_us_sync.sv
-dv/unit/us_sync/tb_us_sync_unit.sv
+dv/unit/us_sync/tb_us_sync.sv
 dv/tb/bat_cover.sv

@@ -6,5 +6,5 @@ rtl/bat_us_mac_rx.sv
 rtl/bat_us_mac_frame.sv
 rtl/bat_us_mac_buf.sv
 rtl/bat_us_mac.sv
-dv/unit/us_smoke/tb_us_mac.sv
+dv/unit/us_mac/tb_us_mac.sv
 dv/tb/bat_cover.sv

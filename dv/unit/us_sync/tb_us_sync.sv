@@ -1,4 +1,4 @@
-module tb_us_sync_unit;
+module tb_us_sync;
   import bat_pkg::*;
 
   localparam int RESET_CYCLES = 5;
@@ -18,11 +18,10 @@ module tb_us_sync_unit;
   } exp_missed_t;
 
   typedef struct {
-    int         lo;
-    int         hi;
-    int         low;  // fewest blocks, below count only for a cut burst
+    int         out;    // cycle in which its first block leaves
+    int         low;    // fewest and most blocks, for a burst whose end is left open
     int         high;
-    bit         cut;
+    bit         loose;
     burst_tag_t tag;
     int         first;  // index of its first block in exp_blocks
     int         count;
@@ -116,8 +115,9 @@ module tb_us_sync_unit;
   int start_latency_max;
   int block_latency_min;
   int block_latency_max;
-  int cut_shift_min;
-  int cut_shift_max;
+  int start_cycle;  // cycle in which the burst now leaving started
+  int loose_min;
+  int loose_max;
 
   function automatic void fail(string text);
     errors++;
@@ -131,9 +131,10 @@ module tb_us_sync_unit;
     int kind;
     int lo;
     int hi;
+    int out;
     int low;
     int high;
-    int cut;
+    int loose;
     int count;
     int flags;
     int arrived;
@@ -173,13 +174,12 @@ module tb_us_sync_unit;
           exp_pulses.push_back(lo);
         end
         "S": begin
-          void'($sscanf(line, "S %d %d %d %d %d %h %d %h %d %d %h %d", lo, hi, low, high, cut, llid, disc, tq, fifth,
-                        lbit, seed, count));
-          b.lo = lo;
-          b.hi = hi;
+          void'($sscanf(line, "S %d %d %d %d %h %d %h %d %d %h %d", out, low, high, loose, llid, disc, tq, fifth, lbit,
+                        seed, count));
+          b.out = out;
           b.low = low;
           b.high = high;
-          b.cut = cut[0];
+          b.loose = loose[0];
           b.tag.llid = llid;
           b.tag.disc = disc[0];
           b.tag.bd_time.tq = tq;
@@ -205,7 +205,7 @@ module tb_us_sync_unit;
     end
     $fclose(fd);
     exp_pulses.sort();
-    $display("tb_us_sync_unit: %s, %0d cycles, %0d bursts and %0d receiver resets expected", mode, cycles_total,
+    $display("tb_us_sync: %s, %0d cycles, %0d bursts and %0d receiver resets expected", mode, cycles_total,
              exp_bursts.size(), exp_pulses.size());
   endfunction
 
@@ -401,13 +401,13 @@ module tb_us_sync_unit;
     checking = !inside_span(ignored_out, cycle);
     in_burst = 1'b1;
     block_count = 0;
+    start_cycle = cycle;
     if (!checking) return;
-    while (exp_bursts.size() > 0 && exp_bursts[0].hi < cycle) begin
-      fail($sformatf("burst expected to start in cycles %0d to %0d did not leave", exp_bursts[0].lo,
-                     exp_bursts[0].hi));
+    while (exp_bursts.size() > 0 && exp_bursts[0].out < cycle) begin
+      fail($sformatf("burst expected to start in cycle %0d did not leave", exp_bursts[0].out));
       void'(exp_bursts.pop_front());
     end
-    if (exp_bursts.size() == 0 || exp_bursts[0].lo > cycle) begin
+    if (exp_bursts.size() == 0 || exp_bursts[0].out > cycle) begin
       fail($sformatf("a burst that was not expected leaves in slot %0d (tag LLID %0d)", s, tag.llid));
       checking = 1'b0;
       return;
@@ -433,28 +433,31 @@ module tb_us_sync_unit;
     got = slot[s];
     e = exp_blocks[current.first+block_count];
     last = got.burst_end;
+    if (cycle != start_cycle + block_count / 2 || s != block_count % 2)
+      fail($sformatf("burst %0d block %0d leaves in cycle %0d slot %0d, expected cycle %0d slot %0d", bursts_checked,
+                     block_count, cycle, s, start_cycle + block_count / 2, block_count % 2));
     if (got.blk !== e.blk)
       fail($sformatf("burst %0d block %0d is %h, expected %h", bursts_checked, block_count, got.blk, e.blk));
     if (got.cw_start !== e.cw_start || got.burst_start !== e.burst_start)
       fail($sformatf("burst %0d block %0d cw_start %b burst_start %b, expected %b %b", bursts_checked, block_count,
                      got.cw_start, got.burst_start, e.cw_start, e.burst_start));
-    if (!current.cut) begin
+    if (!current.loose) begin
       if (got.kind !== e.kind || got.burst_end !== e.burst_end)
         fail($sformatf("burst %0d block %0d kind %s burst_end %b, expected %s %b", bursts_checked, block_count,
                        got.kind.name(), got.burst_end, e.kind.name(), e.burst_end));
     end else if (last) begin
       if (block_count + 1 < current.low || block_count + 1 > current.high)
-        fail($sformatf("cut burst %0d ends after %0d blocks, expected %0d to %0d", bursts_checked,
+        fail($sformatf("truncated burst %0d ends after %0d blocks, expected %0d to %0d", bursts_checked,
                        block_count + 1, current.low, current.high));
-      if (got.kind === BK_PARITY) fail($sformatf("cut burst %0d ends on a parity block", bursts_checked));
-      if (block_count + 2 - current.high < cut_shift_min) cut_shift_min = block_count + 2 - current.high;
-      if (block_count + 2 - current.high > cut_shift_max) cut_shift_max = block_count + 2 - current.high;
+      if (got.kind === BK_PARITY) fail($sformatf("truncated burst %0d ends on a parity block", bursts_checked));
+      if (block_count + 1 < loose_min) loose_min = block_count + 1;
+      if (block_count + 1 > loose_max) loose_max = block_count + 1;
     end else begin
       if (got.kind !== e.kind)
-        fail($sformatf("cut burst %0d block %0d kind %s, expected %s", bursts_checked, block_count,
+        fail($sformatf("truncated burst %0d block %0d kind %s, expected %s", bursts_checked, block_count,
                        got.kind.name(), e.kind.name()));
       if (block_count + 1 >= current.high)
-        fail($sformatf("cut burst %0d runs past its cut at %0d blocks", bursts_checked, current.high - 1));
+        fail($sformatf("truncated burst %0d runs past %0d blocks", bursts_checked, current.high));
     end
     latency = cycle - e.arrived;
     if (latency < block_latency_min) block_latency_min = latency;
@@ -484,9 +487,8 @@ module tb_us_sync_unit;
       if (checking) check_block(s);
       if (slot[s].burst_end) in_burst = 1'b0;
     end
-    while (!in_burst && exp_bursts.size() > 0 && exp_bursts[0].hi < cycle) begin
-      fail($sformatf("burst expected to start in cycles %0d to %0d did not leave", exp_bursts[0].lo,
-                     exp_bursts[0].hi));
+    while (!in_burst && exp_bursts.size() > 0 && exp_bursts[0].out < cycle) begin
+      fail($sformatf("burst expected to start in cycle %0d did not leave", exp_bursts[0].out));
       void'(exp_bursts.pop_front());
     end
   endfunction
@@ -534,9 +536,8 @@ module tb_us_sync_unit;
       $display("RESULT: any block leaves %0d to %0d cycles after its last bit arrived", block_latency_min,
                block_latency_max);
     end
-    if (cut_shift_max > -1000)
-      $display("RESULT: cut bursts end %0d to %0d blocks from the last block complete at the cut", cut_shift_min,
-               cut_shift_max);
+    if (loose_max > 0)
+      $display("RESULT: bursts truncated by a later delimiter end after %0d to %0d blocks", loose_min, loose_max);
   endfunction
 
   initial begin
@@ -559,8 +560,8 @@ module tb_us_sync_unit;
     start_latency_max = -1;
     block_latency_min = 1 << 30;
     block_latency_max = -1;
-    cut_shift_min = 1000;
-    cut_shift_max = -1000;
+    loose_min = 1 << 30;
+    loose_max = 0;
 
     // The cycle watchdog: the stimulus has a fixed length, and the run may not outlast it.
     fork
@@ -578,13 +579,13 @@ module tb_us_sync_unit;
                        event_name(k), exp_events[k][0].lo));
     if (exp_missed.size() > 0) fail($sformatf("%0d missed-window reports never came", exp_missed.size()));
     if (exp_bursts.size() > 0)
-      fail($sformatf("%0d bursts never left, the first expected from cycle %0d", exp_bursts.size(),
-                     exp_bursts[0].lo));
+      fail($sformatf("%0d bursts never left, the first expected in cycle %0d", exp_bursts.size(),
+                     exp_bursts[0].out));
     if (in_burst) fail("the last burst never ended");
     if (list.size() > 0) fail($sformatf("%0d windows were never popped", list.size()));
     report();
-    $display("tb_us_sync_unit: %0d bursts and %0d blocks checked, %0d errors", bursts_checked, blocks_checked, errors);
-    if (errors > 0) $error("tb_us_sync_unit: FAILED");
+    $display("tb_us_sync: %0d bursts and %0d blocks checked, %0d errors", bursts_checked, blocks_checked, errors);
+    if (errors > 0) $error("tb_us_sync: FAILED");
     $finish;
   end
 
