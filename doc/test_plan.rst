@@ -273,6 +273,13 @@ means that the test is not the main cover for any finding.
        the wrap, so windows and their tolerance zones span it.
      - ``localTime`` wrapping during a grant
      - R5
+   * - ``us_sync_cut``
+     - Bursts with the end delimiter lost, cut with the window close in the
+       third or fourth parity block of the last codeword or in the block
+       after it, at its first and last bit and between, for last codewords
+       of 1, 2, 13 and 22 to 27 blocks in bursts of one and two codewords.
+     - a burst cut after a complete codeword
+     - \-
    * - ``us_sync_smoke``
      - Every scenario kind above on one short line, with the whole window
        list written at reset: each bit offset, the tolerance edges, lost

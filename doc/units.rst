@@ -140,9 +140,9 @@ blocks before the end delimiter are ``BK_PARITY``, the block before them is
 ``BK_LAST_DATA`` and the next four are parity. ``cw_start`` marks the first
 block of each codeword, ``burst_start`` the first block after the delimiter,
 and ``burst_end`` the last parity block. The end delimiter itself is not
-passed on. A burst cut at its window end ends with ``burst_end`` on whatever
-block was last, which then is not a parity block, and the decoder treats that
-unfinished codeword as uncorrectable. ``o_tag`` is valid with the
+passed on. A burst cut at its window end ends either on a whole codeword or
+with ``burst_end`` on a data block, and the decoder treats that unfinished
+codeword as uncorrectable. ``o_tag`` is valid with the
 ``burst_start`` slot and holds the window's LLID, the discovery flag, the
 delimiter's arrival time to the line bit and the seed.
 
@@ -152,11 +152,21 @@ block after the delimiter leaves on ``o_slot`` 11 cycles after that cycle.
 
 Special cases are settled as follows:
 
-- A cut burst ends on its latest data block that started no later than the
-  window end plus ``WIN_TOL``. Later blocks are dropped, so ``burst_end``
-  never lands on a parity block of a cut burst.
-- A delimiter inside an active discovery burst truncates the old burst the
-  same way, counts ``EV_COLLISION`` and starts the new burst.
+- A cut burst keeps only blocks that started no later than the window end
+  plus ``WIN_TOL``. When the latest of them, or the one before it, is the
+  last of four blocks with the parity sync headers 00, 11, 11, 00 whose first
+  does not open a codeword, the burst ends on that block. The four are
+  ``BK_PARITY`` and the block before them ``BK_LAST_DATA``, as at an end
+  delimiter, so the decoder gets the codeword whole. The headers are read
+  because a shortened codeword's parity is data by position until its end
+  delimiter arrives.
+- Otherwise a cut burst ends on its latest kept block that is not parity by
+  its codeword position, and the codeword is unfinished. A codeword that ends
+  two or more blocks before the latest kept block is not looked for, so a
+  shortened last codeword cut there fails in the decoder.
+- A delimiter inside an active discovery burst truncates the old burst on its
+  latest block that is not parity by position, without the header check,
+  counts ``EV_COLLISION`` and starts the new burst.
 - A second delimiter in a unicast window, or one in a cancelled window, is
   unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
   Delimiters during the sweep are ignored.

@@ -228,6 +228,42 @@ module bat_us_sync_align
     end
   end
 
+  // CODEWORD END AT A CUT
+  // A shortened last codeword's parity reads as data by position until the
+  // end delimiter marks it. A cut in or just after its fourth parity block
+  // finds it by the four parity headers instead, so the whole codeword is kept.
+  logic [2*LOOK-1:0] own;
+  logic [2*LOOK-1:0] opens;
+  logic [1:0] header[2*LOOK];
+  logic [2*LOOK-1:0] cw_end;
+  logic cw_found;
+  logic [AGE_W-1:0] cw_age;
+
+  always_comb begin
+    for (int k = 0; k < LOOK; k++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        own[age(k, j)] = stage_r[k].slot[j].valid && stage_r[k].bid == trunc_bid;
+        opens[age(k, j)] = stage_r[k].slot[j].cw_start;
+        header[age(k, j)] = stage_r[k].slot[j].blk[1:0];
+      end
+    end
+    cw_end = '0;
+    for (int i = CW_PAR; i < 2 * LOOK; i++) begin
+      cw_end[i] = (&own[i-CW_PAR+:CW_PAR+1]) && !opens[i-3] && header[i-3] == SH_PAR0
+          && header[i-2] == SH_PAR1 && header[i-1] == SH_PAR1 && header[i] == SH_PAR0;
+    end
+
+    // The latest block that started by the close, or the one before it
+    cw_found = 1'b0;
+    cw_age   = '0;
+    for (int i = CW_PAR; i < 2 * LOOK; i++) begin
+      if (cut_head && cw_end[i] && (AGE_W'(i) == trunc_limit || AGE_W'(i + 1) == trunc_limit)) begin
+        cw_found = 1'b1;
+        cw_age   = AGE_W'(i);
+      end
+    end
+  end
+
   logic [2*LOOK-1:0] cand;
   logic [AGE_W-1:0] last_keep;
   logic keep_found;
@@ -247,6 +283,10 @@ module bat_us_sync_align
         last_keep  = AGE_W'(i);
         keep_found = 1'b1;
       end
+    end
+    if (cw_found) begin
+      last_keep  = cw_age;
+      keep_found = 1'b1;
     end
   end
 
@@ -277,8 +317,11 @@ module bat_us_sync_align
           end
         end
         if (trunc && stage_r[k].bid == trunc_bid) begin
-          if (!keep_found || a > int'(last_keep)) rewritten[k].slot[j] = '0;
-          else if (a == int'(last_keep)) rewritten[k].slot[j].burst_end = 1'b1;
+          d = int'(last_keep) - a;
+          if (!keep_found || d < 0) rewritten[k].slot[j] = '0;
+          else if (d == 0) rewritten[k].slot[j].burst_end = 1'b1;
+          if (cw_found && d >= 0 && d < CW_PAR) rewritten[k].slot[j].kind = BK_PARITY;
+          if (cw_found && d == CW_PAR) rewritten[k].slot[j].kind = BK_LAST_DATA;
         end
       end
     end

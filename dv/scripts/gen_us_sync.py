@@ -727,10 +727,33 @@ def plan_smoke(line, rng, args):
     smoke_scenario(line, random.Random(layout))
 
 
-PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke}
+def plan_cut(line, rng, args):
+    """Bursts whose end delimiter is lost, cut with the close in the third or fourth parity block of the last
+    codeword or in the block after it, at the first bit, the last bit and one between."""
+    cfg = line.cfg
+    tol = cfg["win_tol"]
+    llid = 0x50
+    for codewords in (1, 2):
+        for last in (1, 2, 13, 22, 23, 24, 25, 26, 27):
+            data_blocks = CW_DATA * (codewords - 1) + last
+            blocks = data_blocks + CW_PAR * codewords
+            for cut_block in (blocks - 2, blocks - 1, blocks):
+                for into in (0, BLK - 1, rng.randrange(1, BLK - 1)):
+                    # the arrival lands within the tolerance wherever the close falls
+                    reach = BLK * (cut_block + 1) + into
+                    length = round(reach / BITS_PER_TQ) + cfg["laser_on"] + cfg["sync_time"] - tol
+                    window = line.window(length, llid, gap=rng.randrange(0, 30))
+                    close = line.bit_at(window["stop"] + tol)
+                    burst = line.burst(close - reach, data_blocks, rng.randrange(cfg["bd_tol"] + 1), cfg["bd_tol"] + 3)
+                    line.expect_burst(window, burst, cut_at=close)
+                    llid = llid + 1 if llid < 0x7F else 0x50
+
+
+PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke,
+         "cut": plan_cut}
 PLAN_CFG = {"smoke": SMOKE_CFG}
 # Each mode keeps its own random stream, so a new mode does not change the others' stimulus
-MODES = ["delim", "tolerance", "windows", "smoke"]
+MODES = ["delim", "tolerance", "windows", "smoke", "cut"]
 
 
 # CHECKS
@@ -786,9 +809,26 @@ def read_block(bits, at):
     return value
 
 
+def codeword_end(blocks, index):
+    """The last of four blocks with the parity headers, after at least one data block of their codeword."""
+    if index < CW_PAR:
+        return False
+    headers = [blocks[i][0] & 0b11 for i in range(index - CW_PAR + 1, index + 1)]
+    return headers == list(PARITY_HEADERS) and not blocks[index - CW_PAR + 1][2]
+
+
 def end_cut(blocks):
-    """A cut burst ends on its latest block that is not parity by its codeword position."""
-    last = max(index for index, block in enumerate(blocks) if block[1] != BK_PARITY)
+    """A cut burst ends on a whole codeword when the latest block that started by the close, or the one before
+    it, ends one. Otherwise it ends on its latest block that is not parity by its codeword position."""
+    latest = len(blocks) - 1
+    for last in (latest, latest - 1):
+        if codeword_end(blocks, last):
+            for index in range(last - CW_PAR + 1, last + 1):
+                blocks[index][1] = BK_PARITY
+            blocks[last - CW_PAR][1] = BK_LAST_DATA
+            break
+    else:
+        last = max(index for index, block in enumerate(blocks) if block[1] != BK_PARITY)
     del blocks[last + 1 :]
     blocks[last][4] = True
 

@@ -100,8 +100,11 @@ it.
 - `us_sync_tight` fails: the test times the receiver reset from the end
   delimiter at the pins, while the design and the specification count from its
   detection, 6 or 7 cycles later.
-- A burst cut right after a complete codeword can end on its fourth parity
-  block marked as data, so the decoder fails a codeword that arrived whole.
+- A burst whose end delimiter is lost and whose window closes two or more
+  blocks after its last codeword is cut with a shortened last codeword's
+  parity marked as data, so the decoder fails that codeword. Only a cut in or
+  just after the fourth parity block finds the codeword from its parity
+  headers.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
