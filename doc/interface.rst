@@ -426,11 +426,23 @@ Two bursts that overlap in a discovery window are counted as a collision when
 they show as a delimiter inside a burst or as signal detect without a
 delimiter.
 
-``o_pma_rx_reset`` is high for 8 cycles from the first cycle in which
-``localTime`` reaches a window's start less ``RX_RESET_LEAD`` while no burst is
-being received. A burst is being received from its delimiter's arrival until
-its end delimiter has been found or the burst has been cut, which is 6 or 7
-cycles after the end delimiter's last bit was at ``i_pma_rx_data``.
+``o_pma_rx_reset`` gives each window, cancelled ones included, one pulse of 8
+cycles. The pulse rises in the first cycle that meets all of these:
+
+- its ``localTime`` has reached the window's start less ``RX_RESET_LEAD``,
+- no accepted burst holds the reset off in it,
+- it is at least 9 cycles after the previous pulse rose.
+
+An accepted burst holds the reset off from the 6th cycle after the cycle whose
+``i_pma_rx_data`` held the first bit of its delimiter, up to and including the
+7th cycle after its end cycle. The end cycle is the cycle whose
+``i_pma_rx_data`` held the last bit of its end delimiter, or for a cut burst
+the first cycle whose ``localTime`` is past the window end plus ``WIN_TOL``. A
+discovery burst truncated by the next delimiter holds the reset off until the
+next burst does. Unexpected and discarded bursts never hold it off. A window's
+pulse is left out when a delimiter within its tolerance had its first bit at
+``i_pma_rx_data`` 6 or more cycles before the cycle in which the pulse would
+rise.
 
 Registers
 ---------

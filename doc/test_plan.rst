@@ -255,7 +255,9 @@ means that the test is not the main cover for any finding.
      - landing within the tolerance
      - R5
    * - ``us_sync_tight``
-     - The same with windows packed as close as placement allows.
+     - The same with windows packed as close as placement allows, so that
+       many receiver reset pulses wait for the burst before them, checked to
+       the cycle.
      - landing within the tolerance
      - R5
    * - ``us_sync_windows``
@@ -729,10 +731,13 @@ the stimulus that reaches them.
        register, so only a unit test reaches it)
      - ``i_cfg.bd_tol`` of 9 to 15 in the burst receiver testbench
    * - ``bat_us_sync_win``, second window in the queue
-     - receiver reset and delimiter match for the second queued window, and
-       a window taken while the first slot is busy
-     - windows packed as close as placement allows (``us_sync_tight``,
-       which is a known failure and writes no coverage data)
+     - a receiver reset for a window already popped, and a window taken
+       while the first slot is busy. ``us_sync_tight`` reaches neither,
+       because each pulse falls before its window is popped and each window
+       has left the first slot before the next is popped.
+     - windows whose ``LASER_ON``, ``SYNC_TIME`` and ``RX_RESET_LEAD``
+       together are under 4 TQ plus ``WIN_TOL``, packed as close as
+       placement allows
    * - ``c_wrap_in_burst``
      - ``localTime`` wrapping while a burst is received
      - a grant of a few thousand TQ whose delimiter arrives less than 20 TQ

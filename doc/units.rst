@@ -173,8 +173,10 @@ Special cases are settled as follows:
 - ``EV_COLLISION`` is counted here. Signal detect that falls inside an open
   discovery window with no delimiter
   seen while it was high counts a collision.
-- The receiver reset is pulsed once per window, cancelled windows included,
-  and skipped when that window's delimiter has already arrived.
+- The receiver reset is timed from the ports as the interface specification
+  states (Upstream burst reception). A burst end found early in its cycle is
+  held a cycle or two longer, so that the hold always ends the same number of
+  cycles after the end at the pins.
 - A window is popped 4 TQ plus ``WIN_TOL`` before its earliest accepted
   delimiter, so ``bat_grant`` must mark a cancelled window before then.
   ``o_missed_valid`` follows ``localTime`` by about 5 cycles. The window

@@ -110,8 +110,6 @@ module bat_us_sync_align
     end
   end
 
-  assign o_busy = lock_r;
-
   // PAIR PIPELINE
   pair_t stage_r[STAGES];
   burst_tag_t tag_r[STAGES];
@@ -329,6 +327,28 @@ module bat_us_sync_align
   end
 
   assign kill = lock_r && !i_start && ((ebd && bid_r == head.bid) || (cut_head && bid_r == head.bid));
+
+  // BURST END
+  // o_busy holds the receiver reset off and must fall exactly 7 cycles after
+  // the word that held the end delimiter's last bit, or the first word past a
+  // cut burst's close. How early the end is found depends on its slot and the
+  // bit offset, so it is held one or two cycles longer to make up the count.
+  logic [1:0] hold;
+  logic [1:0] hold_r;
+
+  always_comb begin
+    if (cut_head) hold = close_head ? 2'd1 : 2'd0;
+    else if (ebd_slot) hold = (ashift_r > 8'(PMA_W)) ? 2'd2 : 2'd1;
+    else hold = (ashift_r == 8'(BLK_W)) ? 2'd0 : 2'd1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) hold_r <= '0;
+    else if (kill) hold_r <= hold;
+    else if (hold_r != '0) hold_r <= hold_r - 1'b1;
+  end
+
+  assign o_busy = lock_r || hold_r != '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -97,9 +97,6 @@ it.
   decoder needs codewords at least 35 blocks apart two places back, which
   colliding discovery bursts do not keep. Codewords of that moment can be
   decoded wrongly.
-- `us_sync_tight` fails: the test times the receiver reset from the end
-  delimiter at the pins, while the design and the specification count from its
-  detection, 6 or 7 cycles later.
 - A burst whose end delimiter is lost and whose window closes two or more
   blocks after its last codeword is cut with a shortened last codeword's
   parity marked as data, so the decoder fails that codeword. Only a cut in or
