@@ -10,6 +10,12 @@ receiver have testbenches of their own, because their corner cases are hard
 to place from the ports of the whole block. The remaining units have smaller
 self-checking benches that reach their limits directly.
 
+The burst receiver testbench reads its line, window list and expected outcome
+from one generator (``dv/scripts/gen_us_sync.py``), which models the unit from
+the interface specification. Each block is checked with its kind, its flags
+and the cycle and slot it leaves in, and each receiver reset pulse to the
+cycle.
+
 Every test is one line of the test list (``dv/tests/tests.txt``) and runs on
 fixed seeds with assertions on. ``make test`` runs the list under the
 simulator. ``make coverage`` runs the same list under Verilator, which
@@ -249,7 +255,9 @@ means that the test is not the main cover for any finding.
      - landing within the tolerance
      - R5
    * - ``us_sync_tight``
-     - The same with windows packed as close as placement allows.
+     - The same with windows packed as close as placement allows, so that
+       many receiver reset pulses wait for the burst before them, checked to
+       the cycle.
      - landing within the tolerance
      - R5
    * - ``us_sync_windows``
@@ -267,8 +275,19 @@ means that the test is not the main cover for any finding.
        the wrap, so windows and their tolerance zones span it.
      - ``localTime`` wrapping during a grant
      - R5
+   * - ``us_sync_cut``
+     - Bursts with the end delimiter lost, cut with the window close in the
+       third or fourth parity block of the last codeword or in the block
+       after it, at its first and last bit and between, for last codewords
+       of 1, 2, 13 and 22 to 27 blocks in bursts of one and two codewords.
+     - a burst cut after a complete codeword
+     - \-
    * - ``us_sync_smoke``
-     - ``bat_us_sync`` alone on a short line with the same scenario kinds.
+     - Every scenario kind above on one short line, with the whole window
+       list written at reset: each bit offset, the tolerance edges, lost
+       delimiters, cuts, windows that close before the second block,
+       overlapping discovery bursts. A reset inside a burst, then the line
+       again from the start.
      - \-
      - \-
    * - ``us_mac_smoke``
@@ -712,10 +731,13 @@ the stimulus that reaches them.
        register, so only a unit test reaches it)
      - ``i_cfg.bd_tol`` of 9 to 15 in the burst receiver testbench
    * - ``bat_us_sync_win``, second window in the queue
-     - receiver reset and delimiter match for the second queued window, and
-       a window taken while the first slot is busy
-     - windows packed as close as placement allows (``us_sync_tight``,
-       which is a known failure and writes no coverage data)
+     - a receiver reset for a window already popped, and a window taken
+       while the first slot is busy. ``us_sync_tight`` reaches neither,
+       because each pulse falls before its window is popped and each window
+       has left the first slot before the next is popped.
+     - windows whose ``LASER_ON``, ``SYNC_TIME`` and ``RX_RESET_LEAD``
+       together are under 4 TQ plus ``WIN_TOL``, packed as close as
+       placement allows
    * - ``c_wrap_in_burst``
      - ``localTime`` wrapping while a burst is received
      - a grant of a few thousand TQ whose delimiter arrives less than 20 TQ
