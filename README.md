@@ -102,6 +102,10 @@ it.
   parity marked as data, so the decoder fails that codeword. Only a cut in or
   just after the fourth parity block finds the codeword from its parity
   headers.
+- An intact end delimiter that ends 1 to 131 line bits after the window end
+  plus `WIN_TOL` mostly ends the burst normally, with no `BURST_CUT` count,
+  where the specification says the burst is cut there. Block kinds are right.
+  This was seen in a probe run and has no committed test yet.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
