@@ -36,7 +36,8 @@ module bat_ds_mac
     output xgmii_blk_t [SLOTS-1:0] o_xgmii,
     output ds_side_t   [SLOTS-1:0] o_side,
 
-    output evt_vec_t o_evt
+    output evt_vec_t                 o_evt,
+    output link_evt_t [DS_LANES-1:0] o_link_evt
 );
 
   localparam int FIFO_DEPTH = 8;
@@ -51,6 +52,7 @@ module bat_ds_mac
   beat_t head;
   logic pop;
   evt_vec_t evt_ingress;
+  link_evt_t link_evt_ingress;
 
   bat_ds_mac_ingress #(
       .FIFO_DEPTH(FIFO_DEPTH)
@@ -68,7 +70,8 @@ module bat_ds_mac
       .o_push_valid     (push_valid),
       .o_push           (push),
       .i_level          (level),
-      .o_evt            (evt_ingress)
+      .o_evt            (evt_ingress),
+      .o_link_evt       (link_evt_ingress)
   );
 
   bat_fifo #(
@@ -169,6 +172,58 @@ module bat_ds_mac
   end
 
   assign o_reg_sent_valid = sent_reg;
+
+  // FRAMES SENT PER LINK
+  // A client frame is counted when its last beat or its error block is
+  // scheduled, with its bytes from DA to FCS. An errored frame counts the
+  // beats placed before its error block and no FCS.
+  localparam logic [FRAME_BYTES_W-1:0] FCS_BYTES = FRAME_BYTES_W'(4);
+
+  logic client_beat;
+  llid_t sent_link;
+  logic sent_bcast;
+  logic [FRAME_BYTES_W-1:0] sent_bytes;
+  llid_t sent_link_r;
+  logic sent_bcast_r;
+  logic [FRAME_BYTES_W-1:0] sent_bytes_r;
+  link_evt_t link_evt_sent_r;
+
+  assign client_beat = cyc.beat && !cyc.mpcp;
+  assign sent_link   = cyc.first ? cyc.llid[LLID_W-1:0] : sent_link_r;
+  assign sent_bcast  = cyc.first ? cyc.llid == LLID_BCAST : sent_bcast_r;
+
+  always_comb begin
+    sent_bytes = cyc.first ? '0 : sent_bytes_r;
+    if (cyc.last) sent_bytes = sent_bytes + FRAME_BYTES_W'(cyc.bytes) + FCS_BYTES;
+    else if (!cyc.err) sent_bytes = sent_bytes + FRAME_BYTES_W'(BEAT_BYTES);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sent_link_r     <= '0;
+      sent_bcast_r    <= 1'b0;
+      sent_bytes_r    <= '0;
+      link_evt_sent_r <= '0;
+    end else begin
+      if (client_beat) begin
+        sent_link_r  <= sent_link;
+        sent_bcast_r <= sent_bcast;
+        sent_bytes_r <= sent_bytes;
+      end
+      link_evt_sent_r.valid  <= client_beat && (cyc.last || cyc.err) && !sent_bcast;
+      link_evt_sent_r.link   <= sent_link;
+      link_evt_sent_r.cnt    <= MIB_DS_FRAMES;
+      link_evt_sent_r.inc    <= 3'd1;
+      link_evt_sent_r.bytes  <= sent_bytes;
+      link_evt_sent_r.marked <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    o_link_evt                  = '0;
+    o_link_evt[DS_LANE_INGRESS] = link_evt_ingress;
+    o_link_evt[DS_LANE_SENT]    = link_evt_sent_r;
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -25,7 +25,8 @@ module bat_ds_mac_ingress
     output beat_t               o_push,
     input  logic  [LEVEL_W-1:0] i_level,
 
-    output evt_vec_t o_evt
+    output evt_vec_t  o_evt,
+    output link_evt_t o_link_evt
 );
 
   // Room for one error marker is kept back, because an underrun pushes one
@@ -53,6 +54,10 @@ module bat_ds_mac_ingress
   beat_t entry;
   evt_vec_t evt_r;
   evt_vec_t evt_nxt;
+  llid_t frame_link_r;
+  logic frame_bcast_r;
+  link_evt_t link_evt_r;
+  link_evt_t link_evt_nxt;
 
   logic accept;
   logic [BYTES_W-1:0] bytes;
@@ -151,6 +156,36 @@ module bat_ds_mac_ingress
       default: state_nxt = IN_IDLE;
     endcase
   end
+
+  // PER-LINK EVENT
+  // An error inside a frame belongs to the link of the frame's first beat.
+  always_comb begin
+    link_evt_nxt       = '0;
+    link_evt_nxt.inc   = 3'd1;
+    link_evt_nxt.link  = state_r == IN_IDLE ? link : frame_link_r;
+    link_evt_nxt.valid = evt_nxt != '0 && !(state_r == IN_IDLE ? bcast : frame_bcast_r);
+    if (evt_nxt[EV_DS_UNREG_DROP]) link_evt_nxt.cnt = MIB_DS_UNREG_DROP;
+    else if (evt_nxt[EV_DS_OVERSIZE]) link_evt_nxt.cnt = MIB_DS_OVERSIZE;
+    else if (evt_nxt[EV_DS_CLIENT_ERR]) link_evt_nxt.cnt = MIB_DS_CLIENT_ERR;
+    else if (evt_nxt[EV_DS_UNDERRUN]) link_evt_nxt.cnt = MIB_DS_UNDERRUN;
+    else link_evt_nxt.cnt = MIB_DS_RESET_DISCARD;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      frame_link_r  <= '0;
+      frame_bcast_r <= 1'b0;
+      link_evt_r    <= '0;
+    end else begin
+      if (accept && state_r == IN_IDLE) begin
+        frame_link_r  <= link;
+        frame_bcast_r <= bcast;
+      end
+      link_evt_r <= link_evt_nxt;
+    end
+  end
+
+  assign o_link_evt = link_evt_r;
 
   // STATE
   always_ff @(posedge i_clk) begin

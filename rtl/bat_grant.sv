@@ -49,7 +49,8 @@ module bat_grant
     output logic             o_hwin_ack,
     output logic      [31:0] o_hwin_rdata,
 
-    output evt_vec_t o_evt
+    output evt_vec_t  o_evt,
+    output link_evt_t o_link_evt
 );
 
   localparam tq_t DRAIN_TQ = 32'd200;  // GATE queue drain bound
@@ -429,6 +430,20 @@ module bat_grant
   );
 
   assign o_evt = '0;
+
+  // Unicast windows placed, per link
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_link_evt <= '0;
+    end else begin
+      o_link_evt.valid  <= s3_append && !s3_disc_r;
+      o_link_evt.link   <= s3_llid_r;
+      o_link_evt.cnt    <= MIB_GRANTS;
+      o_link_evt.inc    <= 3'd1;
+      o_link_evt.bytes  <= '0;
+      o_link_evt.marked <= 1'b0;
+    end
+  end
 
   // ASSERTIONS
 `ifndef SYNTHESIS

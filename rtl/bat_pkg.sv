@@ -359,6 +359,84 @@ package bat_pkg;
   localparam int EV_N = 32;
   typedef logic [EV_N-1:0] evt_vec_t;
 
+  // PER-LINK COUNTERS
+  // Counter k of a link in the MIB window. The octet counters are 48 bits and
+  // take two words each.
+  typedef enum logic [4:0] {
+    MIB_DS_FRAMES        = 5'd0,
+    MIB_DS_OCTETS_LO     = 5'd1,
+    MIB_DS_OCTETS_HI     = 5'd2,
+    MIB_DS_UNREG_DROP    = 5'd3,
+    MIB_DS_OVERSIZE      = 5'd4,
+    MIB_DS_CLIENT_ERR    = 5'd5,
+    MIB_DS_UNDERRUN      = 5'd6,
+    MIB_DS_RESET_DISCARD = 5'd7,
+    MIB_US_FRAMES        = 5'd8,
+    MIB_US_OCTETS_LO     = 5'd9,
+    MIB_US_OCTETS_HI     = 5'd10,
+    MIB_US_CRC8_DROP     = 5'd11,
+    MIB_US_LLID_DROP     = 5'd12,
+    MIB_US_FCS_DROP      = 5'd13,
+    MIB_US_CODE_DROP     = 5'd14,
+    MIB_US_FEC_MARKED    = 5'd15,
+    MIB_US_OVERFLOW_DROP = 5'd16,
+    MIB_MPCP_REPORT      = 5'd17,
+    MIB_MPCP_REG_REQ     = 5'd18,
+    MIB_MPCP_REG_ACK     = 5'd19,
+    MIB_MPCP_DROP        = 5'd20,
+    MIB_GRANTS           = 5'd21,
+    MIB_BURST_OK         = 5'd22,
+    MIB_BURST_MISSED     = 5'd23,
+    MIB_BURST_CUT        = 5'd24,
+    MIB_BURST_DEREG      = 5'd25
+  } mib_e;
+  localparam int MIB_N = 26;
+  localparam int MIB_WORDS = 32;  // words per link in the MIB window
+  localparam int FRAME_BYTES_W = 11;  // up to FRAME_MAX
+
+  // One event of one link: counter cnt grows by inc. A frame event
+  // (MIB_DS_FRAMES, MIB_US_FRAMES) also adds bytes to the octet counter, and
+  // marked counts the frame in MIB_US_FEC_MARKED as well.
+  typedef struct packed {
+    logic                     valid;
+    llid_t                    link;
+    mib_e                     cnt;
+    logic [2:0]               inc;
+    logic [FRAME_BYTES_W-1:0] bytes;
+    logic                     marked;
+  } link_evt_t;
+
+  // Lanes of the units' per-link event ports
+  localparam int DS_LANES = 2;
+  localparam int DS_LANE_INGRESS = 0;  // drops and errors at ingress
+  localparam int DS_LANE_SENT = 1;  // frames sent, with their bytes
+  localparam int US_LANES = 3;
+  localparam int US_LANE_CODE = 0;  // coding drops, several per cycle
+  localparam int US_LANE_OUTCOME = 1;  // check, MPCP and overflow outcomes
+  localparam int US_LANE_DELIVER = 2;  // frames taken by the client
+  localparam int SYNC_LANES = 3;
+  localparam int SYNC_LANE_DELIM = 0;  // burst accepted or of an inactive LLID
+  localparam int SYNC_LANE_MISSED = 1;
+  localparam int SYNC_LANE_CUT = 2;
+
+  // Host window into the per-link counters
+  typedef struct packed {
+    llid_t      link;
+    logic [4:0] cnt;   // word k, 0 to 31
+  } stats_host_t;
+
+  // STATS_CMD write and STATS_STATUS
+  typedef struct packed {
+    logic  clear_all;
+    logic  snapshot;
+    llid_t link;
+  } stats_cmd_t;
+
+  typedef struct packed {
+    llid_t snap_link;
+    logic  busy;
+  } stats_status_t;
+
   // Interrupt status bits
   localparam int IRQ_REG_DONE = 0;
   localparam int IRQ_DEREG = 1;

@@ -27,7 +27,8 @@ module bat_us_mac
     output report_wr_t o_rpt,
     input  logic       i_rpt_ready,
 
-    output evt_vec_t o_evt
+    output evt_vec_t                 o_evt,
+    output link_evt_t [US_LANES-1:0] o_link_evt
 );
 
   // RECEIVE
@@ -51,6 +52,8 @@ module bat_us_mac
   logic evt_fcs;
   logic evt_mpcp;
   logic evt_mpcp_drop;
+  link_evt_t link_code;
+  link_evt_t link_outcome;
 
   bat_us_mac_frame u_frame (
       .i_clk          (i_clk),
@@ -70,28 +73,34 @@ module bat_us_mac
       .o_evt_llid     (evt_llid),
       .o_evt_fcs      (evt_fcs),
       .o_evt_mpcp     (evt_mpcp),
-      .o_evt_mpcp_drop(evt_mpcp_drop)
+      .o_evt_mpcp_drop(evt_mpcp_drop),
+      .o_link_code    (link_code),
+      .o_link_outcome (link_outcome)
   );
 
   // OUTPUT BUFFER
   logic evt_overflow;
   logic evt_frame;
   logic evt_marked;
+  link_evt_t link_overflow;
+  link_evt_t link_deliver;
 
   bat_us_mac_buf u_buf (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_sweep_busy  (i_sweep_busy),
-      .i_pblk        (pblk),
-      .o_tdata       (o_tdata),
-      .o_tkeep       (o_tkeep),
-      .o_tlast       (o_tlast),
-      .o_tuser       (o_tuser),
-      .o_tvalid      (o_tvalid),
-      .i_tready      (i_tready),
-      .o_evt_overflow(evt_overflow),
-      .o_evt_frame   (evt_frame),
-      .o_evt_marked  (evt_marked)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sweep_busy   (i_sweep_busy),
+      .i_pblk         (pblk),
+      .o_tdata        (o_tdata),
+      .o_tkeep        (o_tkeep),
+      .o_tlast        (o_tlast),
+      .o_tuser        (o_tuser),
+      .o_tvalid       (o_tvalid),
+      .i_tready       (i_tready),
+      .o_evt_overflow (evt_overflow),
+      .o_evt_frame    (evt_frame),
+      .o_evt_marked   (evt_marked),
+      .o_link_overflow(link_overflow),
+      .o_link_deliver (link_deliver)
   );
 
   // EVENTS
@@ -107,5 +116,21 @@ module bat_us_mac
     o_evt[EV_US_MPCP] = evt_mpcp;
     o_evt[EV_US_MPCP_DROP] = evt_mpcp_drop;
   end
+
+  // An overflow comes three cycles after its frame ends, when no other
+  // outcome of a frame can be on the lane.
+  always_comb begin
+    o_link_evt                  = '0;
+    o_link_evt[US_LANE_CODE]    = link_code;
+    o_link_evt[US_LANE_OUTCOME] = link_overflow.valid ? link_overflow : link_outcome;
+    o_link_evt[US_LANE_DELIVER] = link_deliver;
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_outcome_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(link_overflow.valid && link_outcome.valid))
+  else $error("bat_us_mac: overflow and another outcome on one per-link lane");
+`endif
 
 endmodule

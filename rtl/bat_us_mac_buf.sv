@@ -18,7 +18,10 @@ module bat_us_mac_buf
 
     output logic o_evt_overflow,
     output logic o_evt_frame,
-    output logic o_evt_marked
+    output logic o_evt_marked,
+
+    output link_evt_t o_link_overflow,
+    output link_evt_t o_link_deliver
 );
 
   localparam int BEAT_BYTES = AXIS_KEEP_W;
@@ -41,6 +44,7 @@ module bat_us_mac_buf
     logic              last;
     logic              err;
     llid_t             link;
+    logic              disc;
   } beat_t;
 
   localparam int BEAT_W = $bits(beat_t);
@@ -81,6 +85,8 @@ module bat_us_mac_buf
   logic [ADDR_W-1:0] wr_addr;
   beat_t wr_beat;
   logic evt_overflow;
+  llid_t overflow_link;
+  logic overflow_disc;
 
   always_comb begin
     logic [5:0] client;
@@ -99,6 +105,8 @@ module bat_us_mac_buf
     wr_addr = wr_ptr_r[ADDR_W-1:0];
     wr_beat = '0;
     evt_overflow = 1'b0;
+    overflow_link = '0;
+    overflow_disc = 1'b0;
     client = '0;
     two = 1'b0;
 
@@ -137,16 +145,20 @@ module bat_us_mac_buf
             wr_beat.last = !two;
             wr_beat.err = i_pblk[s].err;
             wr_beat.link = i_pblk[s].link;
+            wr_beat.disc = i_pblk[s].disc;
             second = two;
             second_beat.data = acc[BEAT_BYTES+:BEAT_BYTES];
             second_beat.count_m1 = 4'(client - 6'(BEAT_BYTES) - 6'd1);
             second_beat.last = 1'b1;
             second_beat.err = i_pblk[s].err;
             second_beat.link = i_pblk[s].link;
+            second_beat.disc = i_pblk[s].disc;
             base = wr_ptr + ptr_t'(two ? 2 : 1);
             if (!two) commit = base;
           end else begin
-            evt_overflow = 1'b1;
+            evt_overflow  = 1'b1;
+            overflow_link = i_pblk[s].link;
+            overflow_disc = i_pblk[s].disc;
           end
         end
         wr_ptr = base;
@@ -165,6 +177,7 @@ module bat_us_mac_buf
         wr_beat.data = acc[BEAT_BYTES-1:0];
         wr_beat.count_m1 = 4'(BEAT_BYTES - 1);
         wr_beat.link = i_pblk[SLOTS-1].link;
+        wr_beat.disc = i_pblk[SLOTS-1].disc;
         wr_ptr = wr_ptr + 1'b1;
       end else begin
         overflow = 1'b1;
@@ -265,6 +278,38 @@ module bat_us_mac_buf
       o_evt_overflow <= evt_overflow;
       o_evt_frame    <= pop && skid_beat.last;
       o_evt_marked   <= pop && skid_beat.last && skid_beat.err;
+    end
+  end
+
+  // PER-LINK EVENTS
+  // A delivered frame carries its bytes from DA to FCS, counted beat by beat
+  // as the client takes them.
+  logic [FRAME_BYTES_W-1:0] taken_bytes_r;
+  logic [FRAME_BYTES_W-1:0] taken_bytes;
+
+  assign taken_bytes = taken_bytes_r + FRAME_BYTES_W'(skid_beat.count_m1) + FRAME_BYTES_W'(1);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      taken_bytes_r   <= '0;
+      o_link_overflow <= '0;
+      o_link_deliver  <= '0;
+    end else begin
+      if (pop) taken_bytes_r <= skid_beat.last ? '0 : taken_bytes;
+
+      o_link_overflow.valid  <= evt_overflow && !overflow_disc;
+      o_link_overflow.link   <= overflow_link;
+      o_link_overflow.cnt    <= MIB_US_OVERFLOW_DROP;
+      o_link_overflow.inc    <= 3'd1;
+      o_link_overflow.bytes  <= '0;
+      o_link_overflow.marked <= 1'b0;
+
+      o_link_deliver.valid  <= pop && skid_beat.last && !skid_beat.disc;
+      o_link_deliver.link   <= skid_beat.link;
+      o_link_deliver.cnt    <= MIB_US_FRAMES;
+      o_link_deliver.inc    <= 3'd1;
+      o_link_deliver.bytes  <= taken_bytes + FRAME_BYTES_W'(FCS_BYTES);
+      o_link_deliver.marked <= skid_beat.err;
     end
   end
 

@@ -27,7 +27,10 @@ module bat_us_mac_frame
     output logic o_evt_llid,
     output logic o_evt_fcs,
     output logic o_evt_mpcp,
-    output logic o_evt_mpcp_drop
+    output logic o_evt_mpcp_drop,
+
+    output link_evt_t o_link_code,
+    output link_evt_t o_link_outcome
 );
 
   localparam int LEN_W = 12;
@@ -173,6 +176,7 @@ module bat_us_mac_frame
       b = i_blk[s];
       stat[s+1] = stat[s];
       pblk[s].link = i_tag.llid;
+      pblk[s].disc = i_tag.disc;
 
       if (b.kill && stat[s+1].open) begin
         code_drops = code_drops + 1'b1;
@@ -394,6 +398,49 @@ module bat_us_mac_frame
     end
   end
 
+  // PER-LINK EVENTS
+  // Coding drops of one cycle belong to one burst and go out together. The
+  // other outcomes of a frame are one or two cycles apart, and frames that
+  // reach the checks are at least four cycles apart, so they share a lane.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_link_code    <= '0;
+      o_link_outcome <= '0;
+    end else begin
+      o_link_code.valid  <= code_drops != '0 && !i_tag.disc;
+      o_link_code.link   <= i_tag.llid;
+      o_link_code.cnt    <= MIB_US_CODE_DROP;
+      o_link_code.inc    <= code_drops;
+      o_link_code.bytes  <= '0;
+      o_link_code.marked <= 1'b0;
+
+      o_link_outcome.inc    <= 3'd1;
+      o_link_outcome.bytes  <= '0;
+      o_link_outcome.marked <= 1'b0;
+      if (offer_r) begin
+        o_link_outcome.valid <= !o_msg.disc;
+        o_link_outcome.link  <= o_msg.llid;
+        if (!taken) o_link_outcome.cnt <= MIB_MPCP_DROP;
+        else if (o_msg.kind == MSG_REPORT) o_link_outcome.cnt <= MIB_MPCP_REPORT;
+        else if (o_msg.kind == MSG_REG_REQ) o_link_outcome.cnt <= MIB_MPCP_REG_REQ;
+        else o_link_outcome.cnt <= MIB_MPCP_REG_ACK;
+      end else begin
+        o_link_outcome.valid <= !msg_disc_r && outcome != OUT_NONE && outcome != OUT_CLIENT
+            && !(outcome == OUT_MPCP && !i_sweep_busy);
+        o_link_outcome.link <= msg_llid_r;
+        case (outcome)
+          OUT_CRC8: o_link_outcome.cnt <= MIB_US_CRC8_DROP;
+          OUT_LLID: o_link_outcome.cnt <= MIB_US_LLID_DROP;
+          OUT_FCS:  o_link_outcome.cnt <= MIB_US_FCS_DROP;
+          OUT_MPCP_DROP: begin
+            o_link_outcome.cnt <= check_bad_r ? MIB_US_FEC_MARKED : MIB_MPCP_DROP;
+          end
+          default:  o_link_outcome.cnt <= MIB_MPCP_DROP;
+        endcase
+      end
+    end
+  end
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_code_owed_bounded :
@@ -404,6 +451,10 @@ module bat_us_mac_frame
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       offer_r |-> !(outcome == OUT_MPCP_DROP || outcome == OUT_MPCP))
   else $error("bat_us_mac_frame: MPCP frames closer than the offer");
+
+  a_outcome_lane_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) offer_r |-> outcome == OUT_NONE)
+  else $error("bat_us_mac_frame: two frame outcomes for the per-link lane in one cycle");
 
   a_delivered_checked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

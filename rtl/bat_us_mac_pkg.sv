@@ -30,6 +30,7 @@ package bat_us_mac_pkg;
     logic               deliver;  // it passed every check and goes to the client
     logic               err;      // deliver with TUSER error
     llid_t              link;
+    logic               disc;     // from a discovery window, so of no link
   } pblk_t;
 
 endpackage

@@ -24,9 +24,10 @@ module bat_us_sync
     output us_slot_t   [SLOTS-1:0] o_slot,
     output burst_tag_t             o_tag,
 
-    output logic     o_missed_valid,
-    output llid_t    o_missed_llid,
-    output evt_vec_t o_evt
+    output logic                       o_missed_valid,
+    output llid_t                      o_missed_llid,
+    output evt_vec_t                   o_evt,
+    output link_evt_t [SYNC_LANES-1:0] o_link_evt
 );
 
   // SIGNAL DETECT
@@ -73,6 +74,7 @@ module bat_us_sync
   logic evt_unexpected;
   logic evt_dereg;
   logic evt_sd_collision;
+  llid_t evt_llid;
 
   bat_us_sync_win u_win (
       .i_clk           (i_clk),
@@ -104,7 +106,8 @@ module bat_us_sync
       .o_evt_missed    (evt_missed),
       .o_evt_unexpected(evt_unexpected),
       .o_evt_dereg     (evt_dereg),
-      .o_evt_collision (evt_sd_collision)
+      .o_evt_collision (evt_sd_collision),
+      .o_evt_llid      (evt_llid)
   );
 
   // ALIGNMENT
@@ -147,6 +150,50 @@ module bat_us_sync
     o_evt[EV_BURST_CUT] = evt_cut;
     o_evt[EV_BURST_DEREG] = evt_dereg;
     o_evt[EV_COLLISION] = evt_overlap || evt_sd_collision || collision_held_r;
+  end
+
+  // PER-LINK EVENTS
+  // A cut ends the newest burst, or the one before it when the newest has
+  // just started. The aligner sees a start one cycle after it is made and
+  // counts the cut one cycle after that.
+  typedef struct packed {
+    llid_t llid;
+    logic  disc;
+  } burst_link_t;
+
+  burst_link_t last_burst_r;
+  burst_link_t prev_burst_r;
+  logic start_d1_r;
+  burst_link_t cut_burst_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_burst_r <= '0;
+      prev_burst_r <= '0;
+      start_d1_r   <= 1'b0;
+      cut_burst_r  <= '0;
+    end else begin
+      if (start) begin
+        last_burst_r <= '{llid: start_tag.llid, disc: start_tag.disc};
+        prev_burst_r <= last_burst_r;
+      end
+      start_d1_r  <= start;
+      cut_burst_r <= start_d1_r ? prev_burst_r : last_burst_r;
+    end
+  end
+
+  always_comb begin
+    o_link_evt = '0;
+    for (int lane = 0; lane < SYNC_LANES; lane++) o_link_evt[lane].inc = 3'd1;
+    o_link_evt[SYNC_LANE_DELIM].valid = (evt_ok && !start_tag.disc) || evt_dereg;
+    o_link_evt[SYNC_LANE_DELIM].link = evt_llid;
+    o_link_evt[SYNC_LANE_DELIM].cnt = evt_ok ? MIB_BURST_OK : MIB_BURST_DEREG;
+    o_link_evt[SYNC_LANE_MISSED].valid = o_missed_valid;
+    o_link_evt[SYNC_LANE_MISSED].link = o_missed_llid;
+    o_link_evt[SYNC_LANE_MISSED].cnt = MIB_BURST_MISSED;
+    o_link_evt[SYNC_LANE_CUT].valid = evt_cut && !cut_burst_r.disc;
+    o_link_evt[SYNC_LANE_CUT].link = cut_burst_r.llid;
+    o_link_evt[SYNC_LANE_CUT].cnt = MIB_BURST_CUT;
   end
 
   // ASSERTIONS

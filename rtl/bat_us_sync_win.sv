@@ -43,7 +43,8 @@ module bat_us_sync_win
     output logic o_evt_missed,
     output logic o_evt_unexpected,
     output logic o_evt_dereg,
-    output logic o_evt_collision
+    output logic o_evt_collision,
+    output llid_t o_evt_llid  // window of o_evt_ok or o_evt_dereg
 );
 
   // The head is taken into the local queue this long before its earliest
@@ -156,11 +157,13 @@ module bat_us_sync_win
       o_evt_ok         <= 1'b0;
       o_evt_unexpected <= 1'b0;
       o_evt_dereg      <= 1'b0;
+      o_evt_llid       <= '0;
     end else begin
       o_start          <= accept;
       o_evt_ok         <= accept;
       o_evt_unexpected <= hit && (match == '0 || (!dereg && refused));
       o_evt_dereg      <= hit && match != '0 && dereg;
+      o_evt_llid       <= matched.llid;
       if (accept) begin
         o_start_shift <= i_shift;
         o_start_id <= matched.id;
