@@ -68,6 +68,20 @@ module bat_olt
   logic [31:0] sym_count;
   logic fec_fatal;
 
+  // PER-LINK EVENTS AND STATISTICS HOST
+  link_evt_t [DS_LANES-1:0] link_ds;
+  link_evt_t [US_LANES-1:0] link_us;
+  link_evt_t [SYNC_LANES-1:0] link_sync;
+  link_evt_t link_grant;
+  logic stats_cmd_valid;
+  stats_cmd_t stats_cmd;
+  stats_status_t stats_status;
+  logic [MIB_N-1:0][31:0] stats_snap;
+  logic stats_host_valid;
+  stats_host_t stats_host;
+  logic stats_host_ack;
+  logic [31:0] stats_host_rdata;
+
   // LLID STATE
   logic [LLID_N-1:0] llid_registered;
   logic [LLID_N-1:0] llid_active;
@@ -176,7 +190,8 @@ module bat_olt
       .o_gate_done      (gate_done),
       .o_xgmii          (ds_xgmii),
       .o_side           (ds_side),
-      .o_evt            (evt_ds_mac)
+      .o_evt            (evt_ds_mac),
+      .o_link_evt       (link_ds)
   );
 
   bat_ds_pcs u_ds_pcs (
@@ -209,7 +224,8 @@ module bat_olt
       .o_tag         (sync_tag),
       .o_missed_valid(missed_valid),
       .o_missed_llid (missed_llid),
-      .o_evt         (evt_us_sync)
+      .o_evt         (evt_us_sync),
+      .o_link_evt    (link_sync)
   );
 
   bat_us_fec u_us_fec (
@@ -241,7 +257,8 @@ module bat_olt
       .o_rpt_valid (rpt_valid),
       .o_rpt       (rpt),
       .i_rpt_ready (rpt_ready),
-      .o_evt       (evt_us_mac)
+      .o_evt       (evt_us_mac),
+      .o_link_evt  (link_us)
   );
 
   // CONTROL PLANE
@@ -318,7 +335,8 @@ module bat_olt
       .i_hwin           (grant_host),
       .o_hwin_ack       (grant_host_ack),
       .o_hwin_rdata     (grant_host_rdata),
-      .o_evt            (evt_grant)
+      .o_evt            (evt_grant),
+      .o_link_evt       (link_grant)
   );
 
   // Allocation engine
@@ -329,7 +347,9 @@ module bat_olt
     assign dba_req       = '0;
   end
 
-  bat_regs u_regs (
+  bat_regs #(
+      .STATS_EN(STATS_EN)
+  ) u_regs (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_presetn         (i_presetn),
@@ -375,6 +395,14 @@ module bat_olt
       .o_cnt_clear       (cnt_clear),
       .i_counts          (counts),
       .i_sym_count       (sym_count),
+      .o_stats_cmd_valid (stats_cmd_valid),
+      .o_stats_cmd       (stats_cmd),
+      .i_stats_status    (stats_status),
+      .i_stats_snap      (stats_snap),
+      .o_stats_host_valid(stats_host_valid),
+      .o_stats_host      (stats_host),
+      .i_stats_host_ack  (stats_host_ack),
+      .i_stats_host_rdata(stats_host_rdata),
       .o_evt             (evt_regs)
   );
 
@@ -383,7 +411,29 @@ module bat_olt
       | evt_grant | evt_regs;
 
   if (STATS_EN) begin : g_stats
-    $error("bat_stats is not part of this release; build with STATS_EN = 0");
+    bat_stats u_stats (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_sweep_busy(sweep_busy),
+        .i_sweep_addr(sweep_addr),
+        .i_evt       (evt_all),
+        .i_sym_corr  (fec_sym_corr),
+        .i_cnt_clear (cnt_clear),
+        .o_counts    (counts),
+        .o_sym_count (sym_count),
+        .i_ds_link   (link_ds),
+        .i_us_link   (link_us),
+        .i_sync_link (link_sync),
+        .i_grant_link(link_grant),
+        .i_cmd_valid (stats_cmd_valid),
+        .i_cmd       (stats_cmd),
+        .o_status    (stats_status),
+        .o_snap      (stats_snap),
+        .i_host_valid(stats_host_valid),
+        .i_host      (stats_host),
+        .o_host_ack  (stats_host_ack),
+        .o_host_rdata(stats_host_rdata)
+    );
   end else begin : g_stats_port
     bat_stats_port u_stats_port (
         .i_clk      (i_clk),
@@ -394,6 +444,12 @@ module bat_olt
         .o_counts   (counts),
         .o_sym_count(sym_count)
     );
+
+    // The per-link events have no counter and the statistics host reads zero
+    assign stats_status     = '0;
+    assign stats_snap       = '0;
+    assign stats_host_ack   = 1'b0;
+    assign stats_host_rdata = '0;
   end
 
 endmodule

@@ -2,7 +2,9 @@
 module bat_regs
   import bat_pkg::*;
   import bat_regs_pkg::*;
-(
+#(
+    parameter bit STATS_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_presetn,
@@ -67,6 +69,16 @@ module bat_regs
     input  logic [EV_N-1:0][31:0] i_counts,
     input  logic [    31:0]       i_sym_count,
 
+    // Per-link counters
+    output logic                            o_stats_cmd_valid,
+    output stats_cmd_t                      o_stats_cmd,
+    input  stats_status_t                   i_stats_status,
+    input  logic          [MIB_N-1:0][31:0] i_stats_snap,
+    output logic                            o_stats_host_valid,
+    output stats_host_t                     o_stats_host,
+    input  logic                            i_stats_host_ack,
+    input  logic          [     31:0]       i_stats_host_rdata,
+
     output evt_vec_t o_evt
 );
 
@@ -97,12 +109,17 @@ module bat_regs
   localparam logic [15:0] A_HGRANT = 16'h0070;
   localparam logic [15:0] A_HGRANT_STATUS = 16'h0074;
   localparam logic [15:0] A_DEREG = 16'h0078;
+  localparam logic [15:0] A_STATS_CMD = 16'h0094;
+  localparam logic [15:0] A_STATS_STATUS = 16'h0098;
   localparam logic [15:0] A_COUNT = 16'h0100;  // 32 words
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
   localparam logic [15:0] A_REGISTERED = 16'h0200;  // 8 words
   localparam logic [15:0] A_ACTIVE = 16'h0220;  // 8 words
+  localparam logic [15:0] A_SNAP = 16'h0300;  // 32 words
   localparam logic [15:0] A_WINDOWS = 16'h1000;  // 1 KiB per table
   localparam int WINDOW_N = 7;
+  localparam logic [15:0] A_MIB = 16'h4000;  // 128 bytes per link
+  localparam logic [15:0] A_MIB_END = 16'hC000;
 
   localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
   localparam logic [3:0] BD_TOL_LIMIT = 4'(BD_TOL_MAX);
@@ -112,7 +129,8 @@ module bat_regs
     WR_RW,
     WR_W1C,
     WR_HGRANT,
-    WR_DEREG
+    WR_DEREG,
+    WR_STATS_CMD
   } wr_kind_e;
 
   // DECODE
@@ -120,6 +138,7 @@ module bat_regs
   logic complete;
   logic [15:0] addr;
   logic dec_window;
+  logic dec_mib;
   logic [2:0] win_num;
   win_target_e win_target;
   logic [1:0] win_sel;
@@ -151,6 +170,7 @@ module bat_regs
   logic [1:0] win_start_sel;
   llid_t win_start_llid;
   logic [31:0] win_start_wdata;
+  logic [4:0] win_start_cnt;
   logic win_busy;
   logic win_done;
   logic [31:0] win_rdata;
@@ -172,6 +192,9 @@ module bat_regs
   logic hgrant_overflow_r;
   logic dereg_valid_r;
   llid_t dereg_llid_r;
+  logic stats_cmd_valid_r;
+  stats_cmd_t stats_cmd_r;
+  logic stats_busy;
 
   assign addr = {i_paddr[15:2], 2'b00};
   assign setup = i_presetn && i_psel && !i_penable;
@@ -180,7 +203,9 @@ module bat_regs
   // RAM windows: 0x1000 LLID_CFG, 0x1400 LLID_REPORT, 0x1800 RTT,
   // 0x1C00 ONU_MAC_LO, 0x2000 ONU_MAC_HI, 0x2400 LAST_SEEN, 0x2800 LLID_STATE
   assign win_num = 3'(addr[15:10] - A_WINDOWS[15:10]);
-  assign dec_window = addr >= A_WINDOWS && addr < A_WINDOWS + 16'(WINDOW_N * 1024);
+  assign dec_mib = addr >= A_MIB && addr < A_MIB_END;
+  assign dec_window = (addr >= A_WINDOWS && addr < A_WINDOWS + 16'(WINDOW_N * 1024))
+      || (STATS_EN && dec_mib);
 
   always_comb begin
     win_target    = WIN_DISC;
@@ -202,6 +227,11 @@ module bat_regs
       end
       default: ;
     endcase
+    if (dec_mib) begin
+      win_target    = WIN_STATS;
+      win_sel       = 2'd0;
+      win_read_only = 1'b1;
+    end
   end
 
   // FLOP REGISTER READ DECODE
@@ -216,6 +246,11 @@ module bat_regs
       dec_rdata = i_llid_registered[32*addr[4:2]+:32];
     end else if (addr >= A_ACTIVE && addr < A_ACTIVE + 16'h20) begin
       dec_rdata = i_llid_active[32*addr[4:2]+:32];
+    end else if (addr >= A_SNAP && addr < A_SNAP + 16'(MIB_WORDS * 4)) begin
+      dec_rdata = (STATS_EN && 32'(addr[6:2]) < MIB_N) ? i_stats_snap[addr[6:2]] : '0;
+    end else if (dec_mib) begin
+      // Without the statistics unit the MIB window reads zero
+      dec_rdata = '0;
     end else begin
       case (addr)
         A_ID:            dec_rdata = ID_VALUE;
@@ -247,6 +282,13 @@ module bat_regs
           dec_read_only = 1'b0;
           dec_wr_kind   = WR_DEREG;
         end
+        A_STATS_CMD: begin
+          dec_read_only = !STATS_EN;
+          dec_wr_kind   = STATS_EN ? WR_STATS_CMD : WR_NONE;
+        end
+        A_STATS_STATUS: begin
+          dec_rdata = STATS_EN ? {16'd0, i_stats_status.snap_link, 7'd0, stats_busy} : '0;
+        end
         default: begin
           dec_rdata     = cfg_word(addr);
           dec_known     = cfg_known(addr);
@@ -267,7 +309,8 @@ module bat_regs
       dec_err = i_sweep_busy || (i_pwrite && win_read_only);
     end else begin
       dec_err = !dec_known || (i_pwrite && dec_read_only)
-          || (i_pwrite && dec_wr_kind == WR_DEREG && dereg_valid_r && !i_hdereg_ready);
+          || (i_pwrite && dec_wr_kind == WR_DEREG && dereg_valid_r && !i_hdereg_ready)
+          || (i_pwrite && dec_wr_kind == WR_STATS_CMD && stats_busy);
     end
   end
 
@@ -284,14 +327,16 @@ module bat_regs
       win_start_target = acc_win_target_r;
       win_start_write  = acc_write_r;
       win_start_sel    = acc_win_sel_r;
-      win_start_llid   = acc_addr_r[9:2];
+      win_start_llid   = window_llid(acc_win_target_r, acc_addr_r[14:2]);
       win_start_wdata  = acc_wdata_r;
+      win_start_cnt    = acc_addr_r[6:2];
     end else begin
       win_start_target = win_target;
       win_start_write  = i_pwrite;
       win_start_sel    = win_sel;
-      win_start_llid   = addr[9:2];
+      win_start_llid   = window_llid(win_target, addr[14:2]);
       win_start_wdata  = i_pwdata;
+      win_start_cnt    = addr[6:2];
     end
   end
 
@@ -360,6 +405,7 @@ module bat_regs
       .i_sel             (win_start_sel),
       .i_llid            (win_start_llid),
       .i_wdata           (win_start_wdata),
+      .i_cnt             (win_start_cnt),
       .o_busy            (win_busy),
       .o_done            (win_done),
       .o_rdata           (win_rdata),
@@ -373,7 +419,11 @@ module bat_regs
       .o_grant_host_valid(o_grant_host_valid),
       .o_grant_host      (o_grant_host),
       .i_grant_host_ack  (i_grant_host_ack),
-      .i_grant_host_rdata(i_grant_host_rdata)
+      .i_grant_host_rdata(i_grant_host_rdata),
+      .o_stats_host_valid(o_stats_host_valid),
+      .o_stats_host      (o_stats_host),
+      .i_stats_host_ack  (i_stats_host_ack),
+      .i_stats_host_rdata(i_stats_host_rdata)
   );
 
   // REGISTER WRITES
@@ -526,6 +576,35 @@ module bat_regs
   assign o_hdereg_valid = dereg_valid_r;
   assign o_hdereg_llid  = dereg_llid_r;
 
+  // STATISTICS COMMAND
+  // The command reaches the unit a cycle after the write, so BUSY shows it
+  // from the next access on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_cmd_valid_r <= 1'b0;
+      stats_cmd_r       <= '0;
+    end else begin
+      stats_cmd_valid_r <= wr_fire && acc_wr_kind_r == WR_STATS_CMD;
+      if (wr_fire && acc_wr_kind_r == WR_STATS_CMD) begin
+        stats_cmd_r <= '{
+            clear_all: acc_wdata_r[9],
+            snapshot: acc_wdata_r[8],
+            link: acc_wdata_r[LLID_W-1:0]
+        };
+      end
+    end
+  end
+
+  assign stats_busy = STATS_EN && (i_stats_status.busy || stats_cmd_valid_r);
+  assign o_stats_cmd_valid = stats_cmd_valid_r;
+  assign o_stats_cmd = stats_cmd_r;
+
+  // Link of a window address: one word per link in the 1 KiB tables, 128
+  // bytes per link in the MIB window
+  function automatic llid_t window_llid(input win_target_e target, input logic [14:2] a);
+    return target == WIN_STATS ? a[14:7] : a[9:2];
+  endfunction
+
   // CONFIGURATION WORDS
   function automatic logic cfg_known(input logic [15:0] a);
     case (a)
@@ -614,6 +693,11 @@ module bat_regs
   a_hgrant_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hgrant_push |-> hgrant_fifo_ready)
   else $error("bat_regs: push into a full host grant FIFO");
+
+  a_stats_cmd_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stats_cmd_valid |-> !i_stats_status.busy)
+  else $error("bat_regs: statistics command while one is in progress");
 
   a_dereg_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

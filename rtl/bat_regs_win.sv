@@ -15,6 +15,7 @@ module bat_regs_win
     input  logic        [ 1:0] i_sel,
     input  llid_t              i_llid,
     input  logic        [31:0] i_wdata,
+    input  logic        [ 4:0] i_cnt,     // MIB word
     output logic               o_busy,
     output logic               o_done,
     output logic        [31:0] o_rdata,
@@ -32,13 +33,20 @@ module bat_regs_win
     output logic             o_grant_host_valid,
     output host_req_t        o_grant_host,
     input  logic             i_grant_host_ack,
-    input  logic      [31:0] i_grant_host_rdata
+    input  logic      [31:0] i_grant_host_rdata,
+
+    // Window into the statistics unit
+    output logic               o_stats_host_valid,
+    output stats_host_t        o_stats_host,
+    input  logic               i_stats_host_ack,
+    input  logic        [31:0] i_stats_host_rdata
 );
 
   logic busy_r;
   win_target_e target_r;
   logic issued_r;
   host_req_t req_r;
+  logic [4:0] cnt_r;
   logic own_target;
   logic own_issue;
   logic own_done;
@@ -70,7 +78,7 @@ module bat_regs_win
   assign own_issue = busy_r && own_target && !issued_r;
   assign own_done = busy_r && own_target && issued_r;
   assign remote_done = busy_r && ((target_r == WIN_DISC && i_disc_host_ack)
-      || (target_r == WIN_GRANT && i_grant_host_ack));
+      || (target_r == WIN_GRANT && i_grant_host_ack) || (target_r == WIN_STATS && i_stats_host_ack));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -78,6 +86,7 @@ module bat_regs_win
       issued_r <= 1'b0;
       target_r <= WIN_CFG;
       req_r    <= '0;
+      cnt_r    <= '0;
     end else if (i_start) begin
       busy_r      <= 1'b1;
       issued_r    <= 1'b0;
@@ -86,6 +95,7 @@ module bat_regs_win
       req_r.sel   <= i_sel;
       req_r.llid  <= i_llid;
       req_r.wdata <= i_wdata;
+      cnt_r       <= i_cnt;
     end else if (o_done) begin
       busy_r   <= 1'b0;
       issued_r <= 1'b0;
@@ -103,6 +113,7 @@ module bat_regs_win
       WIN_REPORT: o_rdata = report_rdata;
       WIN_DISC:   o_rdata = i_disc_host_rdata;
       WIN_GRANT:  o_rdata = i_grant_host_rdata;
+      WIN_STATS:  o_rdata = i_stats_host_rdata;
       default:    o_rdata = i_grant_host_rdata;
     endcase
   end
@@ -112,6 +123,8 @@ module bat_regs_win
   assign o_disc_host = req_r;
   assign o_grant_host_valid = busy_r && target_r == WIN_GRANT;
   assign o_grant_host = req_r;
+  assign o_stats_host_valid = busy_r && target_r == WIN_STATS;
+  assign o_stats_host = '{link: req_r.llid, cnt: cnt_r};
 
   // LLID CONFIG TABLE
   // Bit 15 is not a field, so it is never stored and reads zero
@@ -224,7 +237,8 @@ module bat_regs_win
 
   a_ack_only_when_asked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_disc_host_ack |-> o_disc_host_valid) and (i_grant_host_ack |-> o_grant_host_valid))
+      (i_disc_host_ack |-> o_disc_host_valid) and (i_grant_host_ack |-> o_grant_host_valid)
+      and (i_stats_host_ack |-> o_stats_host_valid))
   else $error("bat_regs_win: host window answer with no request");
 `endif
 

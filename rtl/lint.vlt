@@ -5,5 +5,14 @@
 lint_off -rule UNUSEDPARAM -file "*/bat_pkg.sv"
 lint_off -rule UNUSEDSIGNAL -file "*/bat_pkg.sv"
 
+// The counter placement is one table, and each function reads the fields it needs.
+lint_off -rule UNUSEDSIGNAL -file "*/bat_stats_pkg.sv"
+
 // Without the allocator nothing takes bat_grant's allocator ready.
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*dba_req_ready*"
+
+// Without the statistics unit nothing takes the per-link events, the
+// statistics command or the MIB window requests.
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*link_*"
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*stats_cmd*"
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*stats_host*"

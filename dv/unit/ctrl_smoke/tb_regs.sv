@@ -79,6 +79,10 @@ module tb_regs;
   logic cnt_clear;
   logic [EV_N-1:0][31:0] counts;
   logic [31:0] sym_count;
+  logic stats_cmd_valid;
+  stats_cmd_t stats_cmd;
+  logic stats_host_valid;
+  stats_host_t stats_host;
 
   bat_regs u_dut (
       .i_clk             (clk),
@@ -126,6 +130,14 @@ module tb_regs;
       .o_cnt_clear       (cnt_clear),
       .i_counts          (counts),
       .i_sym_count       (sym_count),
+      .o_stats_cmd_valid (stats_cmd_valid),
+      .o_stats_cmd       (stats_cmd),
+      .i_stats_status    ('0),
+      .i_stats_snap      ('0),
+      .o_stats_host_valid(stats_host_valid),
+      .o_stats_host      (stats_host),
+      .i_stats_host_ack  (1'b0),
+      .i_stats_host_rdata('0),
       .o_evt             (evt_out)
   );
 
