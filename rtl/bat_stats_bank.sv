@@ -64,7 +64,7 @@ module bat_stats_bank
   // STAGE 0
   // A read of the address being written would race the write, and the
   // forwarding path covers it, so the read is left out.
-  assign rd_en = i_op_valid && !(wr_en && wr_addr == i_op.link);
+  assign rd_en = i_rst_n && i_op_valid && !(wr_en && wr_addr == i_op.link);
 
   bat_ram_2p #(
       .DEPTH(LLID_N),
@@ -179,7 +179,11 @@ module bat_stats_bank
 
   // STAGE 3
   always_comb begin
-    if (i_sweep_busy) begin
+    if (!i_rst_n) begin
+      wr_en   = 1'b0;
+      wr_addr = i_sweep_addr;
+      wr_word = '0;
+    end else if (i_sweep_busy) begin
       wr_en   = 1'b1;
       wr_addr = i_sweep_addr;
       wr_word = '0;
