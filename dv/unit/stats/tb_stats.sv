@@ -281,6 +281,48 @@ module tb_stats;
     if (e.marked) record(int'(e.link), MIB_US_FEC_MARKED, 1, fast, at);
   endtask
 
+  // PORT COUNTERS
+  // Checked every cycle against their own model, clears included
+  logic [31:0] port_model[EV_N];
+  logic [31:0] sym_model;
+
+  task automatic drive_port();
+    evt = '0;
+    if (traffic_on) begin
+      for (int n = 0; n < EV_N; n++) evt[n] = rnd() % 100 < 20;
+    end
+    sym_corr  = evt[EV_FEC_CW_CORR] ? 5'(1 + rnd() % RS_T) : '0;
+    cnt_clear = traffic_on && rnd() % 500 == 0;
+  endtask
+
+  task automatic model_port();
+    for (int n = 0; n < EV_N; n++) begin
+      if (!rst_n) port_model[n] = '0;
+      else if (cnt_clear) port_model[n] = 32'(evt[n]);
+      else if (evt[n]) port_model[n] = port_model[n] + 1;
+    end
+    if (!rst_n) sym_model = '0;
+    else if (cnt_clear) sym_model = evt[EV_FEC_CW_CORR] ? 32'(sym_corr) : '0;
+    else if (evt[EV_FEC_CW_CORR]) sym_model = sym_model + 32'(sym_corr);
+  endtask
+
+  always begin
+    @(posedge clk);
+    model_port();
+    #1;
+    for (int n = 0; n < EV_N; n++) begin
+      if (counts[n] !== port_model[n]) begin
+        errors++;
+        $display("ERROR tb_stats: port counter %0d is %0d, expected %0d", n, counts[n], port_model[n]);
+      end
+    end
+    if (sym_count !== sym_model) begin
+      errors++;
+      $display("ERROR tb_stats: corrected symbols %0d, expected %0d", sym_count, sym_model);
+    end
+    drive_port();
+  end
+
   // Events of a cycle in reset or in the sweep are not counted
   always begin
     @(posedge clk);
