@@ -999,18 +999,47 @@ at the line rate). Counters ``k`` of 26 to 31 read zero.
      - BURST_DEREG
      - bursts discarded because the LLID was not active
 
-Every event is counted, whatever the traffic, in the cycle range that
-``bat_stats`` states, and a read of ``MIB`` returns a count that includes
-every event up to 16 cycles before its setup cycle. ``STATS_CMD`` with
-SNAPSHOT copies the 26 counters of one link to ``SNAP`` and zeroes them in
-one step, so an event of that link is counted either in the snapshot or in
-the counter afterwards, never in both or neither. CLEAR_ALL zeroes every
-link's counters over 256 cycles, and an event that meets the clear of its
-link lands after it. A command written while ``STATS_STATUS.BUSY`` is set
-completes with PSLVERR and is dropped. ``CTRL.CNT_CLEAR`` clears the port
-counters only. Without ``bat_stats`` the ``MIB``, ``SNAP``, ``STATS_CMD`` and
-``STATS_STATUS`` addresses read zero, and a write to ``STATS_CMD`` completes
-with PSLVERR.
+Every event is counted, whatever the traffic. An event is counted in the
+cycle of its port counter event, with these exceptions: a downstream frame
+is counted in ``DS_FRAMES`` and ``DS_OCTETS`` two cycles before its last
+block leaves the MAC, which is 12 cycles before that block is at
+``o_pma_tx_data``, a window in ``GRANTS`` when it is placed, and a coding
+drop in ``US_CODE_DROP`` up to 5 cycles before its port counter event when
+several frames end on coding errors at once. Events in a cycle of
+``i_rst_n`` or of the sweep are not counted.
+
+The octet counters count bytes from DA to FCS: a padded frame counts its
+padded length, and a downstream frame ended with an error block counts the
+whole 16-byte beats sent before that block and no FCS. ``DS_RESET_DISCARD``
+belongs to the link in TUSER of the first discarded beat, and an error
+inside a downstream frame to the link of its first beat. A frame delivered
+with TUSER error counts in ``US_FRAMES`` and ``US_FEC_MARKED``. An MPCP
+frame with a decoder mark counts in ``US_FEC_MARKED`` and not in
+``MPCP_DROP``.
+
+A read of ``MIB`` returns a count that includes every event counted up to
+16 cycles before its setup cycle and none counted after it. The two words of
+an octet counter are read separately, so a carry between the reads shows; a
+snapshot gives all 48 bits at once.
+
+``STATS_CMD`` with SNAPSHOT copies the 26 counters of one link to ``SNAP``
+and zeroes them, so an event of that link is counted either in the snapshot
+or in the counter afterwards, never in both or neither. ``SNAP`` holds the
+snapshot once ``STATS_STATUS.BUSY`` is clear, at most 14 cycles after the
+write completes, and reads partial values before that. ``STATS_STATUS``
+names the link from the cycle after the write. CLEAR_ALL zeroes every
+link's counters over 256 cycles, link ``n`` in cycle ``w + 2 + n`` where
+``w`` is the cycle in which the write completes, and BUSY is set from
+cycle ``w + 1`` to ``w + 257``. An event of link ``n`` counted in cycle
+``w + n`` or later lands after the clear, one counted in cycle ``w + n - 8``
+or earlier is cleared, and one between may land on either side. With both
+bits set only CLEAR_ALL runs, and with neither the write has no effect.
+``STATS_CMD`` takes the whole word whatever PSTRB is, and a read of it
+returns zero. A command written while ``STATS_STATUS.BUSY`` is set completes
+with PSLVERR and is dropped. ``CTRL.CNT_CLEAR`` clears the port counters
+only. Without ``bat_stats`` the ``MIB``, ``SNAP``, ``STATS_CMD`` and
+``STATS_STATUS`` addresses read zero with no wait state, and a write to
+``STATS_CMD`` completes with PSLVERR.
 
 Without the allocator, ``DBA_CYCLE`` and ``DBA_POLL`` hold what is written,
 and ``DBA_STATUS``, ``DBA_PASSES`` and ``DBA_RPT_DROP`` read zero.

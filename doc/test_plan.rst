@@ -312,6 +312,39 @@ means that the test is not the main cover for any finding.
        cycle.
      - \-
      - \-
+   * - ``stats_rate``
+     - ``bat_stats`` with every lane at its worst-case rate and random links,
+       MIB reads back to back checked between the events before and after
+       them, the answer time, the port counters every cycle, and every
+       counter of every link exact once traffic stops. The testbench keeps
+       each event with its cycle in an associative array.
+     - no event lost, MIB read bound, queue depths
+     - \-
+   * - ``stats_repeat``
+     - As ``stats_rate`` with two links, so one link repeats on consecutive
+       cycles on every lane and across the fast RAMs.
+     - forwarding
+     - \-
+   * - ``stats_snapshot``
+     - Snapshots back to back on links under full traffic, each checked
+       between the events before and after it. At the end each link's
+       snapshots and its counters add up to its events exactly.
+     - snapshot meeting events
+     - \-
+   * - ``stats_clear``
+     - CLEAR_ALL under full traffic, twice, with the events near each
+       link's clear allowed on either side and all others exact.
+     - clear meeting events
+     - \-
+   * - ``stats_reset``
+     - ``i_rst_n`` during a snapshot and during CLEAR_ALL with traffic
+       running through the sweep. No count from before the reset is read.
+     - reset in mid-traffic
+     - \-
+   * - ``stats_rate_rinit``
+     - As ``stats_rate`` from random initial state.
+     - nothing relies on initial values
+     - \-
 
 The upstream efficiency target and findings R2, R4, S3 and S4 belong to the
 allocator, which is not in this release, so no test covers them yet.

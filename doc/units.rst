@@ -346,7 +346,9 @@ bat_regs implements the register map of the interface specification. It owns
 the configuration (``o_cfg``), the LLID_CFG and LLID_REPORT RAMs, the host grant
 FIFO, the interrupt and the APB slave. RAM windows of other units go out on
 ``o_disc_host`` (``sel`` 0 ONU_MAC_LO, 1 ONU_MAC_HI, 2 LAST_SEEN, 3
-LLID_STATE) and ``o_grant_host`` (``sel`` 0 RTT). Interrupt status bits are set
+LLID_STATE), ``o_grant_host`` (``sel`` 0 RTT) and, with ``STATS_EN``,
+``o_stats_host`` (link and word of the MIB window). ``STATS_CMD`` leaves as a
+one-cycle ``o_stats_cmd_valid`` in the cycle after its write completes. Interrupt status bits are set
 by the matching events of ``i_evt`` and by ``i_fatal``. REPORTs from
 ``bat_us_mac`` wait in an 8-deep FIFO and are written to LLID_REPORT in cycles
 the host does not use.
@@ -357,12 +359,214 @@ bat_stats
 
 With ``STATS_EN = 1`` the top instantiates ``bat_stats`` in place of
 ``bat_stats_port``, which it contains. The units that see a per-link event
-report it on a per-LLID event port of their own, with the link index and,
-for frames, the byte count. ``bat_stats`` counts them in RAM by
-read-modify-write, with forwarding for back-to-back events on one link, and
-answers the host's ``MIB`` window, ``STATS_CMD`` and ``SNAP`` reads through
-``bat_regs``. The event ports, the worst-case event rate, the queue depths
-and the RAM layout are given here with the unit.
+report it on a port of their own (``o_link_evt``, ``link_evt_t`` lanes), and
+``bat_stats`` counts it in RAM by read-modify-write. It also answers the
+``MIB`` window, takes ``STATS_CMD`` and drives ``SNAP`` and ``STATS_STATUS``
+through ``bat_regs``.
+
+Event ports
+~~~~~~~~~~~
+
+An event names its link, one counter ``cnt`` and the amount ``inc``. A frame
+event (``DS_FRAMES``, ``US_FRAMES``) also carries the frame's bytes for the
+octet counter, and ``marked`` counts a delivered frame in ``US_FEC_MARKED``
+as well. Events of a discovery window or of a broadcast frame are not sent.
+Each lane carries at most one event a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - lane
+     - counters
+     - pulse
+   * - ``bat_ds_mac`` 0, ingress
+     - ``DS_UNREG_DROP`` to ``DS_RESET_DISCARD``
+     - with the port event. An error inside a frame belongs to the link of
+       its first beat, a reset discard to the link in TUSER of the first
+       discarded beat.
+   * - ``bat_ds_mac`` 1, sent
+     - ``DS_FRAMES``, ``DS_OCTETS``
+     - one cycle after the frame's last beat or error block is scheduled,
+       two cycles before that block leaves on ``o_xgmii``
+   * - ``bat_us_mac`` 0, coding
+     - ``US_CODE_DROP``, 1 to 4 at once
+     - one cycle after the frames end in the receive stage. The port event
+       of each drop comes in the same cycle or, when several queue, later.
+   * - ``bat_us_mac`` 1, outcome
+     - ``US_CRC8_DROP``, ``US_LLID_DROP``, ``US_FCS_DROP``,
+       ``US_FEC_MARKED`` (MPCP frame with a decoder mark), ``US_OVERFLOW_DROP``,
+       ``MPCP_REPORT``, ``MPCP_REG_REQ``, ``MPCP_REG_ACK``, ``MPCP_DROP``
+     - with the port event
+   * - ``bat_us_mac`` 2, delivered
+     - ``US_FRAMES``, ``US_OCTETS``, ``US_FEC_MARKED``
+     - with ``EV_US_FRAME``
+   * - ``bat_us_sync`` 0, 1, 2
+     - ``BURST_OK`` or ``BURST_DEREG``, ``BURST_MISSED``, ``BURST_CUT``
+     - with the port event
+   * - ``bat_grant``
+     - ``GRANTS``
+     - one cycle after a unicast window is appended to the expected-arrival
+       list
+
+Check, MPCP and overflow outcomes of one frame come two or three cycles
+after it ends, and frames that reach the checks end at least four cycles
+apart, so they share one lane. The cut burst is the newest burst, or the one
+before it when the newest started in the cycle before the cut.
+
+Rates and RAMs
+~~~~~~~~~~~~~~
+
+The counters of each source are one group, and a group has three RAMs
+(``bat_ram_2p``, 256 deep). The slow RAM holds every counter whose lanes
+are bounded well below one event a cycle. The lanes that can pulse every
+cycle (fast lanes) get two RAMs, each holding part of every fast counter,
+and a count is the sum of its two parts modulo its width. The fast lane
+goes to fast RAM ``phase`` in the cycle after its pulse, ``phase``
+alternating every cycle, so each fast RAM has every other cycle free for
+the host. A single RAM reading once a cycle would leave the host no slot
+while, for example, a client sends one-beat frames to an unregistered link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - lane
+     - at most
+     - because
+   * - ingress
+     - 1 a cycle
+     - one client beat a cycle, and a one-beat frame is a whole frame
+   * - sent
+     - 1 in 2 cycles
+     - every frame has a beat before its last one or its error block
+   * - coding
+     - 1 a cycle
+     - drops of one cycle are one event, and a burst can hold any blocks
+   * - outcome
+     - 1 in 4 cycles
+     - a frame that passes the coding checks spans 9 blocks or more
+   * - delivered
+     - 1 in 4 cycles
+     - 60 client bytes are 4 beats, one taken a cycle
+   * - each ``bat_us_sync`` lane
+     - 1 in 6 cycles
+     - one event of each kind a window, and windows start 5 TQ apart
+   * - grant
+     - 1 a cycle
+     - one request is taken a cycle, up to the 512 list entries
+   * - host
+     - 1 in 8 cycles
+     - a MIB read takes 5 cycles and the window engine 3 more, and a
+       snapshot needs BUSY clear
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 16 50
+
+   * - group
+     - RAM
+     - size
+     - word, from bit 0
+   * - DS
+     - slow
+     - 256 x 80
+     - ``DS_FRAMES``, then ``DS_OCTETS`` (48)
+   * - DS
+     - fast 0, fast 1
+     - 256 x 160
+     - ``DS_UNREG_DROP``, ``DS_OVERSIZE``, ``DS_CLIENT_ERR``,
+       ``DS_UNDERRUN``, ``DS_RESET_DISCARD``
+   * - US
+     - slow
+     - 256 x 368
+     - ``US_FRAMES``, ``US_CRC8_DROP``, ``US_LLID_DROP``, ``US_FCS_DROP``,
+       ``US_FEC_MARKED``, ``US_OVERFLOW_DROP``, ``MPCP_REPORT``,
+       ``MPCP_REG_REQ``, ``MPCP_REG_ACK``, ``MPCP_DROP``, then ``US_OCTETS``
+       (48)
+   * - US
+     - fast 0, fast 1
+     - 256 x 32
+     - ``US_CODE_DROP``
+   * - CTL
+     - slow
+     - 256 x 128
+     - ``BURST_OK``, ``BURST_MISSED``, ``BURST_CUT``, ``BURST_DEREG``
+   * - CTL
+     - fast 0, fast 1
+     - 256 x 32
+     - ``GRANTS``
+
+That is 1,024 bits a link and 256 Kbit in all. Each event touches one word
+of one RAM.
+
+Queues
+~~~~~~
+
+Fast lanes never wait and have no queue. Each slow lane has a 4-entry queue
+(``bat_fifo``), and the slow RAM takes one entry a cycle in turn from its
+lanes, in every cycle in which it has no host operation. Host operations
+take at most 2 of every 8 cycles of a slow RAM (a read and a snapshot), so
+the queues get at least 3 of 4 cycles. The heaviest load is half a cycle a
+cycle (sent at 1 in 2, outcome and delivered at 1 in 4 each, three
+``bat_us_sync`` lanes at 1 in 6 each). The worst backlog is all lanes of
+a group pulsing in one cycle with two host operations waiting, which leaves
+at most two entries in a queue and a wait of at most 6 cycles. An assertion
+in ``bat_stats_group`` and the queue's own check stop the simulation on an
+event offered to a full queue.
+
+Pipeline and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each RAM takes at most one operation a cycle: an event, a host read or a
+snapshot, which zeroes the word it reads. An operation reads in stage 0,
+takes the RAM word or a forwarded one in stage 1, adds in stage 2 and writes
+in stage 3. The operations one, two and three ahead of it on the same word
+are covered: stage 1 takes the word being written (two ahead) or the one
+written in the cycle before (three ahead), and stage 2 takes the sum of the
+operation just ahead. A read of the address being written is left out,
+because forwarding covers it and the RAM does not allow it. The RAM read,
+the forwarding choice and the add are in separate cycles. An assertion
+compares every stage-2 word with a model of the latest write of its link.
+
+Host read
+~~~~~~~~~
+
+A MIB read goes to the three RAMs of its counter's group and takes
+precedence over snapshots and slow queues. The slow RAM and the free fast
+RAM read in the cycle of the request, the other fast RAM one cycle later,
+and the answer comes 5 cycles after the request, within the 6 of the common
+rules. Words 26 to 31 answer zero in the next cycle. A read includes every
+event pulsed 8 or more cycles before its setup cycle and none pulsed after
+it (9 cycles for the slow lanes' longest wait and pipeline, less the cycle
+from setup to request).
+
+Snapshot and clear
+~~~~~~~~~~~~~~~~~~
+
+A SNAPSHOT command zeroes ``SNAP`` and issues a snapshot operation on all
+nine RAMs, each in the first cycle it has free. The words they read are
+summed into ``SNAP`` as they come back, and BUSY falls within 12 cycles.
+Each event is one operation on one RAM, so it lands either before that
+RAM's snapshot (in ``SNAP``) or after it (in the counter).
+
+CLEAR_ALL marks link ``n`` cleared in every RAM in the ``(n + 1)``-th cycle
+after the command reaches the unit, and BUSY stays set for those 256 cycles.
+Each RAM keeps one cleared flag a link in flops. An operation on a flagged
+link takes zero in place of the word it read and clears the flag when it
+writes, and a clear in the cycle of that write comes after it. An event
+operation added in that cycle or before is wiped, and one added later is
+counted. A fast event pulsed in the cycle before the clear of its link or
+later lands after the clear, and so does a slow one, whose queue can only
+delay it. A snapshot or host read of a flagged link reads zero.
+
+Reset
+~~~~~
+
+``i_rst_n`` resets the queues, the pipelines, the cleared flags, ``SNAP``,
+BUSY and the last snapshot link. During the sweep every RAM writes zero at
+``sweep_addr``, no operation is issued and events are not counted. A
+snapshot written during the sweep waits for its end.
 
 bat_stats_port
 --------------

@@ -198,4 +198,52 @@
 #define BAT_CNT_HGRANT_OVERFLOW       31u
 #define BAT_CNT_N                     32u
 
+/* Per-link statistics, with the statistics unit built in */
+#define BAT_STATS_CMD                 0x0094u
+#define BAT_STATS_STATUS              0x0098u
+#define BAT_SNAP(k)                   (0x0300u + 4u * (uint32_t)(k))
+#define BAT_MIB(n, k)                 (0x4000u + 128u * (uint32_t)(n) + 4u * (uint32_t)(k))
+
+#define BAT_STATS_CMD_LINK_SHIFT      0u
+#define BAT_STATS_CMD_LINK_MASK       0x000000FFu
+#define BAT_STATS_CMD_SNAPSHOT_SHIFT  8u
+#define BAT_STATS_CMD_SNAPSHOT_MASK   0x00000100u
+#define BAT_STATS_CMD_CLEAR_ALL_SHIFT 9u
+#define BAT_STATS_CMD_CLEAR_ALL_MASK  0x00000200u
+
+#define BAT_STATS_STATUS_BUSY_SHIFT   0u
+#define BAT_STATS_STATUS_BUSY_MASK    0x00000001u
+#define BAT_STATS_STATUS_LINK_SHIFT   8u
+#define BAT_STATS_STATUS_LINK_MASK    0x0000FF00u
+
+/* MIB[n][k] and SNAP[k] indices; the octet counters are 48 bits, HI in [15:0] */
+#define BAT_MIB_DS_FRAMES             0u
+#define BAT_MIB_DS_OCTETS_LO          1u
+#define BAT_MIB_DS_OCTETS_HI          2u
+#define BAT_MIB_DS_UNREG_DROP         3u
+#define BAT_MIB_DS_OVERSIZE           4u
+#define BAT_MIB_DS_CLIENT_ERR         5u
+#define BAT_MIB_DS_UNDERRUN           6u
+#define BAT_MIB_DS_RESET_DISCARD      7u
+#define BAT_MIB_US_FRAMES             8u
+#define BAT_MIB_US_OCTETS_LO          9u
+#define BAT_MIB_US_OCTETS_HI          10u
+#define BAT_MIB_US_CRC8_DROP          11u
+#define BAT_MIB_US_LLID_DROP          12u
+#define BAT_MIB_US_FCS_DROP           13u
+#define BAT_MIB_US_CODE_DROP          14u
+#define BAT_MIB_US_FEC_MARKED         15u
+#define BAT_MIB_US_OVERFLOW_DROP      16u
+#define BAT_MIB_MPCP_REPORT           17u
+#define BAT_MIB_MPCP_REG_REQ          18u
+#define BAT_MIB_MPCP_REG_ACK          19u
+#define BAT_MIB_MPCP_DROP             20u
+#define BAT_MIB_GRANTS                21u
+#define BAT_MIB_BURST_OK              22u
+#define BAT_MIB_BURST_MISSED          23u
+#define BAT_MIB_BURST_CUT             24u
+#define BAT_MIB_BURST_DEREG           25u
+#define BAT_MIB_N                     26u
+#define BAT_MIB_WORDS                 32u   /* words per link, 26 to 31 read zero */
+
 #endif /* BAT_OLT_REGS_H */

@@ -28,12 +28,14 @@ units), `mpcp_model.rst` (the registration protocol models),
 ## Builds
 
 Two builds of `bat_olt` are defined by the parameters `DBA_EN` and
-`STATS_EN`. This release holds the reduced build only (`rtl/bat_olt_min.f`,
-both parameters zero). The allocator `bat_dba` and the per-LLID statistics
-`bat_stats` are not written yet, so the host grant FIFO is the only source of
-unicast grants and `bat_stats_port` keeps the port counters. Setting either
-parameter stops elaboration with a message. CI lints, elaborates and tests the
-reduced build only.
+`STATS_EN`. This release holds the reduced build (`rtl/bat_olt_min.f`, both
+parameters zero) and the statistics build (`rtl/bat_olt_stats.f`,
+`STATS_EN = 1` only), in which `bat_stats` keeps the per-LLID counters and
+contains the port counters. The allocator `bat_dba` is not written yet, so
+the host grant FIFO is the only source of unicast grants, and setting
+`DBA_EN` stops elaboration with a message. CI lints and elaborates both builds
+and tests the reduced build; the statistics build is tested by its unit
+testbench and its top-level bench list `dv/tb/bat_tb_stats.f`.
 
 ## Features
 
@@ -86,11 +88,10 @@ it.
 
 ## Known issues
 
-- The allocator `bat_dba` and the per-LLID statistics `bat_stats` are not
-  built, so the full build, the upstream efficiency target and the allocator's
-  review cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open. Their
-  rules are in `doc/units.rst`. Five of the 30 planned mutants belong to them
-  and are not drawn yet.
+- The allocator `bat_dba` is not built, so the full build, the upstream
+  efficiency target and the allocator's review cases (R2, R4, S3, S4 in
+  `doc/design_review.rst`) are open. Its rules are in `doc/units.rst`. Three
+  of the 30 planned mutants belong to it and are not drawn yet.
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
