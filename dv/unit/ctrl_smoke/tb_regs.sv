@@ -432,6 +432,7 @@ module tb_regs;
         16'h2404,
         16'h2BFC
     };
+    logic [15:0] stats_addr[] = '{16'h0094, 16'h0098, 16'h0300, 16'h037C, 16'h4000, 16'h4064, 16'hBFFC};
     int requests_before;
     $display("tb_regs: PSLVERR cases");
     foreach (undefined[i]) begin
@@ -444,6 +445,13 @@ module tb_regs;
       fail("write to a read-only window reached a unit");
     rd_check(16'(hdr_addr(3)), '0);
     rd_check(16'(hdr_addr(4)), '0);
+    // Without the statistics unit its addresses read zero, and STATS_CMD
+    // refuses writes
+    foreach (stats_addr[i]) begin
+      rd_check(stats_addr[i], '0);
+      wr_check(stats_addr[i], rnd(), 4'hF, 1'b1);
+    end
+    if (stats_cmd_valid || stats_host_valid) fail("statistics request without the statistics unit");
     // Address bits [1:0] are ignored
     rd_check(16'h0001, hdr_reg_reset(0));
     rd_check(16'h0003, hdr_reg_reset(0));
