@@ -79,6 +79,10 @@ module tb_regs;
   logic cnt_clear;
   logic [EV_N-1:0][31:0] counts;
   logic [31:0] sym_count;
+  logic stats_cmd_valid;
+  stats_cmd_t stats_cmd;
+  logic stats_host_valid;
+  stats_host_t stats_host;
 
   bat_regs u_dut (
       .i_clk             (clk),
@@ -126,6 +130,14 @@ module tb_regs;
       .o_cnt_clear       (cnt_clear),
       .i_counts          (counts),
       .i_sym_count       (sym_count),
+      .o_stats_cmd_valid (stats_cmd_valid),
+      .o_stats_cmd       (stats_cmd),
+      .i_stats_status    ('0),
+      .i_stats_snap      ('0),
+      .o_stats_host_valid(stats_host_valid),
+      .o_stats_host      (stats_host),
+      .i_stats_host_ack  (1'b0),
+      .i_stats_host_rdata('0),
       .o_evt             (evt_out)
   );
 
@@ -420,6 +432,7 @@ module tb_regs;
         16'h2404,
         16'h2BFC
     };
+    logic [15:0] stats_addr[] = '{16'h0094, 16'h0098, 16'h0300, 16'h037C, 16'h4000, 16'h4064, 16'hBFFC};
     int requests_before;
     $display("tb_regs: PSLVERR cases");
     foreach (undefined[i]) begin
@@ -432,6 +445,13 @@ module tb_regs;
       fail("write to a read-only window reached a unit");
     rd_check(16'(hdr_addr(3)), '0);
     rd_check(16'(hdr_addr(4)), '0);
+    // Without the statistics unit its addresses read zero, and STATS_CMD
+    // refuses writes
+    foreach (stats_addr[i]) begin
+      rd_check(stats_addr[i], '0);
+      wr_check(stats_addr[i], rnd(), 4'hF, 1'b1);
+    end
+    if (stats_cmd_valid || stats_host_valid) fail("statistics request without the statistics unit");
     // Address bits [1:0] are ignored
     rd_check(16'h0001, hdr_reg_reset(0));
     rd_check(16'h0003, hdr_reg_reset(0));
