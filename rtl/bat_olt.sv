@@ -127,6 +127,16 @@ module bat_olt
   logic rpt_valid;
   report_wr_t rpt;
   logic rpt_ready;
+  logic regs_rpt_ready;
+  logic dba_rpt_ready;
+
+  // ALLOCATOR
+  logic cfg_wr_valid;
+  llid_cfg_wr_t cfg_wr;
+  dba_status_t dba_status;
+  logic [31:0] dba_passes;
+  logic [31:0] dba_rpt_drop;
+  logic dba_overload;
 
   // HOST
   logic hdereg_valid;
@@ -321,13 +331,43 @@ module bat_olt
       .o_evt            (evt_grant)
   );
 
-  // Allocation engine
+  // ALLOCATION ENGINE
+  // A REPORT is taken only when the register file and the allocator both
+  // take it, so each sees every REPORT that bat_us_mac counts as passed.
   if (DBA_EN) begin : g_dba
-    $error("bat_dba is not part of this release; build with DBA_EN = 0");
+    bat_dba u_dba (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_cfg            (cfg),
+        .i_now            (now),
+        .i_sweep_busy     (sweep_busy),
+        .i_sweep_addr     (sweep_addr),
+        .i_llid_registered(llid_registered),
+        .i_cfg_wr_valid   (cfg_wr_valid),
+        .i_cfg_wr         (cfg_wr),
+        .i_rpt_valid      (rpt_valid && regs_rpt_ready),
+        .i_rpt            (rpt),
+        .o_rpt_ready      (dba_rpt_ready),
+        .i_horizon        (horizon),
+        .o_req_valid      (dba_req_valid),
+        .o_req            (dba_req),
+        .i_req_ready      (dba_req_ready),
+        .o_status         (dba_status),
+        .o_passes         (dba_passes),
+        .o_rpt_drop       (dba_rpt_drop),
+        .o_overload       (dba_overload)
+    );
   end else begin : g_no_dba
     assign dba_req_valid = 1'b0;
     assign dba_req       = '0;
+    assign dba_rpt_ready = 1'b1;
+    assign dba_status    = '0;
+    assign dba_passes    = '0;
+    assign dba_rpt_drop  = '0;
+    assign dba_overload  = 1'b0;
   end
+
+  assign rpt_ready = regs_rpt_ready && dba_rpt_ready;
 
   bat_regs u_regs (
       .i_clk             (i_clk),
@@ -361,9 +401,9 @@ module bat_olt
       .o_hdereg_valid    (hdereg_valid),
       .o_hdereg_llid     (hdereg_llid),
       .i_hdereg_ready    (hdereg_ready),
-      .i_rpt_valid       (rpt_valid),
+      .i_rpt_valid       (rpt_valid && dba_rpt_ready),
       .i_rpt             (rpt),
-      .o_rpt_ready       (rpt_ready),
+      .o_rpt_ready       (regs_rpt_ready),
       .o_disc_host_valid (disc_host_valid),
       .o_disc_host       (disc_host),
       .i_disc_host_ack   (disc_host_ack),
@@ -372,6 +412,12 @@ module bat_olt
       .o_grant_host      (grant_host),
       .i_grant_host_ack  (grant_host_ack),
       .i_grant_host_rdata(grant_host_rdata),
+      .o_cfg_wr_valid    (cfg_wr_valid),
+      .o_cfg_wr          (cfg_wr),
+      .i_dba_status      (dba_status),
+      .i_dba_passes      (dba_passes),
+      .i_dba_rpt_drop    (dba_rpt_drop),
+      .i_dba_overload    (dba_overload),
       .o_cnt_clear       (cnt_clear),
       .i_counts          (counts),
       .i_sym_count       (sym_count),

@@ -293,6 +293,17 @@ package bat_pkg;
     logic [15:0] rtt;
   } rtt_wr_t;
 
+  // Host LLID_CFG write passed to the allocator
+  typedef struct packed {
+    llid_t       llid;
+    logic [31:0] data;
+  } llid_cfg_wr_t;
+
+  typedef struct packed {
+    logic overload;  // the last pass left an LLID out
+    logic busy;      // a pass is running
+  } dba_status_t;
+
   // Host window into a unit's per-LLID RAM
   typedef struct packed {
     logic        write;
@@ -318,6 +329,8 @@ package bat_pkg;
     logic [15:0]      ack_len;
     logic [15:0]      rx_reset_lead;  // TQ ahead of the expected BD
     logic [SCR_W-1:0] us_seed;
+    logic [16:0]      dba_cycle;      // TQ
+    logic [31:0]      dba_poll;       // TQ
   } cfg_t;
 
   // PORT EVENTS
@@ -368,13 +381,15 @@ package bat_pkg;
   localparam int IRQ_BURST_MISSED = 5;
   localparam int IRQ_BURST_UNEXPECTED = 6;
   localparam int IRQ_HGRANT_OVERFLOW = 7;
-  localparam int IRQ_N = 8;
+  localparam int IRQ_DBA_OVERLOAD = 8;
+  localparam int IRQ_N = 9;
 
   // FIFO DEPTHS
   localparam int GATE_FIFO_DEPTH = 4;
   localparam int REG_FIFO_DEPTH = 4;
   localparam int MSG_FIFO_DEPTH = 8;
   localparam int REPORT_FIFO_DEPTH = 8;
+  localparam int DBA_REPORT_FIFO_DEPTH = 8;
   localparam int HGRANT_FIFO_DEPTH = 16;
   localparam int WIN_LIST_DEPTH = 512;
   localparam int US_OUT_FIFO_BEATS = 256;

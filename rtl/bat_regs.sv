@@ -62,6 +62,14 @@ module bat_regs
     input  logic             i_grant_host_ack,
     input  logic      [31:0] i_grant_host_rdata,
 
+    // Allocator
+    output logic                o_cfg_wr_valid,
+    output llid_cfg_wr_t        o_cfg_wr,
+    input  dba_status_t         i_dba_status,
+    input  logic         [31:0] i_dba_passes,
+    input  logic         [31:0] i_dba_rpt_drop,
+    input  logic                i_dba_overload,
+
     // Port counters
     output logic                  o_cnt_clear,
     input  logic [EV_N-1:0][31:0] i_counts,
@@ -97,6 +105,11 @@ module bat_regs
   localparam logic [15:0] A_HGRANT = 16'h0070;
   localparam logic [15:0] A_HGRANT_STATUS = 16'h0074;
   localparam logic [15:0] A_DEREG = 16'h0078;
+  localparam logic [15:0] A_DBA_CYCLE = 16'h0080;
+  localparam logic [15:0] A_DBA_POLL = 16'h0084;
+  localparam logic [15:0] A_DBA_STATUS = 16'h0088;
+  localparam logic [15:0] A_DBA_PASSES = 16'h008C;
+  localparam logic [15:0] A_DBA_RPT_DROP = 16'h0090;
   localparam logic [15:0] A_COUNT = 16'h0100;  // 32 words
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
   localparam logic [15:0] A_REGISTERED = 16'h0200;  // 8 words
@@ -106,6 +119,9 @@ module bat_regs
 
   localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
   localparam logic [3:0] BD_TOL_LIMIT = 4'(BD_TOL_MAX);
+  localparam logic [31:0] DBA_CYCLE_MIN = 32'd15_625;
+  localparam logic [31:0] DBA_CYCLE_MAX = 32'd125_000;
+  localparam logic [31:0] LLID_CFG_FIELDS = 32'hFFFF_7FFF;
 
   typedef enum logic [2:0] {
     WR_NONE,
@@ -239,6 +255,9 @@ module bat_regs
         A_LOCAL_TIME:    dec_rdata = i_now.tq;
         A_HGRANT_STATUS: dec_rdata = {23'd0, !hgrant_fifo_ready, 3'd0, hgrant_level};
         A_FEC_SYMBOLS:   dec_rdata = i_sym_count;
+        A_DBA_STATUS:    dec_rdata = {30'd0, i_dba_status.busy, i_dba_status.overload};
+        A_DBA_PASSES:    dec_rdata = i_dba_passes;
+        A_DBA_RPT_DROP:  dec_rdata = i_dba_rpt_drop;
         A_HGRANT: begin
           dec_read_only = 1'b0;
           dec_wr_kind   = WR_HGRANT;
@@ -410,6 +429,8 @@ module bat_regs
       cfg_r.ack_len       <= 16'd100;
       cfg_r.rx_reset_lead <= 16'd16;
       cfg_r.us_seed       <= '1;
+      cfg_r.dba_cycle     <= 17'd62_500;
+      cfg_r.dba_poll      <= 32'd312_500;
     end else if (wr_fire && acc_wr_kind_r == WR_RW) begin
       case (acc_addr_r)
         A_CTRL:          cfg_r.disc_en <= wr_word[0];
@@ -431,6 +452,8 @@ module bat_regs
         A_RX_RESET_LEAD: cfg_r.rx_reset_lead <= wr_word[15:0];
         A_US_SEED_LO:    cfg_r.us_seed[31:0] <= wr_word;
         A_US_SEED_HI:    cfg_r.us_seed[SCR_W-1:32] <= wr_word[SCR_W-33:0];
+        A_DBA_CYCLE:     cfg_r.dba_cycle <= 17'(dba_cycle_clamp(wr_word));
+        A_DBA_POLL:      cfg_r.dba_poll <= wr_word;
         default:         ;
       endcase
     end
@@ -462,6 +485,7 @@ module bat_regs
     irq_set[IRQ_BURST_MISSED]     = i_evt[EV_BURST_MISSED];
     irq_set[IRQ_BURST_UNEXPECTED] = i_evt[EV_BURST_UNEXPECTED];
     irq_set[IRQ_HGRANT_OVERFLOW]  = i_evt[EV_HGRANT_OVERFLOW] || hgrant_overflow_r;
+    irq_set[IRQ_DBA_OVERLOAD]     = i_dba_overload;
   end
 
   assign irq_clear = (wr_fire && acc_wr_kind_r == WR_W1C) ? (acc_wdata_r[IRQ_N-1:0]
@@ -526,12 +550,35 @@ module bat_regs
   assign o_hdereg_valid = dereg_valid_r;
   assign o_hdereg_llid  = dereg_llid_r;
 
+  // ALLOCATOR CONFIGURATION WRITES
+  // Every LLID_CFG write is passed on in the cycle the window writes its table
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cfg_wr_valid <= 1'b0;
+    end else begin
+      o_cfg_wr_valid <= win_start && win_start_target == WIN_CFG && win_start_write;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (win_start) begin
+      o_cfg_wr.llid <= win_start_llid;
+      o_cfg_wr.data <= win_start_wdata & LLID_CFG_FIELDS;
+    end
+  end
+
   // CONFIGURATION WORDS
+  function automatic logic [31:0] dba_cycle_clamp(input logic [31:0] value);
+    if (value < DBA_CYCLE_MIN) return DBA_CYCLE_MIN;
+    if (value > DBA_CYCLE_MAX) return DBA_CYCLE_MAX;
+    return value;
+  endfunction
+
   function automatic logic cfg_known(input logic [15:0] a);
     case (a)
       A_OLT_MAC_LO, A_OLT_MAC_HI, A_LASER_ON, A_LASER_OFF, A_SYNC_TIME, A_GUARD, A_WIN_TOL,
       A_BD_TOL, A_GATE_LEAD, A_DISC_PERIOD, A_DISC_LEN, A_ONU_TIMEOUT, A_ACK_LEN,
-      A_RX_RESET_LEAD, A_US_SEED_LO, A_US_SEED_HI:
+      A_RX_RESET_LEAD, A_US_SEED_LO, A_US_SEED_HI, A_DBA_CYCLE, A_DBA_POLL:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -555,6 +602,8 @@ module bat_regs
       A_RX_RESET_LEAD: return {16'd0, cfg_r.rx_reset_lead};
       A_US_SEED_LO:    return cfg_r.us_seed[31:0];
       A_US_SEED_HI:    return {6'd0, cfg_r.us_seed[SCR_W-1:32]};
+      A_DBA_CYCLE:     return {15'd0, cfg_r.dba_cycle};
+      A_DBA_POLL:      return cfg_r.dba_poll;
       default:         return '0;
     endcase
   endfunction

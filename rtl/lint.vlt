@@ -7,3 +7,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bat_pkg.sv"
 
 // Without the allocator nothing takes bat_grant's allocator ready.
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*dba_req_ready*"
+
+// Without the allocator nothing takes the LLID_CFG writes.
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*cfg_wr*"

@@ -30,6 +30,11 @@
 #define BAT_HGRANT             0x0070u
 #define BAT_HGRANT_STATUS      0x0074u
 #define BAT_DEREG              0x0078u
+#define BAT_DBA_CYCLE          0x0080u
+#define BAT_DBA_POLL           0x0084u
+#define BAT_DBA_STATUS         0x0088u
+#define BAT_DBA_PASSES         0x008Cu
+#define BAT_DBA_RPT_DROP       0x0090u
 #define BAT_COUNT(n)           (0x0100u + 4u * (uint32_t)(n))
 #define BAT_FEC_SYMBOLS        0x0180u
 #define BAT_REGISTERED(w)      (0x0200u + 4u * (uint32_t)(w))
@@ -72,6 +77,11 @@
 #define BAT_US_SEED_LO_RST     0xFFFFFFFFu
 #define BAT_US_SEED_HI_RST     0x03FFFFFFu
 #define BAT_HGRANT_STATUS_RST  0x00000000u
+#define BAT_DBA_CYCLE_RST      62500u
+#define BAT_DBA_POLL_RST       312500u
+#define BAT_DBA_STATUS_RST     0x00000000u
+#define BAT_DBA_PASSES_RST     0x00000000u
+#define BAT_DBA_RPT_DROP_RST   0x00000000u
 
 /* CTRL */
 #define BAT_CTRL_DISC_EN_SHIFT        0u
@@ -104,7 +114,9 @@
 #define BAT_IRQ_BURST_UNEXPECTED_MASK   0x00000040u
 #define BAT_IRQ_HGRANT_OVERFLOW_SHIFT   7u
 #define BAT_IRQ_HGRANT_OVERFLOW_MASK    0x00000080u
-#define BAT_IRQ_ALL_MASK                0x000000FFu
+#define BAT_IRQ_DBA_OVERLOAD_SHIFT      8u
+#define BAT_IRQ_DBA_OVERLOAD_MASK       0x00000100u
+#define BAT_IRQ_ALL_MASK                0x000001FFu
 
 /* LAST_LLID */
 #define BAT_LAST_LLID_REG_SHIFT       0u
@@ -140,6 +152,20 @@
 /* DEREG */
 #define BAT_DEREG_LINK_SHIFT          0u
 #define BAT_DEREG_LINK_MASK           0x000000FFu
+
+/* DBA_CYCLE, TQ; a write outside the range stores the nearer limit */
+#define BAT_DBA_CYCLE_MASK            0x0001FFFFu
+#define BAT_DBA_CYCLE_MIN             15625u
+#define BAT_DBA_CYCLE_MAX             125000u
+
+/* DBA_POLL, TQ, used in units of 2,048 TQ */
+#define BAT_DBA_POLL_UNIT_TQ          2048u
+
+/* DBA_STATUS */
+#define BAT_DBA_STATUS_OVERLOAD_SHIFT 0u
+#define BAT_DBA_STATUS_OVERLOAD_MASK  0x00000001u
+#define BAT_DBA_STATUS_BUSY_SHIFT     1u
+#define BAT_DBA_STATUS_BUSY_MASK      0x00000002u
 
 /* LLID_CFG[n], rates in 16 bytes per allocation cycle */
 #define BAT_LLID_CFG_GUAR_SHIFT       0u

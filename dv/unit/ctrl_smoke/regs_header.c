@@ -36,6 +36,11 @@ static const struct header_reg header_regs[] = {
     {BAT_US_SEED_LO, BAT_US_SEED_LO_RST, 0xFFFFFFFFu, 1},
     {BAT_US_SEED_HI, BAT_US_SEED_HI_RST, BAT_US_SEED_HI_MASK, 1},
     {BAT_HGRANT_STATUS, BAT_HGRANT_STATUS_RST, 0, 0},
+    {BAT_DBA_CYCLE, BAT_DBA_CYCLE_RST, BAT_DBA_CYCLE_MASK, 1},
+    {BAT_DBA_POLL, BAT_DBA_POLL_RST, 0xFFFFFFFFu, 1},
+    {BAT_DBA_STATUS, BAT_DBA_STATUS_RST, 0, 0},
+    {BAT_DBA_PASSES, BAT_DBA_PASSES_RST, 0, 0},
+    {BAT_DBA_RPT_DROP, BAT_DBA_RPT_DROP_RST, 0, 0},
 };
 
 int hdr_reg_count(void) { return (int)(sizeof header_regs / sizeof header_regs[0]); }
@@ -71,6 +76,14 @@ int hdr_addr(int which) {
     case 21: return BAT_HGRANT_FIFO_DEPTH;
     case 22: return BAT_BD_TOL_MAX;
     case 23: return BAT_RAM_WAIT_MAX;
+    case 24: return BAT_DBA_CYCLE;
+    case 25: return BAT_DBA_CYCLE_MIN;
+    case 26: return BAT_DBA_CYCLE_MAX;
+    case 27: return BAT_DBA_STATUS;
+    case 28: return BAT_DBA_PASSES;
+    case 29: return BAT_DBA_RPT_DROP;
+    case 30: return BAT_DBA_STATUS_BUSY_MASK;
+    case 31: return BAT_IRQ_DBA_OVERLOAD_MASK;
     default: return -1;
   }
 }

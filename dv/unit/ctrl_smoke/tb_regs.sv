@@ -79,6 +79,12 @@ module tb_regs;
   logic cnt_clear;
   logic [EV_N-1:0][31:0] counts;
   logic [31:0] sym_count;
+  logic cfg_wr_valid;
+  llid_cfg_wr_t cfg_wr;
+  dba_status_t dba_status;
+  logic [31:0] dba_passes;
+  logic [31:0] dba_rpt_drop;
+  logic dba_overload;
 
   bat_regs u_dut (
       .i_clk             (clk),
@@ -123,6 +129,12 @@ module tb_regs;
       .o_grant_host      (grant_host),
       .i_grant_host_ack  (grant_host_ack),
       .i_grant_host_rdata(grant_host_rdata),
+      .o_cfg_wr_valid    (cfg_wr_valid),
+      .o_cfg_wr          (cfg_wr),
+      .i_dba_status      (dba_status),
+      .i_dba_passes      (dba_passes),
+      .i_dba_rpt_drop    (dba_rpt_drop),
+      .i_dba_overload    (dba_overload),
       .o_cnt_clear       (cnt_clear),
       .i_counts          (counts),
       .i_sym_count       (sym_count),
@@ -220,6 +232,21 @@ module tb_regs;
         else if (hgrant != hgrant_expect.pop_front()) fail("host grant differs from the write");
       end
       if (hdereg_valid && hdereg_ready) dereg_seen.push_back(hdereg_llid);
+    end
+  end
+
+  // LLID_CFG WRITES TO THE ALLOCATOR
+  // Every LLID_CFG write that completes without error is passed on once
+  llid_cfg_wr_t cfg_wr_expect[$];
+  int cfg_wr_pulses;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_wr_expect.delete();
+    end else if (cfg_wr_valid) begin
+      cfg_wr_pulses++;
+      if (cfg_wr_expect.size() == 0) fail("LLID_CFG write pulse with no write");
+      else if (cfg_wr != cfg_wr_expect.pop_front()) fail("LLID_CFG write pulse differs from the write");
     end
   end
 
@@ -328,6 +355,8 @@ module tb_regs;
     c.ack_len       = reg_model[32'h0058][15:0];
     c.rx_reset_lead = reg_model[32'h005C][15:0];
     c.us_seed       = {reg_model[32'h0064][25:0], reg_model[32'h0060]};
+    c.dba_cycle     = reg_model[hdr_addr(24)][16:0];
+    c.dba_poll      = reg_model[hdr_addr(24)+4];
     if (cfg != c) fail("configuration output differs from the registers");
   endtask
 
@@ -366,6 +395,7 @@ module tb_regs;
 
   task automatic test_rw_registers();
     logic [31:0] value;
+    logic [31:0] wr_value;
     logic [3:0] strb;
     int idx;
     int addr;
@@ -375,10 +405,19 @@ module tb_regs;
       addr = hdr_reg_addr(idx);
       if (hdr_reg_kind(idx) != KIND_RW) continue;
       value = rnd();
-      strb  = 4'(rnd());
+      // Keep some DBA_CYCLE writes inside its range
+      if (addr == hdr_addr(24) && rnd() % 2 == 0) value = 32'd15000 + rnd() % 112000;
+      wr_value = value;
+      strb = 4'(rnd());
       wr_check(16'(addr), value, strb);
       value = strobe_merge(reg_model[addr], value, strb) & hdr_reg_writable(idx);
       if (addr == 32'h0044 && value > hdr_addr(22)) value = hdr_addr(22);
+      // DBA_CYCLE stores the nearer limit of the whole word written
+      if (addr == hdr_addr(24)) begin
+        value = strobe_merge(reg_model[addr], wr_value, strb);
+        if (value < hdr_addr(25)) value = hdr_addr(25);
+        if (value > hdr_addr(26)) value = hdr_addr(26);
+      end
       reg_model[addr] = value;
       rd_check(16'(addr), value);
       check_cfg();
@@ -409,6 +448,9 @@ module tb_regs;
         16'h0018,
         16'h001C,
         16'h0074,
+        16'h0088,
+        16'h008C,
+        16'h0090,
         16'h010C,
         16'h0180,
         16'h0204,
@@ -449,7 +491,16 @@ module tb_regs;
     last_reg   = llid_t'(rnd());
     last_dereg = llid_t'(rnd());
     disc_hold  = 1'b1;
+    dba_status = 2'(rnd());
+    dba_passes = rnd();
+    dba_rpt_drop = rnd();
     tick();
+    rd_check(16'(hdr_addr(27)), (dba_status.busy ? hdr_addr(30) : 0) | 32'(dba_status.overload));
+    rd_check(16'(hdr_addr(28)), dba_passes);
+    rd_check(16'(hdr_addr(29)), dba_rpt_drop);
+    dba_status   = '0;
+    dba_passes   = '0;
+    dba_rpt_drop = '0;
     for (int n = 0; n < EV_N; n++) rd_check(16'(hdr_addr(5) + 4 * n), counts[n]);
     rd_check(16'(hdr_addr(6)), sym_count);
     for (int w = 0; w < LLID_N / 32; w++) begin
@@ -474,6 +525,18 @@ module tb_regs;
     tick();
   endtask
 
+  // The allocator's overload pulse is an input of its own, not an event
+  task automatic pulse_irq_source(input int irq_bit, input int ev);
+    if (irq_bit == IRQ_DBA_OVERLOAD) begin
+      dba_overload = 1'b1;
+      tick();
+      dba_overload = 1'b0;
+      tick();
+    end else begin
+      pulse_event(ev);
+    end
+  endtask
+
   task automatic test_irq();
     int ev_of[IRQ_N];
     logic [31:0] irq_addr;
@@ -487,6 +550,7 @@ module tb_regs;
     ev_of[IRQ_BURST_MISSED] = EV_BURST_MISSED;
     ev_of[IRQ_BURST_UNEXPECTED] = EV_BURST_UNEXPECTED;
     ev_of[IRQ_HGRANT_OVERFLOW] = EV_HGRANT_OVERFLOW;
+    ev_of[IRQ_DBA_OVERLOAD] = -1;
     wr_check(16'h0014, '0);
     reg_model[32'h0014] = '0;
     // Events that are not interrupts set nothing
@@ -496,8 +560,9 @@ module tb_regs;
       if (!is_irq) pulse_event(ev);
     end
     rd_check(16'(irq_addr), '0);
+    if (hdr_addr(31) != 32'(1) << IRQ_DBA_OVERLOAD) fail("DBA_OVERLOAD bit differs from the header");
     for (int b = 0; b < IRQ_N; b++) begin
-      pulse_event(ev_of[b]);
+      pulse_irq_source(b, ev_of[b]);
       rd_check(16'(irq_addr), 32'(1) << b);
       if (irq) fail("interrupt raised with its enable clear");
       wr_check(16'h0014, 32'(1) << b);
@@ -633,8 +698,10 @@ module tb_regs;
     for (int i = 0; i < 200; i++) begin
       llid  = int'(rnd() % LLID_N);
       value = rnd();
+      cfg_wr_expect.push_back('{llid_t'(llid), value & 32'hFFFF_7FFF});
       wr_check(16'(hdr_addr(9) + 4 * llid), value, 4'(rnd()), 1'b0, ram_wait_max);
       lcfg_model[llid] = value & 32'hFFFF_7FFF;  // bit 15 is not a field
+      if (cfg_wr_expect.size() != 0) fail("LLID_CFG write not passed on");
       llid = int'(rnd() % LLID_N);
       rd_check(16'(hdr_addr(9) + 4 * llid), lcfg_model[llid], 1'b0, ram_wait_max);
     end
@@ -816,6 +883,7 @@ module tb_regs;
         end
         2: begin
           value = rnd();
+          cfg_wr_expect.push_back('{8'd33, value & 32'hFFFF_7FFF});
           wr_check(16'(hdr_addr(9) + 4 * 33), value, 4'hF, 1'b0, ram_wait_max);
           lcfg_model[33] = value & 32'hFFFF_7FFF;
         end
@@ -853,6 +921,11 @@ module tb_regs;
     last_dereg = '0;
     counts = '0;
     sym_count = '0;
+    dba_status = '0;
+    dba_passes = '0;
+    dba_rpt_drop = '0;
+    dba_overload = 1'b0;
+    cfg_wr_pulses = 0;
     hgrant_ready = 1'b1;
     hdereg_ready = 1'b1;
     rst_n = 1'b0;
@@ -879,7 +952,9 @@ module tb_regs;
     test_presetn();
     test_datapath_reset();
     test_rw_registers();
+    if (cfg_wr_expect.size() != 0) fail("LLID_CFG writes not passed on");
 
+    $display("tb_regs: %0d LLID_CFG writes passed on", cfg_wr_pulses);
     $display("tb_regs: %0d remote requests, %0d reports taken", disc_requests + grant_requests,
              reports_taken);
     errors += disc_faults + grant_faults;
