@@ -392,10 +392,10 @@ A pass works as follows, with every value latched at its boundary.
    the start of the round. The rounds stop early when ``n`` is zero or the
    share is zero. What is left then goes to the served LLIDs in rotation
    order, each taking up to its unmet excess.
-6. Grants. A served LLID's grant is its footprint less ``OG``. A grant
-   longer than 65,535 TQ is sent as two grants in one GATE,
+6. Grants. A served LLID's grant is its footprint less ``OG``. A grant of
+   ``L`` TQ longer than 65,535 TQ is sent as two grants in one GATE,
    ``ceil((L - OG) / 2)`` and ``floor((L - OG) / 2)`` TQ, placed back to
-   back, so its footprint is unchanged.
+   back. Each is charged its own ``OG``, so the footprint is unchanged.
 7. Credit and stamps. A served LLID's credit becomes zero, its stamp becomes
    ``localTime[26:11]`` at the boundary, and its REPORT stops being fresh
    unless a newer REPORT arrived after the pass read it. An LLID left out

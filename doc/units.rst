@@ -272,44 +272,154 @@ bat_dba
 
 The allocator runs one pass at each cycle boundary and sends its grants to
 ``bat_grant`` as requests on the ``dba`` port. The rules that decide each
-grant are in the interface specification (Allocation), and this section gives
-the contract with the neighbouring units.
+grant are in the interface specification (Allocation). This section gives the
+pipeline that applies them and the contract with the neighbouring units. A
+pass streams the LLIDs through three phases, one LLID per cycle in each.
 
-- Boundaries. The first boundary is the first cycle after the sweep. Each
-  boundary latches ``DBA_CYCLE``, the burst overheads, ``DBA_POLL``,
-  ``ONU_TIMEOUT``, ``o_horizon`` and ``localTime``, and the next boundary is
-  the first cycle whose ``localTime`` is at or past the latched boundary time
-  plus the latched cycle. A pass still running at a boundary finishes first,
-  and the new pass starts in the cycle after, with the values of that
-  boundary. The pass length bound (Numbers) keeps this from happening at any
-  legal cycle.
-- State. The unit holds, per LLID, a copy of ``LLID_CFG`` with one pending
-  write, the latest REPORT with a fresh flag, the guaranteed credit, the
-  eligibility of the previous pass and the last-grant stamp, in RAM behind
-  ``bat_ram_1p`` or ``bat_ram_2p``, cleared by the sweep.
-- Configuration writes. ``bat_regs`` passes every host write of
-  ``LLID_CFG[n]`` on ``i_cfg_wr`` (a pulse, one per APB write, at most one
-  every second cycle). The allocator takes every pulse. A write is applied
-  at the first boundary after it, so a pass in progress never sees it.
-- REPORTs. ``bat_us_mac`` offers each REPORT to ``bat_regs`` and to the
-  allocator at once (``o_rpt``), and it counts as taken only when both are
-  ready. The allocator queues REPORTs in a FIFO of 8 and writes them in
-  cycles the pass does not use, so the FIFO drains faster than the GATE
-  rate fills it. A REPORT for an LLID that is not REGISTERED when it is
-  dequeued is dropped and counted in ``DBA_RPT_DROP``.
-- Requests. Each grant is one request, or two for a split grant (the first
-  with ``last`` clear). Requests leave in the pass's rotation order. Just
-  before a request is offered the LLID's ``i_llid_registered`` bit is read
-  again, and the request is not sent when it is clear, so no grant follows a
-  deregistration that was visible in that cycle. A grant already taken by
-  ``bat_grant`` follows the GATE cancel rule of ``bat_ds_mac``.
-- ``i_rst_n`` in the middle of a pass abandons it. No request is offered
-  until the sweep is over, and the first pass after it starts at LLID 0 with
-  every credit, REPORT and stamp at zero.
-- Status. ``o_status`` carries ``OVERLOAD`` and ``BUSY`` for ``DBA_STATUS``,
-  ``o_passes`` and ``o_rpt_drop`` the two counters, and ``o_overload``
-  pulses at the end of every pass that left an LLID out, which sets
-  ``IRQ_STATUS.DBA_OVERLOAD``.
+Boundaries. The first boundary is the first cycle after the sweep. A boundary
+latches ``DBA_CYCLE``, the burst overheads, ``GATE_LEAD``, ``DBA_POLL``,
+``ONU_TIMEOUT``, ``i_horizon``, ``i_llid_registered`` and ``localTime``, and
+the next boundary is the first cycle whose ``localTime`` is at or past the
+latched ``localTime`` plus the latched cycle. A boundary that comes while a
+pass is still running waits for it to end, and the new pass then latches its
+values in the first cycle with no pass running. The pass length bound keeps
+this from happening at any ``DBA_CYCLE`` that the registers accept.
+
+Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
+
+- Scan. LLID ``(s + i) mod 256`` is read in cycle ``b + 1 + i``. Its demand
+  is formed in three cycles, ``F(gb)`` and ``F(q)`` come from two
+  ``bat_dba_size`` pipelines nine cycles later, and the guaranteed decision
+  is taken 13 cycles after the read, one LLID per cycle in rotation order.
+  The applied configuration and the eligibility are written back 2 cycles
+  after the read, the credit and stamp at the decision. Each served LLID is
+  appended to the served list with its footprint and unmet excess. The scan
+  ends in cycle ``b + 271``.
+- Excess rounds. Each round streams the served list once: a setup cycle that
+  forms the share, one cycle per entry and 4 cycles to drain. Four rounds of
+  ``n`` served LLIDs take at most ``4 (n + 5)`` cycles.
+- Greedy and issue. One more stream over the list hands out the remainder in
+  rotation order and pushes each final grant into an 8-deep grant queue. A
+  list entry is read only when the queue has room for it and for every grant
+  still in the pipeline. The head of the queue is offered to ``bat_grant``.
+
+Pass length. While ``i_req_ready`` is high a pass offers its last request at
+most 1,580 cycles after its boundary (256 served LLIDs, four rounds, one
+split grant), and every cycle in which a request is offered and not taken
+adds at most one cycle. An assertion checks 1,600 cycles less those waiting
+cycles. At the top level ``bat_grant`` takes an allocator request for each
+GATE that ``bat_ds_mac`` takes, which is about one every 7 cycles when GATEs
+leave back to back, so a pass of 256 grants offers its last request about
+3,400 cycles after its boundary. That is inside the 4,096 cycles of the
+interface specification (Numbers) and far below the shortest cycle of
+15,625 TQ (19,531 cycles).
+
+Division. ``T(b)`` uses two ``bat_dba_recip`` units, one dividing by 27 and
+one by 5. Each multiplies by ``floor(2^18 / d)``, which gives the quotient or
+one less for every 18-bit input, and corrects it by comparing the remainder
+with ``d``. It takes one input per cycle and its ``o_valid`` follows
+``i_valid`` by 3 cycles. ``bat_dba_size`` adds 91 and 299 to ``b`` and shifts
+by 3 to get ``D`` and ``D + 26``, divides by 27, forms
+``2 (D + 4C + 2) + 4``, divides by 5 and adds the four burst overheads, in 9
+cycles.
+
+State. Every table is a ``bat_ram_2p`` read by the scan and written at the
+addresses the scan has passed, so a read never meets a write at one address.
+The sweep clears the configuration, account and REPORT tables, and
+``i_rst_n`` clears the flags.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 14 52
+
+   * - table
+     - unit
+     - size
+     - contents
+   * - configuration
+     - ``bat_dba_scan``
+     - 256 x 32
+     - admin enable, maximum and guaranteed rate as the last pass applied
+       them, eligible in the last pass
+   * - pending writes
+     - ``bat_dba_scan``
+     - 512 x 31
+     - the last ``LLID_CFG`` write of each LLID, one bank per epoch, with a
+       pending flag per bank and LLID in flops
+   * - account
+     - ``bat_dba_scan``
+     - 256 x 37
+     - guaranteed credit (21 bits, at most 3 Gb) and last-grant stamp
+       (16 bits)
+   * - REPORT
+     - ``bat_dba_rpt``
+     - 256 x 32
+     - queued bytes of the latest REPORT, with a fresh flag per LLID in flops
+   * - served list
+     - ``bat_dba_excess``
+     - 256 x 44
+     - LLID, footprint (17 bits) and unmet excess (19 bits) of each served
+       LLID in rotation order
+
+Configuration writes. ``bat_regs`` passes every host write of
+``LLID_CFG[n]`` on ``i_cfg_wr``, a pulse in the cycle its window writes its
+own table, at most one every second cycle. The allocator takes every pulse
+into the bank of the current epoch and sets that LLID's pending flag. The
+epoch flips at each boundary, and the scan reads only the other bank, where
+it applies and clears a pending write as it reads the LLID. A write in the
+boundary cycle or before it is therefore applied by that boundary's pass and
+a later one by the next pass, whichever LLIDs the scan has reached. Of
+several writes to one LLID between two boundaries the last one counts.
+
+REPORTs. ``bat_us_mac`` offers each REPORT to ``bat_regs`` and to the
+allocator at once (``o_rpt``), and it counts as taken only when both are
+ready, so the top gates each one's valid with the other's ready. The
+allocator queues REPORTs in a FIFO of 8 and writes one per cycle to the
+REPORT table, setting the LLID's fresh flag. ``o_rpt_ready`` is low in reset,
+in the sweep and while the FIFO is full. A REPORT for an LLID that is not
+REGISTERED when it is dequeued is dropped and counted in ``DBA_RPT_DROP``.
+With an empty FIFO a REPORT taken in cycle ``t`` is written in cycle
+``t + 1``, unless the scan reads its LLID in that cycle, when it waits one
+cycle.
+
+A REPORT meeting the pass. The scan reads LLID ``n``'s REPORT and clears its
+fresh flag in the same cycle, and gives the flag back at the decision when it
+does not serve ``n``. A REPORT written before that cycle is used by the pass.
+One written later sets the flag again, so the next pass uses it whether this
+pass served the LLID or not.
+
+Requests. Each grant is one request, or two for a split grant (the first with
+``last`` clear), with the lengths of the interface specification. Requests
+leave in the pass's rotation order. The head of the grant queue is offered
+only while its LLID's ``i_llid_registered`` bit, read in the cycle offered,
+is set. When the bit is clear the grant is dropped, the second half of a
+split grant included, so no grant follows a deregistration that was visible
+in that cycle, and a request already offered is withdrawn when its LLID is
+deregistered before ``bat_grant`` takes it. A grant already taken by
+``bat_grant`` follows the GATE cancel rule of ``bat_ds_mac``.
+
+Deregistration. An LLID deregistered after the boundary stays eligible for
+that pass and is charged its footprint, but its request is dropped. The next
+pass finds it not eligible, so its credit becomes zero and its next eligible
+pass polls it. Its fresh REPORT is cleared only when a pass serves it, and
+REPORTs for it are dropped while it is not REGISTERED.
+
+Admin disable. A write that clears admin enable is applied at the next
+boundary like any other ``LLID_CFG`` write, so a running pass still grants
+the LLID. From the next pass it is not eligible and its credit is zero.
+
+Reset. ``i_rst_n`` in the middle of a pass abandons it: the flags, queues and
+pipelines are reset, ``o_req_valid`` and ``o_rpt_ready`` fall in the first
+cycle of the reset, and the sweep clears the tables. No request is offered
+until the sweep is over, and the first pass, at the first cycle after it,
+starts at LLID 0 with every credit, REPORT and stamp at zero.
+
+Status. ``o_status.busy`` is high from the cycle after the boundary to the
+pass end, the cycle after the last request is taken or dropped. At the pass
+end ``o_status.overload`` takes that pass's result and ``o_passes`` counts
+it, both visible in the next cycle, when ``o_overload`` also pulses if the
+pass left an LLID out. That pulse sets ``IRQ_STATUS.DBA_OVERLOAD``.
+``o_rpt_drop`` counts dropped REPORTs and wraps at 2^32.
 
 bat_grant
 ---------
@@ -349,7 +459,9 @@ FIFO, the interrupt and the APB slave. RAM windows of other units go out on
 LLID_STATE) and ``o_grant_host`` (``sel`` 0 RTT). Interrupt status bits are set
 by the matching events of ``i_evt`` and by ``i_fatal``. REPORTs from
 ``bat_us_mac`` wait in an 8-deep FIFO and are written to LLID_REPORT in cycles
-the host does not use.
+the host does not use. Every host write of ``LLID_CFG`` that completes
+without PSLVERR is passed to the allocator on ``o_cfg_wr`` with the stored
+fields, one cycle after the access starts its window.
 
 
 bat_stats

@@ -27,13 +27,16 @@ units), `mpcp_model.rst` (the registration protocol models),
 
 ## Builds
 
-Two builds of `bat_olt` are defined by the parameters `DBA_EN` and
-`STATS_EN`. This release holds the reduced build only (`rtl/bat_olt_min.f`,
-both parameters zero). The allocator `bat_dba` and the per-LLID statistics
-`bat_stats` are not written yet, so the host grant FIFO is the only source of
-unicast grants and `bat_stats_port` keeps the port counters. Setting either
-parameter stops elaboration with a message. CI lints, elaborates and tests the
-reduced build only.
+The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`.
+The reduced build (`rtl/bat_olt_min.f`, both parameters zero) has no
+allocator, so the host grant FIFO is the only source of unicast grants. The
+allocator build (`rtl/bat_olt_dba.f`, `DBA_EN = 1`) adds `bat_dba`, which
+grants every LLID with admin enable set in `LLID_CFG` from its REPORTs, while
+the host can still grant any LLID. The per-LLID statistics `bat_stats` are
+not written yet, so `bat_stats_port` keeps the port counters and setting
+`STATS_EN` stops elaboration with a message. CI lints and elaborates both
+builds. The top-level testbench takes the allocator build from
+`dv/tb/bat_tb_dba.f`.
 
 ## Features
 
@@ -86,11 +89,12 @@ it.
 
 ## Known issues
 
-- The allocator `bat_dba` and the per-LLID statistics `bat_stats` are not
-  built, so the full build, the upstream efficiency target and the allocator's
-  review cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open. Their
-  rules are in `doc/units.rst`. Five of the 30 planned mutants belong to them
-  and are not drawn yet.
+- The per-LLID statistics `bat_stats` are not built, so the full build is
+  open. Their rules are in `doc/units.rst`.
+- The allocator `bat_dba` is built but has no unit or top-level test in the
+  list yet, so the upstream efficiency target and the allocator's review
+  cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open, and its
+  mutants are drawn but not run.
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
