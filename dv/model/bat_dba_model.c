@@ -1,0 +1,729 @@
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "bat_dba_model.h"
+
+#define BM_DBA_REPORT_FOOTPRINT 84
+#define BM_DBA_CW_DATA 27
+#define BM_DBA_CW_PAR 4
+#define BM_DBA_STATES_MAX 64
+#define BM_DBA_TRIALS_MAX 65536
+#define BM_DBA_OBSERVED_MAX 1024
+
+/* ARITHMETIC */
+
+uint32_t bm_dba_grant_tq(uint32_t bytes, uint32_t laser_on, uint32_t sync_time) {
+  uint64_t data = ((uint64_t)bytes + BM_DBA_REPORT_FOOTPRINT + 7) / 8;
+  uint64_t codewords = (data + BM_DBA_CW_DATA - 1) / BM_DBA_CW_DATA;
+  uint64_t blocks = data + BM_DBA_CW_PAR * codewords + 2;
+  return laser_on + sync_time + (uint32_t)((2 * blocks + 4) / 5);
+}
+
+uint32_t bm_dba_footprint(uint32_t bytes, const bm_dba_params_t *p) {
+  return bm_dba_grant_tq(bytes, p->laser_on, p->sync_time) + p->laser_off + p->guard;
+}
+
+static uint32_t min_u32(uint32_t a, uint32_t b) { return a < b ? a : b; }
+
+static int ceil_log2(int n) {
+  int r = 0;
+  while ((1 << r) < n) r++;
+  return r;
+}
+
+/* ONE STATE */
+
+void bm_dba_clear(bm_dba_state_t *s) { memset(s, 0, sizeof *s); }
+
+void bm_dba_cfg_write(bm_dba_state_t *s, int llid, uint32_t data) {
+  s->pend[llid & 0xFF] = data;
+  s->pend_valid[llid & 0xFF] = 1;
+}
+
+void bm_dba_report_write(bm_dba_state_t *s, int llid, uint32_t bytes) {
+  s->report[llid & 0xFF] = bytes;
+  s->fresh[llid & 0xFF] = 1;
+}
+
+void bm_dba_set_registered(bm_dba_state_t *s, int llid, int value) { s->registered[llid & 0xFF] = value != 0; }
+
+/* Per-LLID figures of the last pass, kept for mismatch reports */
+typedef struct {
+  uint8_t eligible, wants, poll, served, left_out;
+  uint32_t gbytes, mbytes, q, entitled, gb, age;
+  int64_t footprint, unmet;
+} dba_detail_t;
+
+static dba_detail_t detail[BM_DBA_LLIDS];
+
+void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r) {
+  memset(r, 0, sizeof *r);
+  memset(detail, 0, sizeof detail);
+
+  for (int i = 0; i < BM_DBA_LLIDS; i++) {
+    if (s->pend_valid[i]) s->cfg[i] = s->pend[i];
+    s->pend_valid[i] = 0;
+  }
+
+  /* Capacity */
+  uint32_t overhead = p->laser_off + p->guard;
+  int64_t h0 = (int64_t)p->gate_lead + BM_DBA_DRAIN_TQ + BM_DBA_RTT_MAX_TQ;
+  int64_t beyond = (int64_t)p->horizon - h0;
+  if (beyond < 0) beyond = 0;
+  int64_t capacity = (int64_t)p->cycle - beyond;
+  if (capacity < 0) capacity = 0;
+  r->capacity = capacity;
+  int64_t f0 = bm_dba_footprint(0, p);
+
+  /* Demand and poll */
+  uint32_t poll_units = min_u32(p->poll >> 11, p->onu_timeout >> 13);
+  uint16_t unit = (uint16_t)(p->now >> 11);
+  for (int i = 0; i < BM_DBA_LLIDS; i++) {
+    dba_detail_t *d = &detail[i];
+    uint32_t cfg = s->cfg[i];
+    d->eligible = s->registered[i] && (cfg >> 31);
+    if (!d->eligible) continue;
+    r->eligible++;
+    uint32_t g = cfg & 0x7FFF;
+    uint32_t m = (cfg >> 16) & 0x7FFF;
+    d->gbytes = 16 * min_u32(g, m);
+    d->mbytes = 16 * m;
+    d->q = s->fresh[i] ? min_u32(s->report[i], d->mbytes) : 0;
+    d->entitled = d->gbytes + s->credit[i];
+    d->gb = min_u32(d->q, d->entitled);
+    d->age = (uint16_t)(unit - s->stamp[i]);
+    d->poll = !s->prev_elig[i] || d->age >= poll_units;
+    d->wants = d->q > 0 || d->poll;
+    if (d->wants) r->wanted++;
+  }
+
+  /* Guaranteed parts in rotation */
+  int start = (int)(s->start & 0xFF);
+  int next_start = -1;
+  int first = 1;
+  int64_t left = capacity;
+  r->start = start;
+  for (int j = 0; j < BM_DBA_LLIDS; j++) {
+    int i = (start + j) & 0xFF;
+    dba_detail_t *d = &detail[i];
+    if (!d->wants) continue;
+    int64_t need = bm_dba_footprint(d->gb, p);
+    if (need <= left) {
+      d->served = 1;
+      d->footprint = need;
+      left -= need;
+    } else if (first && left >= f0) {
+      d->served = 1;
+      d->footprint = left;
+      left = 0;
+      r->capped = 1;
+    } else {
+      d->left_out = 1;
+      if (next_start < 0) next_start = i;
+    }
+    first = 0;
+  }
+
+  /* Excess */
+  r->excess = left;
+  for (int i = 0; i < BM_DBA_LLIDS; i++) {
+    dba_detail_t *d = &detail[i];
+    if (d->served) d->unmet = (int64_t)bm_dba_footprint(d->q, p) - d->footprint;
+  }
+  for (int round = 0; round < BM_DBA_ROUNDS; round++) {
+    int n = 0;
+    for (int i = 0; i < BM_DBA_LLIDS; i++) n += detail[i].served && detail[i].unmet > 0;
+    if (n == 0) break;
+    int64_t share = left >> ceil_log2(n);
+    if (share == 0) break;
+    for (int i = 0; i < BM_DBA_LLIDS; i++) {
+      dba_detail_t *d = &detail[i];
+      if (!d->served || d->unmet <= 0) continue;
+      int64_t give = d->unmet < share ? d->unmet : share;
+      d->footprint += give;
+      d->unmet -= give;
+      left -= give;
+    }
+    r->rounds++;
+  }
+  for (int j = 0; j < BM_DBA_LLIDS && left > 0; j++) {
+    dba_detail_t *d = &detail[(start + j) & 0xFF];
+    if (!d->served || d->unmet <= 0) continue;
+    int64_t give = d->unmet < left ? d->unmet : left;
+    d->footprint += give;
+    d->unmet -= give;
+    left -= give;
+  }
+  r->unused = left;
+
+  /* Grants in rotation order */
+  for (int j = 0; j < BM_DBA_LLIDS; j++) {
+    int i = (start + j) & 0xFF;
+    dba_detail_t *d = &detail[i];
+    if (!d->served) continue;
+    r->served++;
+    if (d->q == 0) r->polled++;
+    int64_t len = d->footprint - overhead;
+    if (len > BM_DBA_LEN_MAX) {
+      int64_t both = len - overhead;
+      r->req[r->nreq++] = (bm_dba_req_t){i, (int)((both + 1) / 2), 0};
+      r->req[r->nreq++] = (bm_dba_req_t){i, (int)(both / 2), 1};
+      r->splits++;
+    } else {
+      r->req[r->nreq++] = (bm_dba_req_t){i, (int)len, 1};
+    }
+  }
+
+  /* Credit, stamps, freshness */
+  for (int i = 0; i < BM_DBA_LLIDS; i++) {
+    dba_detail_t *d = &detail[i];
+    if (d->served) {
+      s->credit[i] = 0;
+      s->stamp[i] = unit;
+      s->fresh[i] = 0;
+    } else if (d->left_out) {
+      r->left_out++;
+      s->credit[i] = min_u32(s->credit[i] + d->gbytes, 3 * d->gbytes);
+    } else {
+      s->credit[i] = 0;
+    }
+    s->prev_elig[i] = d->eligible;
+  }
+  r->overload = r->left_out > 0;
+  r->next_start = next_start >= 0 ? next_start : (start + 1) & 0xFF;
+  s->start = (uint32_t)r->next_start;
+}
+
+/* TRACKER */
+
+enum { EV_CFG = 0, EV_RPT, EV_REG };
+
+typedef struct {
+  int kind;
+  int64_t cycle;
+  int llid;
+  uint32_t value;
+} dba_event_t;
+
+static struct {
+  bm_dba_state_t states[BM_DBA_STATES_MAX];
+  int nstates;
+  bm_dba_state_t next[BM_DBA_STATES_MAX];
+  dba_event_t *events;
+  int nevents, events_cap;
+  uint8_t registered[BM_DBA_LLIDS];
+  int open;
+  int64_t boundary;
+  bm_dba_params_t params;
+  bm_dba_req_t observed[BM_DBA_OBSERVED_MAX];
+  int nobserved;
+  int64_t passes, rpt_drop, mismatches, ambiguous;
+  int overload;
+  bm_dba_result_t last;
+  int64_t serial;
+} trk;
+
+void bm_dba_track_reset(void) {
+  trk.nstates = 1;
+  bm_dba_clear(&trk.states[0]);
+  trk.nevents = 0;
+  memset(trk.registered, 0, sizeof trk.registered);
+  trk.open = 0;
+  trk.nobserved = 0;
+  trk.passes = 0;
+  trk.rpt_drop = 0;
+  trk.overload = 0;
+  memset(&trk.last, 0, sizeof trk.last);
+}
+
+static void push_event(int kind, int64_t cycle, int llid, uint32_t value) {
+  if (trk.nstates == 0) bm_dba_track_reset();
+  if (trk.nevents == trk.events_cap) {
+    trk.events_cap = trk.events_cap ? 2 * trk.events_cap : 4096;
+    trk.events = realloc(trk.events, sizeof(dba_event_t) * (size_t)trk.events_cap);
+    if (!trk.events) {
+      printf("bat_dba model: out of memory\n");
+      exit(2);
+    }
+  }
+  trk.events[trk.nevents++] = (dba_event_t){kind, cycle, llid & 0xFF, value};
+}
+
+void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data) { push_event(EV_CFG, cycle, llid, data); }
+
+int bm_dba_track_report(int64_t cycle, int llid, uint32_t bytes) {
+  if (trk.nstates == 0) bm_dba_track_reset();
+  if (!trk.registered[llid & 0xFF]) {
+    trk.rpt_drop++;
+    return 0;
+  }
+  push_event(EV_RPT, cycle, llid, bytes);
+  return 1;
+}
+
+void bm_dba_track_registered(int64_t cycle, int llid, int value) {
+  if (trk.nstates == 0) bm_dba_track_reset();
+  trk.registered[llid & 0xFF] = value != 0;
+  push_event(EV_REG, cycle, llid, value != 0);
+}
+
+void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p) {
+  if (trk.nstates == 0) bm_dba_track_reset();
+  if (trk.open) {
+    printf("bat_dba model: boundary at cycle %lld while the previous pass is open\n", (long long)cycle);
+    trk.mismatches++;
+  }
+  trk.open = 1;
+  trk.boundary = cycle;
+  trk.params = *p;
+  trk.nobserved = 0;
+  trk.serial++;
+}
+
+void bm_dba_track_observe(int64_t cycle, int llid, int len, int last) {
+  (void)cycle;
+  if (trk.nobserved < BM_DBA_OBSERVED_MAX)
+    trk.observed[trk.nobserved] = (bm_dba_req_t){llid & 0xFF, len, last != 0};
+  trk.nobserved++;
+}
+
+static void apply_event(bm_dba_state_t *s, const dba_event_t *e) {
+  switch (e->kind) {
+    case EV_CFG: bm_dba_cfg_write(s, e->llid, e->value); break;
+    case EV_RPT: bm_dba_report_write(s, e->llid, e->value); break;
+    default: bm_dba_set_registered(s, e->llid, (int)e->value); break;
+  }
+}
+
+static int same_req(const bm_dba_req_t *a, const bm_dba_req_t *b) {
+  return a->llid == b->llid && a->len == b->len && a->last == b->last;
+}
+
+/* What was seen must be the prediction, less requests of LLIDs whose
+   registration changed during the pass (those may be held back), and with a
+   cut pass only a prefix of it. */
+static int requests_match(const bm_dba_result_t *r, const uint8_t *may_drop, int partial) {
+  int seen = 0;
+  if (trk.nobserved > BM_DBA_OBSERVED_MAX) return 0;
+  for (int i = 0; i < r->nreq; i++) {
+    if (seen < trk.nobserved && same_req(&r->req[i], &trk.observed[seen])) {
+      seen++;
+    } else if (partial && seen == trk.nobserved) {
+      break;
+    } else if (!may_drop[r->req[i].llid]) {
+      return 0;
+    }
+  }
+  return seen == trk.nobserved;
+}
+
+static void print_requests(const char *label, const bm_dba_req_t *req, int n, int from) {
+  printf("  %s (%d):", label, n);
+  int to = from + 12 < n ? from + 12 : n;
+  if (from > 0) printf(" ...");
+  for (int i = from; i < to; i++) printf(" %d/%d%s", req[i].llid, req[i].len, req[i].last ? "" : "+");
+  if (to < n) printf(" ...");
+  printf("\n");
+}
+
+static void report_mismatch(const bm_dba_result_t *r, int overload_pulses, int partial) {
+  const bm_dba_params_t *p = &trk.params;
+  int diff = 0;
+  int seen = trk.nobserved < BM_DBA_OBSERVED_MAX ? trk.nobserved : BM_DBA_OBSERVED_MAX;
+  while (diff < r->nreq && diff < seen && same_req(&r->req[diff], &trk.observed[diff])) diff++;
+  printf("bat_dba model: pass %lld from cycle %lld does not match%s\n", (long long)trk.passes,
+         (long long)trk.boundary, partial ? " (cut by reset)" : "");
+  printf("  boundary: now %u cycle %u horizon %u lead %u laser %u/%u sync %u guard %u poll %u timeout %u\n",
+         p->now, p->cycle, p->horizon, p->gate_lead, p->laser_on, p->laser_off, p->sync_time, p->guard, p->poll,
+         p->onu_timeout);
+  printf("  model: K %lld start %d eligible %d wanted %d served %d left out %d X %lld unused %lld\n",
+         (long long)r->capacity, r->start, r->eligible, r->wanted, r->served, r->left_out, (long long)r->excess,
+         (long long)r->unused);
+  int from = diff > 4 ? diff - 4 : 0;
+  print_requests("expected", r->req, r->nreq, from);
+  print_requests("seen    ", trk.observed, seen, from);
+  if (!partial) printf("  overload expected %d, pulses seen %d\n", r->overload, overload_pulses);
+  int llid = diff < r->nreq ? r->req[diff].llid : (diff < seen ? trk.observed[diff].llid : -1);
+  if (llid >= 0) {
+    const dba_detail_t *d = &detail[llid];
+    printf("  LLID %d: eligible %d wants %d poll %d (age %u) served %d left out %d Gb %u Mb %u q %u E %u gb %u "
+           "footprint %lld\n",
+           llid, d->eligible, d->wants, d->poll, d->age, d->served, d->left_out, d->gbytes, d->mbytes, d->q,
+           d->entitled, d->gb, (long long)d->footprint);
+  }
+}
+
+int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
+  static int amb_llid[BM_DBA_LLIDS], amb_count[BM_DBA_LLIDS], amb_first[BM_DBA_LLIDS];
+  static dba_event_t amb[1 << 12];
+  static int cut[BM_DBA_LLIDS];
+  static bm_dba_state_t trial;
+  static bm_dba_result_t result;
+  uint8_t may_drop[BM_DBA_LLIDS];
+  uint8_t is_amb[BM_DBA_LLIDS];
+
+  if (trk.nstates == 0) bm_dba_track_reset();
+  if (!trk.open) {
+    printf("bat_dba model: pass closed at cycle %lld with none open\n", (long long)end_cycle);
+    trk.mismatches++;
+    return 0;
+  }
+  int64_t b = trk.boundary;
+
+  /* Sort the queue into events the pass surely saw, events it may or may
+     not have seen, and events for later passes */
+  int namb = 0, nkeep = 0;
+  memset(is_amb, 0, sizeof is_amb);
+  memset(may_drop, 0, sizeof may_drop);
+  for (int i = 0; i < trk.nevents; i++) {
+    dba_event_t *e = &trk.events[i];
+    int64_t settle = e->kind == EV_RPT ? BM_DBA_RPT_SETTLE : BM_DBA_REG_MARGIN;
+    int where;
+    if (e->kind == EV_CFG) where = e->cycle < b ? 0 : 2;
+    else if (e->cycle < b - settle) where = 0;
+    else if (e->cycle <= end_cycle) where = 1;
+    else where = 2;
+    if (where == 0) {
+      for (int h = 0; h < trk.nstates; h++) apply_event(&trk.states[h], e);
+    } else if (where == 1 && namb < (int)(sizeof amb / sizeof amb[0])) {
+      amb[namb++] = *e;
+      is_amb[e->llid] = 1;
+      if (e->kind == EV_REG) may_drop[e->llid] = 1;
+    } else if (where == 2) {
+      trk.events[nkeep++] = *e;
+    } else {
+      printf("bat_dba model: too many events around pass %lld\n", (long long)trk.passes);
+      trk.mismatches++;
+    }
+  }
+  trk.nevents = nkeep;
+
+  /* Ambiguous events grouped by LLID, in time order within each */
+  int nllid = 0;
+  int64_t trials = 1;
+  for (int l = 0; l < BM_DBA_LLIDS; l++) {
+    if (!is_amb[l]) continue;
+    amb_llid[nllid] = l;
+    amb_count[nllid] = 0;
+    amb_first[nllid] = -1;
+    for (int i = 0; i < namb; i++)
+      if (amb[i].llid == l) {
+        if (amb_first[nllid] < 0) amb_first[nllid] = i;
+        amb_count[nllid]++;
+      }
+    if (trials <= BM_DBA_TRIALS_MAX) trials *= amb_count[nllid] + 1;
+    nllid++;
+  }
+  if (trials * trk.nstates > BM_DBA_TRIALS_MAX) {
+    printf("bat_dba model: pass %lld has %lld readings to try, over the limit; the testbench must space its "
+           "events\n",
+           (long long)trk.passes, (long long)(trials * trk.nstates));
+    trk.mismatches++;
+    trials = 1;
+    nllid = 0;
+  }
+  trk.ambiguous += trials > 1;
+
+  int nnext = 0;
+  int first_match = -1;
+  for (int h = 0; h < trk.nstates; h++) {
+    for (int64_t t = 0; t < trials; t++) {
+      int64_t code = t;
+      for (int k = 0; k < nllid; k++) {
+        cut[k] = (int)(code % (amb_count[k] + 1));
+        code /= amb_count[k] + 1;
+      }
+      trial = trk.states[h];
+      for (int k = 0; k < nllid; k++) {
+        int taken = 0;
+        for (int i = amb_first[k]; i < namb && taken < cut[k]; i++)
+          if (amb[i].llid == amb_llid[k]) {
+            apply_event(&trial, &amb[i]);
+            taken++;
+          }
+      }
+      bm_dba_pass(&trial, &trk.params, &result);
+      int ok = requests_match(&result, may_drop, partial);
+      if (!partial) ok = ok && (overload_pulses > 0) == result.overload;
+      if (!ok) continue;
+      for (int k = 0; k < nllid; k++) {
+        int skipped = 0;
+        for (int i = amb_first[k]; i < namb; i++)
+          if (amb[i].llid == amb_llid[k] && skipped++ >= cut[k]) apply_event(&trial, &amb[i]);
+      }
+      int dup = 0;
+      for (int n = 0; n < nnext && !dup; n++) dup = memcmp(&trk.next[n], &trial, sizeof trial) == 0;
+      if (dup) continue;
+      if (nnext == BM_DBA_STATES_MAX) {
+        printf("bat_dba model: more than %d states explain pass %lld\n", BM_DBA_STATES_MAX, (long long)trk.passes);
+        trk.mismatches++;
+        break;
+      }
+      if (first_match < 0) {
+        first_match = nnext;
+        trk.last = result;
+      }
+      trk.next[nnext++] = trial;
+    }
+  }
+
+  if (nnext == 0) {
+    /* Report against the reading that takes every event before the pass,
+       then carry on from it */
+    trial = trk.states[0];
+    for (int i = 0; i < namb; i++) apply_event(&trial, &amb[i]);
+    bm_dba_pass(&trial, &trk.params, &result);
+    report_mismatch(&result, overload_pulses, partial);
+    trk.mismatches++;
+    trk.last = result;
+    trk.next[0] = trial;
+    nnext = 1;
+  }
+  memcpy(trk.states, trk.next, sizeof(bm_dba_state_t) * (size_t)nnext);
+  trk.nstates = nnext;
+  trk.overload = trk.last.overload;
+  if (!partial) trk.passes++;
+  trk.open = 0;
+  trk.nobserved = 0;
+  return first_match < 0 ? 0 : nnext;
+}
+
+int64_t bm_dba_track_stat(int which) {
+  switch (which) {
+    case BM_DBA_STAT_PASSES: return trk.passes;
+    case BM_DBA_STAT_RPT_DROP: return trk.rpt_drop;
+    case BM_DBA_STAT_OVERLOAD: return trk.overload;
+    case BM_DBA_STAT_STATES: return trk.nstates;
+    case BM_DBA_STAT_START: return trk.last.start;
+    case BM_DBA_STAT_CAPACITY: return trk.last.capacity;
+    case BM_DBA_STAT_WANTED: return trk.last.wanted;
+    case BM_DBA_STAT_SERVED: return trk.last.served;
+    case BM_DBA_STAT_LEFT_OUT: return trk.last.left_out;
+    case BM_DBA_STAT_REQUESTS: return trk.last.nreq;
+    case BM_DBA_STAT_SPLITS: return trk.last.splits;
+    case BM_DBA_STAT_POLLED: return trk.last.polled;
+    case BM_DBA_STAT_ROUNDS: return trk.last.rounds;
+    case BM_DBA_STAT_CAPPED: return trk.last.capped;
+    case BM_DBA_STAT_UNUSED: return trk.last.unused;
+    case BM_DBA_STAT_AMBIGUOUS: return trk.ambiguous;
+    case BM_DBA_STAT_MISMATCHES: return trk.mismatches;
+    default: return -1;
+  }
+}
+
+/* SELF-TEST AGAINST HAND-COMPUTED VALUES */
+
+static int st_failures, st_checks;
+
+#define DBA_CHECK(cond, ...)                              \
+  do {                                                    \
+    st_checks++;                                          \
+    if (!(cond)) {                                        \
+      st_failures++;                                      \
+      printf("FAIL %s:%d: ", __FILE__, __LINE__);         \
+      printf(__VA_ARGS__);                                \
+      printf("\n");                                       \
+    }                                                     \
+  } while (0)
+
+static bm_dba_params_t default_params(void) {
+  bm_dba_params_t p = {62500, 32, 32, 50, 4, 625, 312500, 3125000, 0, 0};
+  return p;
+}
+
+static uint32_t rates(int enable, uint32_t max_rate, uint32_t guaranteed) {
+  return (uint32_t)enable << 31 | max_rate << 16 | guaranteed;
+}
+
+static int grants_are(const bm_dba_result_t *r, int n, const int *expect) {
+  if (r->nreq != n) return 0;
+  for (int i = 0; i < n; i++)
+    if (r->req[i].llid != expect[3 * i] || r->req[i].len != expect[3 * i + 1] || r->req[i].last != expect[3 * i + 2])
+      return 0;
+  return 1;
+}
+
+static void selftest_arithmetic(void) {
+  /* T(0): D 11, C 1, 17 blocks, ceil(34/5) = 7 */
+  DBA_CHECK(bm_dba_grant_tq(0, 32, 50) == 89, "T(0) is %u", bm_dba_grant_tq(0, 32, 50));
+  /* 132 bytes fill 27 blocks, one more byte needs a second codeword */
+  DBA_CHECK(bm_dba_grant_tq(132, 32, 50) == 96, "T(132) is %u", bm_dba_grant_tq(132, 32, 50));
+  DBA_CHECK(bm_dba_grant_tq(133, 32, 50) == 98, "T(133) is %u", bm_dba_grant_tq(133, 32, 50));
+  /* D 136, C 6, 162 blocks, ceil(324/5) = 65 */
+  DBA_CHECK(bm_dba_grant_tq(1000, 32, 50) == 147, "T(1000) is %u", bm_dba_grant_tq(1000, 32, 50));
+  /* Largest Mb: D 65545, C 2428, 75259 blocks, ceil(150518/5) = 30104 */
+  DBA_CHECK(bm_dba_grant_tq(524272, 32, 50) == 30186, "T(524272) is %u", bm_dba_grant_tq(524272, 32, 50));
+  DBA_CHECK(bm_dba_grant_tq(0, 0, 0) == 7 && bm_dba_grant_tq(0, 100, 7) == 114, "T(0) follows LASER_ON and SYNC_TIME");
+  bm_dba_params_t p = default_params();
+  DBA_CHECK(bm_dba_footprint(0, &p) == 125, "F(0) is %u", bm_dba_footprint(0, &p));
+}
+
+static void selftest_passes(void) {
+  bm_dba_state_t s;
+  bm_dba_result_t r;
+  bm_dba_params_t p = default_params();
+  p.cycle = 15625;
+
+  /* LLID 0: Gb 160, Mb 1600, REPORT 1000. LLID 1: polled. LLID 2: Gb = Mb = 80,
+     REPORT 5000. Every LLID is new, so each is polled. */
+  bm_dba_clear(&s);
+  for (int i = 0; i < 3; i++) bm_dba_set_registered(&s, i, 1);
+  bm_dba_cfg_write(&s, 0, rates(1, 100, 10));
+  bm_dba_cfg_write(&s, 1, rates(1, 0, 0));
+  bm_dba_cfg_write(&s, 2, rates(1, 5, 5));
+  bm_dba_report_write(&s, 0, 1000);
+  bm_dba_report_write(&s, 2, 5000);
+  p.now = 4096;
+  bm_dba_pass(&s, &p, &r);
+  {
+    /* F(160) 135, F(0) 125, F(80) 129; LLID 0 takes its 48 TQ of excess */
+    const int expect[] = {0, 147, 1, 1, 89, 1, 2, 93, 1};
+    DBA_CHECK(grants_are(&r, 3, expect) && !r.overload && s.start == 1, "first pass");
+    DBA_CHECK(r.capacity == 15625 && r.excess == 15236 && r.unused == 15188, "first pass capacity");
+  }
+
+  /* K = 250 from the horizon. From LLID 1: 1 has nothing and no poll due, 2
+     takes 129, 0 needs 135 of the 121 left and is left out. */
+  bm_dba_report_write(&s, 0, 1000);
+  bm_dba_report_write(&s, 2, 5000);
+  p.horizon = 625 + 200 + 12509 + 15625 - 250;
+  p.now = 4096 + 15625;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {2, 93, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && r.overload && s.start == 0 && s.credit[0] == 160, "overload pass");
+  }
+
+  /* Full capacity: LLID 0 first with E = 320, F(320) = 143, then excess to 183 */
+  p.horizon = 0;
+  p.now = 4096 + 2 * 15625;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {0, 147, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && !r.overload && s.start == 1 && s.credit[0] == 0, "credit pass");
+  }
+
+  /* Poll: 4096 TQ is 2 units. Stamps are unit 2; unit 3 is not due, unit 4 is. */
+  p.poll = 4096;
+  bm_dba_clear(&s);
+  bm_dba_set_registered(&s, 7, 1);
+  bm_dba_cfg_write(&s, 7, rates(1, 10, 0));
+  p.now = 4096;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1 && r.req[0].llid == 7 && r.req[0].len == 89, "new LLID polled");
+  p.now = 6144 + 2047;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0, "poll one unit after the stamp");
+  p.now = 8192;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1 && r.req[0].len == 89, "poll two units after the stamp");
+  /* Across the wrap: unit 0xFFFF to unit 1 is 2 units */
+  p.now = 0xFFFFF800u;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1, "poll before the wrap");
+  p.now = 0x00000800u;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1, "poll across the wrap");
+  /* Not admin-enabled: no grant, and polled again once enabled */
+  bm_dba_cfg_write(&s, 7, rates(0, 10, 0));
+  p.now = 0x00001000u;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0 && r.eligible == 0, "admin disable");
+  bm_dba_cfg_write(&s, 7, rates(1, 10, 0));
+  p.now = 0x00001000u;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1, "poll after eligibility returns");
+
+  /* Excess rounds. K 2000, three LLIDs with Gb 0 and REPORT 100000, F(100000)
+     5866. Shares 406, 101, 26, 6 to each, then 8 to LLID 0. */
+  bm_dba_clear(&s);
+  p = default_params();
+  p.cycle = 15625;
+  p.horizon = 625 + 200 + 12509 + 15625 - 2000;
+  for (int i = 0; i < 3; i++) {
+    bm_dba_set_registered(&s, i, 1);
+    bm_dba_cfg_write(&s, i, rates(1, 32767, 0));
+    bm_dba_report_write(&s, i, 100000);
+  }
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {0, 636, 1, 1, 628, 1, 2, 628, 1};
+    DBA_CHECK(grants_are(&r, 3, expect) && r.rounds == 4 && r.unused == 0, "excess rounds");
+  }
+
+  /* First LLID capped at K = 1000, the next one left out and first next time */
+  bm_dba_clear(&s);
+  p.horizon = 625 + 200 + 12509 + 15625 - 1000;
+  for (int i = 10; i < 12; i++) {
+    bm_dba_set_registered(&s, i, 1);
+    bm_dba_cfg_write(&s, i, rates(1, 32767, 32767));
+    bm_dba_report_write(&s, i, 600000);
+  }
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {10, 964, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && r.capped && r.overload && s.start == 11 && s.credit[11] == 524272,
+              "first LLID capped");
+  }
+
+  /* Split: LASER_ON and SYNC_TIME 30000, T = 90104, pieces of 45034 */
+  bm_dba_clear(&s);
+  p = default_params();
+  p.cycle = 125000;
+  p.laser_on = 30000;
+  p.sync_time = 30000;
+  bm_dba_set_registered(&s, 5, 1);
+  bm_dba_cfg_write(&s, 5, rates(1, 32767, 32767));
+  bm_dba_report_write(&s, 5, 524272);
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {5, 45034, 0, 5, 45034, 1};
+    DBA_CHECK(grants_are(&r, 2, expect) && r.splits == 1, "split grant");
+  }
+
+  /* Zero capacity leaves every LLID out */
+  bm_dba_clear(&s);
+  p = default_params();
+  p.horizon = 625 + 200 + 12509 + 62500;
+  bm_dba_set_registered(&s, 3, 1);
+  bm_dba_cfg_write(&s, 3, rates(1, 10, 10));
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0 && r.overload && s.start == 3, "zero capacity");
+}
+
+static void selftest_tracker(void) {
+  bm_dba_params_t p = default_params();
+  p.cycle = 15625;
+
+  /* A REPORT inside the pass may be read either way; both readings are kept
+     until a later pass tells them apart */
+  bm_dba_track_reset();
+  bm_dba_track_registered(10, 4, 1);
+  bm_dba_track_cfg(20, 4, rates(1, 100, 100));
+  bm_dba_track_boundary(1000, &p);
+  bm_dba_track_observe(1500, 4, 89, 1);
+  bm_dba_track_report(1100, 4, 500);
+  DBA_CHECK(bm_dba_track_close(1600, 0, 0) == 1, "REPORT after the read");
+  DBA_CHECK(bm_dba_track_report(1700, 9, 100) == 0 && bm_dba_track_stat(BM_DBA_STAT_RPT_DROP) == 1,
+            "REPORT of an LLID not registered");
+
+  /* Deregistered in the pass: the grant may be held back */
+  p.now = 15625;
+  bm_dba_track_boundary(20000, &p);
+  bm_dba_track_registered(20100, 4, 0);
+  DBA_CHECK(bm_dba_track_close(20600, 0, 0) >= 1, "grant held back after deregistration");
+  DBA_CHECK(bm_dba_track_stat(BM_DBA_STAT_MISMATCHES) == 0, "tracker mismatches");
+}
+
+int bm_dba_selftest(void) {
+  st_failures = st_checks = 0;
+  selftest_arithmetic();
+  selftest_passes();
+  selftest_tracker();
+  bm_dba_track_reset();
+  trk.mismatches = 0;
+  trk.ambiguous = 0;
+  printf("allocation model self-test: %d checks passed, %d failed\n", st_checks - st_failures, st_failures);
+  return st_failures;
+}

@@ -1,0 +1,136 @@
+#ifndef BAT_DBA_MODEL_H
+#define BAT_DBA_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define BM_DBA_LLIDS 256
+#define BM_DBA_REQ_MAX (2 * BM_DBA_LLIDS)
+#define BM_DBA_DRAIN_TQ 200
+#define BM_DBA_RTT_MAX_TQ 12509
+#define BM_DBA_LEN_MAX 65535
+#define BM_DBA_ROUNDS 4
+
+/* A REPORT taken this many cycles before a boundary may still wait in the
+   allocator's queue when the pass reads its LLID. */
+#define BM_DBA_RPT_SETTLE 64
+/* A registration change this close before a boundary may reach the pass late */
+#define BM_DBA_REG_MARGIN 4
+
+/* Values latched at a boundary */
+typedef struct {
+  uint32_t cycle;       /* DBA_CYCLE, TQ */
+  uint32_t laser_on;
+  uint32_t laser_off;
+  uint32_t sync_time;
+  uint32_t guard;
+  uint32_t gate_lead;
+  uint32_t poll;        /* DBA_POLL, TQ */
+  uint32_t onu_timeout; /* TQ */
+  uint32_t horizon;     /* next_free less localTime, TQ */
+  uint32_t now;         /* localTime, TQ */
+} bm_dba_params_t;
+
+typedef struct {
+  int llid;
+  int len;
+  int last;
+} bm_dba_req_t;
+
+/* Per-LLID state of the allocator and its rotation pointer */
+typedef struct {
+  uint32_t cfg[BM_DBA_LLIDS];     /* LLID_CFG copy that passes use */
+  uint32_t pend[BM_DBA_LLIDS];    /* pending host write */
+  uint8_t pend_valid[BM_DBA_LLIDS];
+  uint32_t report[BM_DBA_LLIDS];
+  uint8_t fresh[BM_DBA_LLIDS];
+  uint32_t credit[BM_DBA_LLIDS];  /* bytes */
+  uint16_t stamp[BM_DBA_LLIDS];   /* localTime[26:11] of the last grant */
+  uint8_t prev_elig[BM_DBA_LLIDS];
+  uint8_t registered[BM_DBA_LLIDS];
+  uint32_t start;
+} bm_dba_state_t;
+
+typedef struct {
+  int nreq;
+  bm_dba_req_t req[BM_DBA_REQ_MAX];
+  int overload;
+  int64_t capacity;   /* K */
+  int64_t excess;     /* X after the guaranteed parts */
+  int64_t unused;     /* capacity left after the remainder */
+  int start;
+  int next_start;
+  int eligible;
+  int wanted;
+  int served;
+  int left_out;
+  int polled;         /* served with nothing fresh to report */
+  int splits;
+  int rounds;         /* excess rounds that gave out capacity */
+  int capped;         /* first LLID served with footprint K */
+} bm_dba_result_t;
+
+/* ARITHMETIC */
+uint32_t bm_dba_grant_tq(uint32_t bytes, uint32_t laser_on, uint32_t sync_time);
+uint32_t bm_dba_footprint(uint32_t bytes, const bm_dba_params_t *p);
+
+/* ONE STATE */
+void bm_dba_clear(bm_dba_state_t *s);
+void bm_dba_cfg_write(bm_dba_state_t *s, int llid, uint32_t data);
+void bm_dba_report_write(bm_dba_state_t *s, int llid, uint32_t bytes);
+void bm_dba_set_registered(bm_dba_state_t *s, int llid, int value);
+/* One pass at a boundary; applies pending writes first */
+void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r);
+
+/* TRACKER
+   A testbench reports every input event with its cycle, each boundary, and
+   every request taken. At the end of a pass it closes the pass with the last
+   cycle in which the pass could still read state. Where the specification
+   leaves open whether the pass read an LLID before or after an event (a
+   REPORT or a registration change near or inside the pass), the tracker tries
+   both and keeps every state that explains what was seen. Closing returns the
+   number of such states, zero on a mismatch. */
+void bm_dba_track_reset(void);
+void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data);
+/* Returns 0 when the REPORT is dropped because its LLID is not REGISTERED */
+int bm_dba_track_report(int64_t cycle, int llid, uint32_t bytes);
+void bm_dba_track_registered(int64_t cycle, int llid, int value);
+void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p);
+void bm_dba_track_observe(int64_t cycle, int llid, int len, int last);
+/* partial: the pass was cut by a reset, so what was seen need only be a
+   prefix of the prediction */
+int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial);
+
+enum {
+  BM_DBA_STAT_PASSES = 0,
+  BM_DBA_STAT_RPT_DROP,
+  BM_DBA_STAT_OVERLOAD,
+  BM_DBA_STAT_STATES,
+  BM_DBA_STAT_START,
+  BM_DBA_STAT_CAPACITY,
+  BM_DBA_STAT_WANTED,
+  BM_DBA_STAT_SERVED,
+  BM_DBA_STAT_LEFT_OUT,
+  BM_DBA_STAT_REQUESTS,
+  BM_DBA_STAT_SPLITS,
+  BM_DBA_STAT_POLLED,
+  BM_DBA_STAT_ROUNDS,
+  BM_DBA_STAT_CAPPED,
+  BM_DBA_STAT_UNUSED,
+  BM_DBA_STAT_AMBIGUOUS,
+  BM_DBA_STAT_MISMATCHES,
+  BM_DBA_STAT_N
+};
+/* Figures of the last closed pass (first matching state) and running counts */
+int64_t bm_dba_track_stat(int which);
+
+int bm_dba_selftest(void);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
