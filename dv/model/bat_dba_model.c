@@ -7,7 +7,7 @@
 #define BM_DBA_REPORT_FOOTPRINT 84
 #define BM_DBA_CW_DATA 27
 #define BM_DBA_CW_PAR 4
-#define BM_DBA_STATES_MAX 64
+#define BM_DBA_STATES_MAX 256
 #define BM_DBA_TRIALS_MAX 65536
 #define BM_DBA_OBSERVED_MAX 1024
 
@@ -427,8 +427,9 @@ int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
 
   int nnext = 0;
   int first_match = -1;
-  for (int h = 0; h < trk.nstates; h++) {
-    for (int64_t t = 0; t < trials; t++) {
+  int full = 0;
+  for (int h = 0; h < trk.nstates && !full; h++) {
+    for (int64_t t = 0; t < trials && !full; t++) {
       int64_t code = t;
       for (int k = 0; k < nllid; k++) {
         cut[k] = (int)(code % (amb_count[k] + 1));
@@ -456,9 +457,11 @@ int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
       for (int n = 0; n < nnext && !dup; n++) dup = memcmp(&trk.next[n], &trial, sizeof trial) == 0;
       if (dup) continue;
       if (nnext == BM_DBA_STATES_MAX) {
-        printf("bat_dba model: more than %d states explain pass %lld\n", BM_DBA_STATES_MAX, (long long)trk.passes);
+        printf("bat_dba model: more than %d states explain pass %lld; the testbench must space its events\n",
+               BM_DBA_STATES_MAX, (long long)trk.passes);
         trk.mismatches++;
-        break;
+        full = 1;
+        continue;
       }
       if (first_match < 0) {
         first_match = nnext;

@@ -1,0 +1,969 @@
+// Unit testbench of bat_dba: every pass's grants against the allocation model.
+module tb_dba;
+  import bat_pkg::*;
+  import tb_dba_pkg::*;
+
+  localparam int PASS_BOUND = 4096;  // cycles from a boundary to the last request offered
+  localparam int BUSY_START_MAX = 16;
+  localparam int ERRORS_MAX = 30;
+  localparam int NEAR_TQ = 60;  // events this close before a boundary count as inside the pass
+  localparam int AMB_EVENTS_MAX = 2;
+  localparam int STATES_CALM = 8;  // no new ambiguity while the model holds more readings
+  localparam int DRAIN_TQ = 200;
+  localparam int RTT_MAX = 12509;
+  localparam int CYCLE_MIN = 15625;
+  localparam int CYCLE_MAX = 125000;
+  localparam int RATE_MAX = 32767;
+  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam int ROUNDS_N = 5;  // excess rounds that gave capacity, 0 to 4
+
+  // CLOCK
+  logic clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT
+  logic rst_n;
+  cfg_t cfg;
+  time_t now;
+  logic sweep_busy;
+  llid_t sweep_addr;
+  logic [LLID_N-1:0] registered;
+  logic cfg_wr_valid;
+  llid_cfg_wr_t cfg_wr;
+  logic rpt_valid;
+  report_wr_t rpt;
+  logic rpt_ready;
+  tq_t horizon;
+  logic req_valid;
+  grant_req_t req;
+  logic req_ready;
+  dba_status_t status;
+  logic [31:0] passes_count;
+  logic [31:0] rpt_drop_count;
+  logic overload;
+
+  bat_dba u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_now            (now),
+      .i_sweep_busy     (sweep_busy),
+      .i_sweep_addr     (sweep_addr),
+      .i_llid_registered(registered),
+      .i_cfg_wr_valid   (cfg_wr_valid),
+      .i_cfg_wr         (cfg_wr),
+      .i_rpt_valid      (rpt_valid),
+      .i_rpt            (rpt),
+      .o_rpt_ready      (rpt_ready),
+      .i_horizon        (horizon),
+      .o_req_valid      (req_valid),
+      .o_req            (req),
+      .i_req_ready      (req_ready),
+      .o_status         (status),
+      .o_passes         (passes_count),
+      .o_rpt_drop       (rpt_drop_count),
+      .o_overload       (overload)
+  );
+
+  // RUN STATE
+  string test_name;
+  longint cycle;
+  int errors;
+  logic [63:0] rng_state;
+  tq_t time_start;
+
+  // STIMULUS CONTROLS
+  bit stim_on;
+  int cycle_lo;
+  int cycle_hi;
+  int active_n;
+  llid_t active[LLID_N];
+  int rpt_pm;  // chances per thousand cycles
+  int cfg_pm;
+  int reg_pm;
+  int dereg_held_pm;
+  int ready_pct;
+  int amb_llids_max;
+  int amb_reg_max;
+  bit horizon_moving;
+  int horizon_bump_pm;  // chances in 10,000 cycles
+  bit cfg_in_pass_only;
+  bit big_overheads;
+  int overload_pct;  // passes whose horizon takes capacity away
+  int poll_short_pct;
+  int big_report_pct;
+
+  // PASS STATE
+  bit pass_open;
+  bit pass_ended;
+  bit first_pending;
+  bit busy_seen;
+  bit quiet_checked;
+  longint pass_start;
+  tq_t pass_start_tq;
+  longint pass_end;
+  longint stall_count;
+  longint offer_cycle;
+  longint offer_stall;
+  bit offer_held;
+  grant_req_t offer_req;
+  int pulses;
+  int pass_requests;
+  tq_t next_target;
+  int boundaries;
+  longint cfg_change_at;
+  longint horizon_change_at;
+  tq_t next_free;
+
+  // MODEL INPUT HISTORY
+  logic [LLID_N-1:0] reg_seen;
+  logic [LLID_N-1:0] reg_prev;
+  bit rst_seen;
+  longint rpt_accepted[LLID_N];
+  longint reg_changed[LLID_N];
+  longint rpt_any;
+  longint rpt_offered;
+  bit rpt_noted;
+  longint cfg_last;
+  int cfg_last_llid;
+  int rtt[LLID_N];
+  bit zone_llid[LLID_N];
+  int zone_events[LLID_N];
+  int zone_count;
+  int zone_reg_count;
+  int init_writes[$];
+  llid_t registered_lately[$];  // REPORTs go to these first
+  bit force_rpt;
+  bit force_live;
+  llid_t force_llid;
+
+  // FIGURES
+  int passes_checked;
+  int passes_overload;
+  int passes_empty;
+  int requests_checked;
+  int splits_seen;
+  int capped_seen;
+  int polled_seen;
+  int left_out_total;
+  int rounds_seen[ROUNDS_N];
+  int resets_done;
+  int resets_in_pass;
+  int rpt_taken;
+  int rpt_dropped;
+  int cfg_writes;
+  int cfg_writes_in_pass;
+  int reg_toggles;
+  int reg_toggles_in_pass;
+  int held_deregs;
+  int withdrawn_seen;
+  int model_states;
+  int wraps_in_pass;
+  longint length_max;
+  int states_max;
+  longint rpt_wait_max;
+  int served_max;
+  int starts_seen[LLID_N];
+
+  // PRNG
+  function automatic int unsigned rnd();
+    rng_state = rng_state ^ (rng_state << 13);
+    rng_state = rng_state ^ (rng_state >> 7);
+    rng_state = rng_state ^ (rng_state << 17);
+    return rng_state[31:0];
+  endfunction
+
+  function automatic int unsigned rnd_range(int unsigned lo, int unsigned hi);
+    return lo + rnd() % (hi - lo + 1);
+  endfunction
+
+  function automatic bit chance_pm(int per_mille);
+    return int'(rnd() % 1000) < per_mille;
+  endfunction
+
+  function automatic void fail(input string msg);
+    errors++;
+    if (errors <= ERRORS_MAX) $display("ERROR tb_dba: %s (cycle %0d)", msg, cycle);
+  endfunction
+
+  // TIME AND SWEEP
+  function automatic time_t time_next(input time_t t);
+    time_t r;
+    if (t.fifth >= 3'd1) begin
+      r.fifth = t.fifth - 3'd1;
+      r.tq    = t.tq + 1;
+    end else begin
+      r.fifth = 3'd4;
+      r.tq    = t.tq;
+    end
+    return r;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      now.tq     <= time_start;
+      now.fifth  <= '0;
+      sweep_busy <= 1'b1;
+      sweep_addr <= '0;
+    end else begin
+      now <= time_next(now);
+      if (sweep_busy) begin
+        sweep_addr <= sweep_addr + 1'b1;
+        if (sweep_addr == 8'hFF) sweep_busy <= 1'b0;
+      end
+    end
+  end
+
+  // RANDOM VALUES
+  function automatic logic [31:0] random_rates();
+    int unsigned max_rate;
+    int unsigned guaranteed;
+    bit enable;
+    enable = rnd() % 100 < 92;
+    case (rnd() % 10)
+      0: max_rate = 0;
+      1, 2, 3, 4: max_rate = rnd_range(1, 64);
+      5, 6, 7: max_rate = rnd_range(65, 2000);
+      default: max_rate = rnd_range(2001, RATE_MAX);
+    endcase
+    case (rnd() % 10)
+      0, 1: guaranteed = 0;
+      2, 3, 4, 5, 6: guaranteed = rnd() % (max_rate + 1);
+      7: guaranteed = (max_rate + rnd_range(1, 100)) % (RATE_MAX + 1);
+      default: guaranteed = rnd() % (RATE_MAX + 1);
+    endcase
+    if (big_overheads) begin
+      max_rate   = RATE_MAX - rnd() % 64;
+      guaranteed = (rnd() % 2 == 0) ? max_rate : rnd() % (RATE_MAX + 1);
+    end
+    return {enable, 15'(max_rate), 1'b0, 15'(guaranteed)};
+  endfunction
+
+  function automatic logic [31:0] random_bytes();
+    if (int'(rnd() % 100) < big_report_pct) return rnd_range(100_000, 700_000);
+    case (rnd() % 20)
+      0: return 0;
+      1, 2, 3, 4, 5, 6, 7, 8: return rnd_range(64, 2000);
+      9, 10, 11, 12, 13, 14: return rnd_range(2001, 30_000);
+      15, 16, 17: return rnd_range(30_001, 600_000);
+      18: return rnd();
+      default: return 32'(16 * rnd_range(0, 40)) + 32'(rnd() % 3) - 32'd1;
+    endcase
+  endfunction
+
+  function automatic llid_t pick_llid();
+    if (rnd() % 10 == 0) return llid_t'(rnd());
+    return active[rnd()%active_n];
+  endfunction
+
+  // DEFAULT CONFIGURATION
+  task automatic config_defaults();
+    cfg = '0;
+    cfg.olt_mac       = 48'h0000_02BA_0000_0001;
+    cfg.laser_on      = 16'd32;
+    cfg.laser_off     = 16'd32;
+    cfg.sync_time     = 16'd50;
+    cfg.guard         = 16'd4;
+    cfg.win_tol       = 8'd2;
+    cfg.bd_tol        = 4'd4;
+    cfg.gate_lead     = 16'd625;
+    cfg.disc_period   = 32'd1_000_000;
+    cfg.disc_len      = 16'd200;
+    cfg.onu_timeout   = 32'd3_125_000;
+    cfg.ack_len       = 16'd100;
+    cfg.rx_reset_lead = 16'd16;
+    cfg.us_seed       = '1;
+    cfg.dba_cycle     = 17'd62500;
+    cfg.dba_poll      = 32'd312_500;
+  endtask
+
+  // Values latched at a boundary; each pass period gets one random change
+  function automatic cfg_t random_config(input cfg_t base);
+    cfg_t c;
+    c = base;
+    c.dba_cycle = 17'(rnd_range(cycle_lo, cycle_hi));
+    c.dba_poll = (int'(rnd() % 100) < poll_short_pct) ? rnd_range(0, 8 * 2048) : rnd_range(20_000, 400_000);
+    c.onu_timeout = (rnd() % 4 == 0) ? rnd_range(8192, 100_000) : 32'd3_125_000;
+    c.gate_lead = 16'(rnd_range(300, 3000));
+    if (big_overheads) begin
+      c.laser_on  = 16'(rnd_range(15_000, 33_000));
+      c.sync_time = 16'(rnd_range(15_000, 32_000));
+    end else if (rnd() % 3 == 0) begin
+      c.laser_on  = 16'(rnd_range(0, 200));
+      c.sync_time = 16'(rnd_range(0, 200));
+    end else begin
+      c.laser_on  = 16'd32;
+      c.sync_time = 16'd50;
+    end
+    c.laser_off = 16'(rnd_range(4, 64));
+    c.guard     = 16'(rnd_range(0, 16));
+    return c;
+  endfunction
+
+  function automatic tq_t random_horizon();
+    int unsigned h0;
+    int unsigned want;
+    h0 = int'(cfg.gate_lead) + DRAIN_TQ + RTT_MAX;
+    if (int'(rnd() % 100) >= overload_pct) return (rnd() % 2 == 0) ? 0 : rnd_range(0, h0);
+    // Capacity between none and a little under the cycle
+    want = rnd_range(0, int'(cfg.dba_cycle));
+    if (rnd() % 8 == 0) want = 0;
+    return tq_t'(h0 + int'(cfg.dba_cycle) - want + rnd() % 3);
+  endfunction
+
+  // AMBIGUITY BUDGET
+  // Events that may fall either side of the pass's read of their LLID are
+  // kept to a few LLIDs per pass, so the model tries a bounded set of
+  // readings. REPORTs and registration changes have budgets of their own and
+  // go to LLIDs of opposite parity, which alternates from pass to pass, so
+  // that neither kind crowds out the other.
+  function automatic bit zone_ok(input llid_t llid, input bit reg_kind);
+    if (zone_llid[llid]) return zone_events[llid] < AMB_EVENTS_MAX;
+    if (model_states > STATES_CALM) return 1'b0;
+    if (reg_kind) return zone_reg_count < amb_reg_max;
+    return zone_count < amb_llids_max && llid[0] == 1'(boundaries);
+  endfunction
+
+  function automatic void zone_note(input llid_t llid, input bit reg_kind);
+    if (!zone_llid[llid]) begin
+      zone_llid[llid] = 1'b1;
+      if (reg_kind) zone_reg_count++;
+      else zone_count++;
+    end
+    zone_events[llid]++;
+  endfunction
+
+  function automatic void zone_clear();
+    for (int i = 0; i < LLID_N; i++) begin
+      zone_llid[i]   = 1'b0;
+      zone_events[i] = 0;
+    end
+    zone_count = 0;
+    zone_reg_count = 0;
+  endfunction
+
+  // A REPORT that may still be queued in the allocator
+  function automatic bit rpt_unsettled(input llid_t llid);
+    if (rpt_valid && rpt.llid == llid) return 1'b1;
+    if (rpt_accepted[llid] < 0) return 1'b0;
+    if (cycle - rpt_accepted[llid] <= 2 * RPT_SETTLE) return 1'b1;
+    return pass_open && !pass_ended && rpt_accepted[llid] >= pass_start - 2 * RPT_SETTLE;
+  endfunction
+
+  // MODEL CALLS
+  task automatic open_pass();
+    pass_open     = 1'b1;
+    pass_ended    = 1'b0;
+    pass_start    = cycle;
+    busy_seen     = 1'b0;
+    quiet_checked = 1'b0;
+    pulses        = 0;
+    stall_count   = 0;
+    pass_requests = 0;
+    bm_dpi_dba_boundary(cycle, int'(cfg.dba_cycle), int'(cfg.laser_on), int'(cfg.laser_off), int'(cfg.sync_time),
+                        int'(cfg.guard), int'(cfg.gate_lead), int'(cfg.dba_poll), int'(cfg.onu_timeout),
+                        int'(horizon), int'(now.tq));
+    next_target = now.tq + tq_t'(cfg.dba_cycle);
+    pass_start_tq = now.tq;
+    boundaries++;
+    cfg_change_at = cycle + longint'(rnd_range(BUSY_START_MAX + 8, CYCLE_MIN));
+    horizon_change_at = cycle + longint'(rnd_range(BUSY_START_MAX + 8, CYCLE_MIN));
+  endtask
+
+  task automatic close_pass(input bit cut);
+    longint read_end;
+    int states;
+    int served;
+    int rounds;
+    int start;
+    bit partial;
+    partial  = cut && !pass_ended;
+    read_end = pass_ended ? pass_end - 1 : cycle - 1;
+    if (!cut) begin
+      if (!pass_ended) fail($sformatf("pass from cycle %0d still running at the next boundary", pass_start));
+      if (!busy_seen) fail($sformatf("DBA_STATUS.BUSY never set in the pass from cycle %0d", pass_start));
+    end
+    if (pulses > 1) fail($sformatf("%0d overload pulses in the pass from cycle %0d", pulses, pass_start));
+    states = bm_dpi_dba_close(read_end, pulses, int'(partial));
+    model_states = int'(bm_dpi_dba_stat(STAT_STATES));
+    if (model_states > states_max) states_max = model_states;
+    if (states == 0)
+      fail($sformatf("pass %0d from cycle %0d does not match the model", passes_checked + 1, pass_start));
+    if (!partial) begin
+      passes_checked++;
+      served = int'(bm_dpi_dba_stat(STAT_SERVED));
+      if (!cut && status.overload !== 1'(bm_dpi_dba_stat(STAT_OVERLOAD)))
+        fail($sformatf("DBA_STATUS.OVERLOAD %0b after a pass that %s an LLID out", status.overload,
+                       bm_dpi_dba_stat(STAT_OVERLOAD) != 0 ? "left" : "left no"));
+      passes_overload += int'(bm_dpi_dba_stat(STAT_OVERLOAD));
+      passes_empty += int'(served == 0);
+      splits_seen += int'(bm_dpi_dba_stat(STAT_SPLITS));
+      capped_seen += int'(bm_dpi_dba_stat(STAT_CAPPED));
+      polled_seen += int'(bm_dpi_dba_stat(STAT_POLLED));
+      left_out_total += int'(bm_dpi_dba_stat(STAT_LEFT_OUT));
+      rounds = int'(bm_dpi_dba_stat(STAT_ROUNDS));
+      start = int'(bm_dpi_dba_stat(STAT_START));
+      rounds_seen[rounds]++;
+      starts_seen[start]++;
+      if (served > served_max) served_max = served;
+      requests_checked += pass_requests;
+    end
+    pass_open = 1'b0;
+  endtask
+
+  task automatic clear_bench();
+    pass_open = 1'b0;
+    pass_ended = 1'b0;
+    first_pending = 1'b0;
+    offer_held = 1'b0;
+    boundaries = 0;
+    reg_seen = '0;
+    rpt_any = -1;
+    rpt_noted = 1'b0;
+    cfg_last = -2;
+    cfg_last_llid = 0;
+    for (int i = 0; i < LLID_N; i++) begin
+      rpt_accepted[i] = -1;
+      reg_changed[i]  = -1000;
+    end
+    zone_clear();
+    model_states = 1;
+    registered_lately.delete();
+  endtask
+
+  // MONITOR
+  // Reads every port in the cycle that just ended and reports the inputs to
+  // the model with that cycle number.
+  task automatic monitor();
+    int kept;
+    if (!rst_n) begin
+      if (!rst_seen) begin
+        if (pass_open) begin
+          resets_in_pass += int'(!pass_ended);
+          close_pass(1'b1);
+        end
+        bm_dpi_dba_reset();
+        clear_bench();
+      end else begin
+        if (rpt_ready) fail("REPORT port ready in reset");
+        if (req_valid) fail("request offered in reset");
+      end
+      rst_seen = 1'b1;
+      reg_prev = registered;
+      return;
+    end
+    rst_seen = 1'b0;
+
+    if ($isunknown({req_valid, rpt_ready, status, passes_count, rpt_drop_count, overload}))
+      fail("unknown value on an output");
+
+    for (int i = 0; i < LLID_N; i++) begin
+      if (registered[i] != reg_seen[i]) bm_dpi_dba_registered(cycle, i, int'(registered[i]));
+    end
+    reg_seen = registered;
+
+    // Boundaries
+    if (sweep_busy) begin
+      first_pending = 1'b1;
+      if (req_valid) fail("request offered during the sweep");
+      if (overload) fail("overload pulse during the sweep");
+      if (passes_count != 0) fail("DBA_PASSES not zero during the sweep");
+      if (status.overload) fail("DBA_STATUS.OVERLOAD set during the sweep");
+    end else if (first_pending || tq_diff(now.tq, next_target) >= 0) begin
+      if (pass_open) close_pass(1'b0);
+      open_pass();
+      first_pending = 1'b0;
+    end
+
+    // Inputs taken in this cycle
+    if (cfg_wr_valid) begin
+      bm_dpi_dba_cfg(cycle, int'(cfg_wr.llid), int'(cfg_wr.data));
+      cfg_writes++;
+      cfg_writes_in_pass += int'(pass_open && !pass_ended && cycle != pass_start);
+    end
+    if (rpt_valid && rpt_ready) begin
+      kept = bm_dpi_dba_report(cycle, int'(rpt.llid), int'(rpt.bytes));
+      rpt_taken++;
+      rpt_dropped += int'(kept == 0);
+      rpt_accepted[rpt.llid] = cycle;
+      rpt_any = cycle;
+      if (!rpt_noted && (sweep_busy || (pass_open && !pass_ended) || tq_diff(next_target, now.tq) <= NEAR_TQ))
+        zone_note(rpt.llid, 1'b0);
+      if (cycle - rpt_offered > rpt_wait_max) rpt_wait_max = cycle - rpt_offered;
+    end
+
+    // Requests
+    if (req_valid) begin
+      if ($isunknown(req)) begin
+        fail("unknown request");
+      end else begin
+        if (!pass_open || pass_ended) fail($sformatf("request for LLID %0d outside a pass", req.llid));
+        if (!registered[req.llid]) fail($sformatf("request for LLID %0d offered while it is not REGISTERED", req.llid));
+        if (req.disc) fail("allocator request marked as discovery");
+        if (offer_held && req != offer_req) begin
+          if (registered[offer_req.llid] && reg_prev[offer_req.llid])
+            fail($sformatf("request for LLID %0d changed before it was taken", offer_req.llid));
+          else withdrawn(offer_req);
+        end
+        if (!offer_held || req != offer_req) begin
+          offer_cycle = cycle;
+          offer_stall = stall_count;
+        end
+        if (pass_open && offer_cycle - pass_start - offer_stall > longint'(PASS_BOUND) && !(offer_held && req == offer_req))
+          fail($sformatf("request offered %0d cycles after the boundary, %0d of them waiting for ready",
+                         offer_cycle - pass_start, offer_stall));
+        if (pass_open && offer_cycle - pass_start - offer_stall > length_max)
+          length_max = offer_cycle - pass_start - offer_stall;
+        if (req_ready) begin
+          bm_dpi_dba_observe(cycle, int'(req.llid), int'(req.len), int'(req.last));
+          pass_requests++;
+          offer_held = 1'b0;
+          if (horizon_moving) place_window(req);
+        end else begin
+          stall_count++;
+          offer_held = 1'b1;
+          offer_req  = req;
+        end
+      end
+    end else if (offer_held) begin
+      if (registered[offer_req.llid] && reg_prev[offer_req.llid])
+        fail($sformatf("request for LLID %0d withdrawn before it was taken", offer_req.llid));
+      else withdrawn(offer_req);
+      offer_held = 1'b0;
+    end
+
+    // Status
+    if (status.busy) begin
+      if (!pass_open) fail("DBA_STATUS.BUSY with no pass since the sweep");
+      busy_seen = 1'b1;
+    end
+    if (overload) begin
+      if (!pass_open) fail("overload pulse with no pass since the sweep");
+      pulses++;
+    end
+    if (pass_open && !pass_ended && (busy_seen || cycle > pass_start + longint'(BUSY_START_MAX)) && !status.busy &&
+        !req_valid && cycle > pass_start) begin
+      pass_ended = 1'b1;
+      pass_end   = cycle;
+      wraps_in_pass += int'(now.tq[26:0] < pass_start_tq[26:0]);
+      zone_clear();
+    end
+
+    // Counters once the pass is over and every REPORT has been written
+    if (pass_open && pass_ended && !quiet_checked && cycle >= pass_end + 4 && !rpt_valid &&
+        (rpt_any < 0 || cycle - rpt_any > 2 * RPT_SETTLE)) begin
+      quiet_checked = 1'b1;
+      if (passes_count != 32'(boundaries))
+        fail($sformatf("DBA_PASSES %0d after %0d passes", passes_count, boundaries));
+      if (longint'(rpt_drop_count) != bm_dpi_dba_stat(STAT_RPT_DROP))
+        fail($sformatf("DBA_RPT_DROP %0d, model %0d", rpt_drop_count, bm_dpi_dba_stat(STAT_RPT_DROP)));
+    end
+
+    reg_prev = registered;
+  endtask
+
+  // A request held back after its LLID was deregistered was still offered, so
+  // the pass read the LLID as eligible; the model must predict it.
+  task automatic withdrawn(input grant_req_t r);
+    bm_dpi_dba_observe(cycle, int'(r.llid), int'(r.len), int'(r.last));
+    withdrawn_seen++;
+  endtask
+
+  // Placement as bat_grant does it, so the horizon moves as in the block
+  task automatic place_window(input grant_req_t r);
+    tq_t earliest;
+    earliest = now.tq + tq_t'(cfg.gate_lead) + tq_t'(rtt[r.llid]) + tq_t'(DRAIN_TQ);
+    if (tq_diff(earliest, next_free) > 0) next_free = earliest;
+    next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
+  endtask
+
+  // STIMULUS
+  // Decides the inputs of the next cycle. Events that the specification
+  // times to the cycle (boundary values, LLID_CFG writes) are kept off the
+  // boundary cycle only where the specification leaves the outcome open.
+  task automatic stimulate();
+    time_t now_next;
+    bit sweep_next;
+    bit boundary_next;
+    bit in_zone;
+    bit running;
+    llid_t llid;
+
+    if (!rst_n) begin
+      cfg_wr_valid <= 1'b0;
+      rpt_valid    <= force_rpt;
+      force_live = force_rpt;
+      rpt.llid     <= force_llid;
+      rpt.bytes    <= 32'd1000;
+      req_ready    <= 1'b0;
+      rpt_offered = cycle + 1;
+      rpt_noted   = 1'b1;
+      return;
+    end
+    now_next = time_next(now);
+    sweep_next = sweep_busy && sweep_addr != 8'hFF;
+    boundary_next = !sweep_next && (sweep_busy || tq_diff(now_next.tq, next_target) >= 0);
+    running = pass_open && !pass_ended;
+    in_zone = sweep_busy || running || boundary_next || tq_diff(next_target, now_next.tq) <= NEAR_TQ;
+
+    req_ready <= int'(rnd() % 100) < ready_pct;
+
+    // Configuration and horizon away from the boundary
+    if (!sweep_busy && pass_open && cycle == cfg_change_at && tq_diff(next_target, now_next.tq) > 8)
+      cfg <= random_config(cfg);
+    if (horizon_moving) begin
+      // Windows of other sources, a few per allocation cycle
+      if (stim_on && rnd() % 10_000 < horizon_bump_pm) begin
+        if (tq_diff(now_next.tq, next_free) > 0) next_free = now_next.tq;
+        next_free = next_free + tq_t'(rnd_range(100, 4000));
+      end
+      horizon <= tq_diff(next_free, now_next.tq) > 0 ? next_free - now_next.tq : '0;
+    end else if (!sweep_busy && pass_open && cycle == horizon_change_at && tq_diff(next_target, now_next.tq) > 8) begin
+      horizon <= random_horizon();
+    end
+
+    // Registrations
+    if (stim_on && !sweep_busy) begin
+      llid = pick_llid();
+      if (dereg_held_pm > 0 && offer_held && registered[offer_req.llid] && chance_pm(dereg_held_pm)) begin
+        llid = offer_req.llid;
+        if (!rpt_unsettled(llid) && (!in_zone || zone_ok(llid, 1'b1))) begin
+          registered[llid] <= 1'b0;
+          reg_changed[llid] = cycle + 1;
+          if (in_zone) zone_note(llid, 1'b1);
+          reg_toggles++;
+          reg_toggles_in_pass += int'(running);
+          held_deregs++;
+        end
+      end else if (chance_pm(reg_pm) && !rpt_unsettled(llid) && (!in_zone || zone_ok(llid, 1'b1)) &&
+                   (registered[llid] ? rnd() % 10 < 3 : rnd() % 10 < 9)) begin
+        registered[llid] <= !registered[llid];
+        if (!registered[llid]) registered_lately.push_back(llid);
+        reg_changed[llid] = cycle + 1;
+        if (in_zone) zone_note(llid, 1'b1);
+        reg_toggles++;
+        reg_toggles_in_pass += int'(running);
+      end
+    end
+
+    // REPORTs, each held until taken
+    if (rpt_valid && !rpt_ready) begin
+      // waiting
+    end else if (force_live) begin
+      force_live = 1'b0;
+      force_rpt  = 1'b0;
+      rpt_valid <= 1'b0;
+    end else if (stim_on && !sweep_busy && chance_pm(rpt_pm)) begin
+      llid = pick_llid();
+      if (registered_lately.size() != 0 && rnd() % 2 == 0) llid = registered_lately.pop_front();
+      if (cycle + 1 - reg_changed[llid] > longint'(REG_MARGIN) + 2 && !(in_zone && !zone_ok(llid, 1'b0))) begin
+        rpt_valid   <= 1'b1;
+        rpt.llid    <= llid;
+        rpt.bytes   <= random_bytes();
+        rpt_offered = cycle + 1;
+        rpt_noted   = in_zone;
+        if (in_zone) zone_note(llid, 1'b0);
+      end else begin
+        rpt_valid <= 1'b0;
+      end
+    end else begin
+      rpt_valid <= 1'b0;
+    end
+
+    // LLID_CFG writes, at most one every second cycle, never in a boundary cycle
+    cfg_wr_valid <= 1'b0;
+    if (!sweep_busy && !boundary_next && cycle + 1 - cfg_last >= 2) begin
+      if (init_writes.size() != 0) begin
+        cfg_wr_valid <= 1'b1;
+        cfg_wr.llid  <= llid_t'(init_writes[0]);
+        cfg_wr.data  <= random_rates();
+        void'(init_writes.pop_front());
+        cfg_last = cycle + 1;
+      end else if (stim_on && chance_pm(cfg_pm) && (!cfg_in_pass_only || running)) begin
+        llid = (rnd() % 3 == 0) ? llid_t'(cfg_last_llid) : pick_llid();
+        cfg_wr_valid <= 1'b1;
+        cfg_wr.llid  <= llid;
+        cfg_wr.data  <= random_rates();
+        cfg_last = cycle + 1;
+        cfg_last_llid = int'(llid);
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    monitor();
+    stimulate();
+    cycle <= cycle + 1;
+  end
+
+  // TEST SEQUENCES
+  // With first_report, a REPORT is offered from the first cycle after the
+  // reset for an LLID held unregistered, so it must be counted as dropped.
+  task automatic apply_reset(input int cycles, input bit first_report);
+    rst_n <= 1'b0;
+    force_llid = active[0];
+    force_rpt  = first_report;
+    repeat (cycles) @(posedge clk);
+    // New registrations and rates for the LLIDs in use
+    for (int i = 0; i < LLID_N; i++) registered[i] <= 1'b0;
+    for (int i = 0; i < active_n; i++) begin
+      registered[active[i]] <= rnd() % 10 != 0;
+      init_writes.push_back(int'(active[i]));
+    end
+    if (first_report) registered[force_llid] <= 1'b0;
+    next_free = time_start;
+    rst_n <= 1'b1;
+    @(posedge clk);
+  endtask
+
+  task automatic choose_active(input int count);
+    bit used[LLID_N];
+    int n;
+    for (int i = 0; i < LLID_N; i++) used[i] = 1'b0;
+    n = 0;
+    while (n < count) begin
+      int candidate;
+      candidate = int'(rnd() % LLID_N);
+      if (count == LLID_N) candidate = n;
+      if (!used[candidate]) begin
+        used[candidate] = 1'b1;
+        active[n] = llid_t'(candidate);
+        n++;
+      end
+    end
+    active_n = count;
+    init_writes.delete();
+  endtask
+
+  task automatic run_passes(input int count);
+    int goal;
+    longint started;
+    goal = passes_checked + count;
+    started = cycle;
+    while (passes_checked < goal) begin
+      @(posedge clk);
+      if (cycle - started > WATCHDOG_CYCLES * longint'(count))
+        $fatal(1, "tb_dba: watchdog, %0d of %0d passes after %0d cycles", passes_checked, goal, cycle - started);
+    end
+  endtask
+
+  // Runs until a pass is running and a random part of it has gone by
+  task automatic wait_in_pass(input int most);
+    while (!(pass_open && !pass_ended)) @(posedge clk);
+    repeat (rnd_range(1, most)) begin
+      if (!(pass_open && !pass_ended)) break;
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic finish_run();
+    longint waited;
+    stim_on = 1'b0;
+    waited  = 0;
+    while (!(pass_open && pass_ended && quiet_checked) && waited < 20_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (pass_open) close_pass(1'b0);
+    repeat (4) @(posedge clk);
+    if (passes_count != 32'(boundaries)) fail($sformatf("DBA_PASSES %0d after %0d passes", passes_count, boundaries));
+    if (longint'(rpt_drop_count) != bm_dpi_dba_stat(STAT_RPT_DROP))
+      fail($sformatf("DBA_RPT_DROP %0d, model %0d", rpt_drop_count, bm_dpi_dba_stat(STAT_RPT_DROP)));
+  endtask
+
+  // Each test must reach the cases it exists for
+  task automatic require(input bit met, input string what);
+    if (!met) fail($sformatf("test %s did not reach its case: %s", test_name, what));
+  endtask
+
+  initial begin
+    int seed;
+    bit tests_known;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    rng_state = 64'h2545_F491_4F6C_DD1D ^ (64'(seed) << 17) ^ 64'(seed);
+    void'(rnd());
+    cycle = 0;
+    errors = 0;
+    rst_seen = 1'b0;
+    stim_on = 1'b0;
+    time_start = '0;
+    next_free = '0;
+    horizon = '0;
+    rst_n = 1'b0;
+    req_ready = 1'b0;
+    rpt_valid = 1'b0;
+    cfg_wr_valid = 1'b0;
+    cfg_wr = '0;
+    rpt = '0;
+    force_rpt = 1'b0;
+    force_live = 1'b0;
+    force_llid = '0;
+    registered = '0;
+    reg_prev = '0;
+    config_defaults();
+    clear_bench();
+    for (int i = 0; i < LLID_N; i++) rtt[i] = int'(rnd_range(8, RTT_MAX));
+    for (int i = 0; i < ROUNDS_N; i++) rounds_seen[i] = 0;
+    for (int i = 0; i < LLID_N; i++) starts_seen[i] = 0;
+
+    // Common settings, then each test's own
+    cycle_lo = CYCLE_MIN;
+    cycle_hi = 40_000;
+    rpt_pm = 20;
+    cfg_pm = 2;
+    reg_pm = 1;
+    dereg_held_pm = 0;
+    ready_pct = 75;
+    amb_llids_max = 4;
+    amb_reg_max = 2;
+    horizon_moving = 1'b0;
+    horizon_bump_pm = 0;
+    cfg_in_pass_only = 1'b0;
+    big_overheads = 1'b0;
+    overload_pct = 25;
+    poll_short_pct = 40;
+    big_report_pct = 0;
+    tests_known = 1'b1;
+
+    case (test_name)
+      "random": begin
+        choose_active(int'(rnd_range(8, LLID_N)));
+        horizon_moving = seed % 2 == 1;
+        horizon_bump_pm = 1;
+        time_start = (seed == 3) ? 32'hFFFF_0000 : tq_t'(rnd());
+        apply_reset(6, 1'b0);
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        run_passes(24);
+        // A long cycle at the end
+        cycle_lo = 100_000;
+        cycle_hi = CYCLE_MAX;
+        run_passes(3);
+        finish_run();
+        require(passes_overload > 0 && passes_overload < passes_checked, "passes with and without overload");
+        require(polled_seen > 0 && rounds_seen[1] + rounds_seen[2] + rounds_seen[3] + rounds_seen[4] > 0,
+                "polls and excess rounds");
+        require(rpt_dropped > 0 && reg_toggles > 0, "dropped REPORTs and registration changes");
+      end
+      "midpass": begin
+        choose_active(24);
+        rpt_pm = 60;
+        cfg_pm = 60;
+        reg_pm = 8;
+        dereg_held_pm = 100;
+        ready_pct = 30;
+        amb_llids_max = 4;
+        amb_reg_max = 3;
+        cfg_in_pass_only = 1'b1;
+        apply_reset(4, 1'b0);
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        cycle_hi = 20_000;
+        run_passes(30);
+        finish_run();
+        require(cfg_writes_in_pass > 50, "LLID_CFG writes during passes");
+        require(reg_toggles_in_pass > 5 && held_deregs > 0, "deregistrations during passes and of held requests");
+        require(int'(bm_dpi_dba_stat(STAT_AMBIGUOUS)) > 5, "REPORTs and registrations inside passes");
+      end
+      "reset": begin
+        choose_active(int'(rnd_range(16, 64)));
+        ready_pct = 50;
+        apply_reset(3, 1'b0);
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        cycle_hi = 20_000;
+        run_passes(2);
+        for (int r = 0; r < 8; r++) begin
+          case (r % 4)
+            0, 1: wait_in_pass(600);
+            2: begin
+              // In the sweep of the previous reset
+              apply_reset(int'(rnd_range(1, 5)), 1'b0);
+              repeat (rnd_range(1, 250)) @(posedge clk);
+            end
+            default: begin
+              while (!(pass_open && pass_ended)) @(posedge clk);
+              repeat (rnd_range(1, 200)) @(posedge clk);
+            end
+          endcase
+          apply_reset(int'(rnd_range(1, 20)), 1'b1);
+          resets_done++;
+          run_passes(int'(rnd_range(1, 3)));
+        end
+        finish_run();
+        require(resets_in_pass >= 3, "resets in the middle of a pass");
+      end
+      "wrap": begin
+        choose_active(int'(rnd_range(16, 64)));
+        poll_short_pct = 90;
+        horizon_moving = 1'b1;
+        horizon_bump_pm = 1;
+        time_start = 32'hFFFF_FF00;
+        apply_reset(3, 1'b0);
+        stim_on = 1'b1;
+        cycle_hi = 18_000;
+        run_passes(8);
+        // localTime[26:11] wraps at every 2^27 TQ as well
+        time_start = 32'h07FF_FF00;
+        apply_reset(3, 1'b0);
+        run_passes(8);
+        finish_run();
+        require(polled_seen > 0 && wraps_in_pass >= 2, "passes and polls across the wrap");
+      end
+      "split": begin
+        choose_active(4);
+        big_overheads = 1'b1;
+        big_report_pct = 80;
+        overload_pct = 50;
+        rpt_pm = 5;
+        cycle_lo = 110_000;
+        cycle_hi = CYCLE_MAX;
+        apply_reset(3, 1'b0);
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        run_passes(7);
+        finish_run();
+        require(splits_seen > 0, "a grant above 65,535 TQ");
+      end
+      "overload": begin
+        choose_active(LLID_N);
+        rpt_pm = 50;
+        overload_pct = 40;
+        cycle_hi = 22_000;
+        apply_reset(3, 1'b0);
+        for (int i = 0; i < LLID_N; i++) registered[i] <= 1'b1;
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        run_passes(20);
+        finish_run();
+        require(passes_overload >= 10, "overloaded passes");
+        require(left_out_total > 100, "LLIDs left out");
+      end
+      default: tests_known = 1'b0;
+    endcase
+    if (!tests_known) fail($sformatf("unknown test %s", test_name));
+
+    if (bm_dpi_dba_stat(STAT_MISMATCHES) != 0)
+      fail($sformatf("%0d model mismatches", bm_dpi_dba_stat(STAT_MISMATCHES)));
+    if (passes_checked == 0) fail("no pass was checked");
+
+    $display("RESULT: %0d passes checked, %0d requests, %0d overloaded, %0d empty, %0d read with ambiguity",
+             passes_checked, requests_checked, passes_overload, passes_empty, bm_dpi_dba_stat(STAT_AMBIGUOUS));
+    $display("RESULT: polled %0d, split %0d, capped %0d, left out %0d, excess rounds 0..4: %0d %0d %0d %0d %0d",
+             polled_seen, splits_seen, capped_seen, left_out_total, rounds_seen[0], rounds_seen[1], rounds_seen[2],
+             rounds_seen[3], rounds_seen[4]);
+    $display("RESULT: REPORTs %0d (%0d dropped), LLID_CFG writes %0d (%0d in a pass), registration changes %0d (%0d in a pass, %0d of held requests), resets %0d (%0d in a pass)",
+             rpt_taken, rpt_dropped, cfg_writes, cfg_writes_in_pass, reg_toggles, reg_toggles_in_pass,
+             held_deregs, resets_done, resets_in_pass);
+    $display("RESULT: longest pass %0d cycles to its last request offered (bound %0d), longest REPORT wait %0d cycles",
+             length_max, PASS_BOUND, rpt_wait_max);
+    $display("RESULT: %0d requests withdrawn after deregistration, at most %0d model readings kept", withdrawn_seen,
+             states_max);
+    $display("tb_dba: %0d errors", errors);
+    if (errors == 0) $display("tb_dba: PASS");
+    else $error("tb_dba: FAIL");
+    $finish;
+  end
+
+endmodule

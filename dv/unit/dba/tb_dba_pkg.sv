@@ -1,0 +1,40 @@
+// Reference model imports for the allocator unit testbenches.
+package tb_dba_pkg;
+
+  import "DPI-C" function void bm_dpi_dba_reset();
+  import "DPI-C" function void bm_dpi_dba_cfg(input longint cycle, input int llid, input int data);
+  import "DPI-C" function int bm_dpi_dba_report(input longint cycle, input int llid, input int bytes);
+  import "DPI-C" function void bm_dpi_dba_registered(input longint cycle, input int llid, input int value);
+  import "DPI-C" function void bm_dpi_dba_boundary(
+    input longint cycle, input int dba_cycle, input int laser_on, input int laser_off, input int sync_time,
+    input int guard, input int gate_lead, input int poll, input int onu_timeout, input int horizon, input int now);
+  import "DPI-C" function void bm_dpi_dba_observe(input longint cycle, input int llid, input int len, input int last);
+  import "DPI-C" function int bm_dpi_dba_close(input longint end_cycle, input int overload_pulses, input int partial);
+  import "DPI-C" function longint bm_dpi_dba_stat(input int which);
+  import "DPI-C" function int bm_dpi_dba_grant_tq(input int bytes, input int laser_on, input int sync_time);
+  import "DPI-C" function int bm_dpi_dba_divide(input int num, input int divisor, output int rem);
+
+  // Tracker figures, as in the model's header
+  localparam int STAT_PASSES = 0;
+  localparam int STAT_RPT_DROP = 1;
+  localparam int STAT_OVERLOAD = 2;
+  localparam int STAT_STATES = 3;
+  localparam int STAT_START = 4;
+  localparam int STAT_CAPACITY = 5;
+  localparam int STAT_WANTED = 6;
+  localparam int STAT_SERVED = 7;
+  localparam int STAT_LEFT_OUT = 8;
+  localparam int STAT_REQUESTS = 9;
+  localparam int STAT_SPLITS = 10;
+  localparam int STAT_POLLED = 11;
+  localparam int STAT_ROUNDS = 12;
+  localparam int STAT_CAPPED = 13;
+  localparam int STAT_UNUSED = 14;
+  localparam int STAT_AMBIGUOUS = 15;
+  localparam int STAT_MISMATCHES = 16;
+
+  // Cycles around a boundary in which the tracker treats events as ambiguous
+  localparam int RPT_SETTLE = 64;
+  localparam int REG_MARGIN = 4;
+
+endpackage
