@@ -16,3 +16,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*dba_req_ready*"
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*link_*"
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*stats_cmd*"
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*stats_host*"
+
+// Without the allocator nothing takes the LLID_CFG writes.
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*cfg_wr*"

@@ -27,15 +27,23 @@ units), `mpcp_model.rst` (the registration protocol models),
 
 ## Builds
 
-Two builds of `bat_olt` are defined by the parameters `DBA_EN` and
-`STATS_EN`. This release holds the reduced build (`rtl/bat_olt_min.f`, both
-parameters zero) and the statistics build (`rtl/bat_olt_stats.f`,
-`STATS_EN = 1` only), in which `bat_stats` keeps the per-LLID counters and
-contains the port counters. The allocator `bat_dba` is not written yet, so
-the host grant FIFO is the only source of unicast grants, and setting
-`DBA_EN` stops elaboration with a message. CI lints and elaborates both builds
-and tests the reduced build; the statistics build is tested by its unit
-testbench and its top-level bench list `dv/tb/bat_tb_stats.f`.
+The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`,
+each with its own file list:
+
+| file list | `DBA_EN` | `STATS_EN` | contents |
+| --- | --- | --- | --- |
+| `rtl/bat_olt.f` | 1 | 1 | the full build, and the default of `bat_olt` |
+| `rtl/bat_olt_dba.f` | 1 | 0 | the allocator, with the port counters only |
+| `rtl/bat_olt_stats.f` | 0 | 1 | the per-LLID counters, with host grants only |
+| `rtl/bat_olt_min.f` | 0 | 0 | the reduced build |
+
+Without the allocator the host grant FIFO is the only source of unicast
+grants. With it, `bat_dba` grants every LLID that has admin enable set in
+`LLID_CFG` from its REPORTs, and the host can still grant any LLID. Without
+`bat_stats`, `bat_stats_port` keeps the port counters. CI lints and
+elaborates every build. The top-level testbench picks its build from its
+file list (`dv/tb/bat_tb.f`, `bat_tb_dba.f`, `bat_tb_stats.f`,
+`bat_tb_full.f`), and `dv/tests/tests.txt` names the list of every test.
 
 ## Features
 
@@ -88,10 +96,10 @@ it.
 
 ## Known issues
 
-- The allocator `bat_dba` is not built, so the full build, the upstream
+- The allocator and the per-LLID statistics were joined into the full build
+  in this release. Until their top-level tests are in the list, the upstream
   efficiency target and the allocator's review cases (R2, R4, S3, S4 in
-  `doc/design_review.rst`) are open. Its rules are in `doc/units.rst`. Three
-  of the 30 planned mutants belong to it and are not drawn yet.
+  `doc/design_review.rst`) are open.
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
