@@ -358,25 +358,33 @@ A grant of length ``L`` TQ is charged its footprint ``L + OG``, with
 ``D = ceil((b + 84) / 8)`` and ``C = ceil(D / 27)``, so ``T(0)`` is a
 REPORT-only grant. The footprint of ``b`` bytes is ``F(b) = T(b) + OG``.
 
-A pass works as follows, with every value latched at its boundary.
+Passes start at boundaries. The first boundary is the first cycle after the
+sweep, and each later one is the first cycle whose ``localTime`` is at or
+past the previous boundary's ``localTime`` plus the ``DBA_CYCLE`` latched
+there. The first pass after ``i_rst_n`` starts at LLID 0 with every REPORT,
+credit and stamp at zero and no LLID eligible in a previous pass. A pass
+works as follows, with every value latched at its boundary.
 
 1. Capacity. ``K = DBA_CYCLE - max(0, H - H0)``, where ``H`` is the schedule
-   horizon (``next_free`` less ``localTime``) and
-   ``H0 = GATE_LEAD + 200 + 12509``, the earliest arrival that any fiber
-   length allows. ``H - H0`` is everything placed beyond that point: the
-   windows that discovery, REGISTER_ACK grants and the host placed since the
-   last pass, and any excess of earlier passes. ``K`` below zero counts as
-   zero.
+   horizon (``next_free`` less ``localTime``, see below) and
+   ``H0 = GATE_LEAD + 200 + 12509 + 3277``. That is the earliest arrival
+   that every fiber length allows, 12,509 TQ being the largest RTT, plus
+   the 4,096 cycles a pass may take to offer its requests. ``H - H0`` is
+   everything placed beyond that point: the windows that discovery,
+   REGISTER_ACK grants and the host placed since the last pass, and any
+   excess of earlier passes. ``K`` below zero counts as zero.
 2. Demand. For each eligible LLID with guaranteed rate ``g`` and maximum rate
-   ``m`` (fields of ``LLID_CFG``), ``Gb = 16 min(g, m)`` and ``Mb = 16 m``
-   bytes. Its wanted bytes are ``q = min(R, Mb)`` when its REPORT ``R`` is
-   fresh and zero otherwise. Its entitlement is ``E = Gb + c`` with ``c`` its
-   guaranteed credit, and its guaranteed bytes are ``gb = min(q, E)``. It
-   wants a grant when ``q > 0`` or a poll is due.
+   ``m`` (fields of ``LLID_CFG``), ``Gb = 128 min(g, m)`` and ``Mb = 128 m``
+   bytes. Its wanted bytes are ``q = min(R, Mb)`` with ``R`` its latest
+   REPORT. Its entitlement is ``E = Gb + c`` with ``c`` its guaranteed
+   credit, and its guaranteed bytes are ``gb = min(q, E)``. It wants a grant
+   when ``q > 0`` or a poll is due.
 3. Poll. A poll is due when the LLID was not eligible in the previous pass,
-   or when its age is at least ``min(DBA_POLL >> 11, ONU_TIMEOUT >> 13)``.
+   or when its age is at least ``min(DBA_POLL >> 11, O >> 13)`` with
+   ``O = min(ONU_TIMEOUT, 2^27 - 2^14)``, the timeout that discovery applies.
    The age is ``localTime[26:11]`` at the boundary less the stamp of its last
-   grant, modulo 2^16, in units of 2,048 TQ.
+   grant, modulo 2^16, in units of 2,048 TQ. The threshold is therefore at
+   most 16,382 units, well inside the stamp's range.
 4. Guaranteed parts. The LLIDs are visited in rotation order, starting at the
    pass's first LLID ``s``. Each one that wants a grant is served when
    ``F(gb)`` fits in what is left of ``K``, which then shrinks by ``F(gb)``.
@@ -395,30 +403,55 @@ A pass works as follows, with every value latched at its boundary.
 6. Grants. A served LLID's grant is its footprint less ``OG``. A grant of
    ``L`` TQ longer than 65,535 TQ is sent as two grants in one GATE,
    ``ceil((L - OG) / 2)`` and ``floor((L - OG) / 2)`` TQ, placed back to
-   back. Each is charged its own ``OG``, so the footprint is unchanged.
-7. Credit and stamps. A served LLID's credit becomes zero, its stamp becomes
-   ``localTime[26:11]`` at the boundary, and its REPORT stops being fresh
-   unless a newer REPORT arrived after the pass read it. An LLID left out
-   keeps its credit plus ``Gb``, up to ``3 Gb``. Every other LLID's credit
-   becomes zero. A REPORT makes its LLID's REPORT fresh.
+   back. Each is charged its own ``OG``, so the footprint is unchanged. The
+   two bursts carry one burst overhead more than a single grant of ``L``
+   would, so they hold fewer bytes than it.
+7. Credit and stamps. A served LLID's credit becomes zero and its stamp
+   becomes ``localTime[26:11]`` at the boundary. An LLID left out keeps its
+   credit plus ``Gb``, up to ``3 Gb``. Every other LLID's credit becomes
+   zero. The REPORT of an LLID that is not REGISTERED at the boundary becomes
+   zero, so a new owner of the LLID never inherits it.
 
-``DBA_STATUS.OVERLOAD`` shows whether the last pass left an LLID out, and
-every such pass sets ``IRQ_STATUS.DBA_OVERLOAD``. When the guaranteed parts
-of the eligible LLIDs add up to more than ``K``, they are therefore served in
-rotation, a different set each pass, and those left out are served first in
-the next pass with their credit.
+A REPORT is not used up by a grant. Every pass takes the latest REPORT of
+each LLID, because the REPORT of a grant's burst arrives a whole schedule
+horizon after the pass that placed it, and an LLID that waited for it would
+lose every other pass. A REPORT that arrives while a pass is running is used
+whole: the pass that read its LLID before it arrived uses the older one, and
+the next pass uses it.
 
-The schedule horizon stays below ``H0 + DBA_CYCLE + W``, where ``W`` is the
-largest footprint that the other sources place in one allocation cycle. An
-eligible LLID is granted at least every ``min(DBA_POLL, ONU_TIMEOUT / 4)``
-plus the passes that the rotation takes to reach it, so when the footprints
-``F(gb)`` of all eligible LLIDs fit in two passes, no LLID waits more than
-half of ``ONU_TIMEOUT`` for a grant.
+``DBA_STATUS.OVERLOAD`` shows whether the last pass left an LLID out or
+served its first LLID with less than ``F(gb)``, and every such pass sets
+``IRQ_STATUS.DBA_OVERLOAD``. When the guaranteed parts of the eligible LLIDs
+add up to more than ``K``, they are therefore served in rotation, a
+different set each pass, and those left out are served first in the next
+pass with their credit.
+
+The allocator's requests are placed by the grant placement rule, which also
+places discovery windows, REGISTER_ACK grants and host grants. Requests are
+taken one per cycle, discovery and REGISTER_ACK requests first, then the
+allocator's, then the host's. A request is placed at
+``A = max(next_free, now + GATE_LEAD + RTT + 200)`` (RTT zero for discovery),
+where ``now`` is ``localTime`` one cycle after the request is taken. Its
+window ends at ``A + length`` (``A + length + 12512`` for discovery), and
+``next_free`` becomes that end plus ``OG``. Whenever ``next_free`` falls
+behind ``localTime`` it is moved up to it.
+
+These bounds hold while the other sources place at most ``DBA_CYCLE`` of
+footprint in each allocation cycle (so ``DISC_PERIOD`` must be at least
+``DISC_LEN + 12548`` at the shortest cycle) and the expected-arrival list has
+room for a pass's requests:
+
+- The schedule horizon stays below ``H0 + DBA_CYCLE + W``, where ``W`` is the
+  largest footprint that the other sources place in one allocation cycle.
+- A pass offers its last request at most 4,096 cycles after its boundary.
+- An eligible LLID is granted at least every
+  ``min(DBA_POLL, ONU_TIMEOUT / 4)`` plus the passes that the rotation takes
+  to reach it. When the footprints ``F(gb)`` of all eligible LLIDs fit in
+  two passes, no LLID therefore waits more than half of ``ONU_TIMEOUT`` for
+  a grant.
 
 An ONU given ``T(b)`` for ``b`` bytes sends every frame that its REPORT
-counted in those ``b`` bytes, with the REPORT. A REPORT that arrives while a
-pass is running is used whole: the pass that read its LLID before it arrived
-uses the older one, and the next pass uses it.
+counted in those ``b`` bytes, with the REPORT.
 
 Burst framing
 ~~~~~~~~~~~~~
@@ -681,7 +714,8 @@ only.
      - RW
      - 62,500
      - [16:0] allocation cycle, TQ, 15,625 to 125,000 (250 us to 2 ms); a
-       write outside that range stores the nearer limit
+       write whose whole 32-bit value, after its byte strobes, lies outside
+       that range stores the nearer limit
    * - 0x0084
      - DBA_POLL
      - RW
@@ -746,7 +780,7 @@ only.
      - RW
      - 0
      - [31] admin enable, [30:16] maximum rate, [14:0] guaranteed rate, in
-       16 bytes per allocation cycle (used by the allocator)
+       128 bytes per allocation cycle (used by the allocator)
    * - 0x1400 + 4n
      - LLID_REPORT[n]
      - RO
@@ -1014,8 +1048,9 @@ at the line rate). Counters ``k`` of 26 to 31 read zero.
 Every event is counted, whatever the traffic. An event is counted in the
 cycle of its port counter event, with these exceptions: a downstream frame
 is counted in ``DS_FRAMES`` and ``DS_OCTETS`` two cycles before its last
-block leaves the MAC, which is 12 cycles before that block is at
-``o_pma_tx_data``, a window in ``GRANTS`` when it is placed, and a coding
+block leaves the MAC, which is 12 cycles, plus 2 cycles for every parity
+group sent between its /S/ block and its last block, before that block is
+at ``o_pma_tx_data``, a window in ``GRANTS`` when it is placed, and a coding
 drop in ``US_CODE_DROP`` up to 5 cycles before its port counter event when
 several frames end on coding errors at once. Events in a cycle of
 ``i_rst_n`` or of the sweep are not counted.
@@ -1047,8 +1082,8 @@ cycle ``w + 1`` to ``w + 257``. An event of link ``n`` counted in cycle
 or earlier is cleared, and one between may land on either side. With both
 bits set only CLEAR_ALL runs, and with neither the write has no effect.
 ``STATS_CMD`` takes the whole word whatever PSTRB is, and a read of it
-returns zero. A command written while ``STATS_STATUS.BUSY`` is set completes
-with PSLVERR and is dropped. ``CTRL.CNT_CLEAR`` clears the port counters
+returns zero. A command written while ``STATS_STATUS.BUSY`` is set, or during the
+sweep, completes with PSLVERR and is dropped. ``CTRL.CNT_CLEAR`` clears the port counters
 only. Without ``bat_stats`` the ``MIB``, ``SNAP``, ``STATS_CMD`` and
 ``STATS_STATUS`` addresses read zero with no wait state, and a write to
 ``STATS_CMD`` completes with PSLVERR.
@@ -1093,7 +1128,7 @@ Numbers
    * - allocation pass, boundary to last request offered
      - at most 4,096 cycles (52 us)
    * - earliest arrival used by the allocator, ``H0``
-     - ``GATE_LEAD + 200 + 12509`` TQ
+     - ``GATE_LEAD + 200 + 12509 + 3277`` TQ
    * - PREADY wait bound on a RAM window
      - 8 cycles
    * - sweep after ``i_rst_n``
