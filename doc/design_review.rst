@@ -144,3 +144,99 @@ exist yet the row says so.
        first TLAST. The client discards an upstream frame left open by a
        reset.
      - ``top_ds_rst_midframe`` and ``ds_drops``
+
+The allocator and the per-LLID statistics were specified later and reviewed
+the same way before their RTL was final, by a reviewer who read only the
+requirements, the plan and the specification. Its findings are the rows A1
+to A12 below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - A1
+     - A REPORT used up by its grant: the REPORT of a grant's burst arrives a
+       whole horizon after the pass that placed it, so at 250 us with 16
+       LLIDs at 20 km, 14 LLIDs had no fresh REPORT every other pass and got
+       half their guaranteed rate with no overload shown.
+     - high
+     - Every pass takes the latest REPORT of each LLID; a REPORT is not used
+       up.
+     - ``dba_rates`` (guaranteed rates met under overload); ``dba_random``
+       against the model
+   * - A2
+     - H0 left out the pass's own latency, so the first requests of a pass
+       landed after next_free and left up to 440 TQ idle every other cycle.
+     - medium
+     - H0 includes the 4,096-cycle request bound (3,277 TQ).
+     - ``dba_efficiency``
+   * - A3
+     - The maximum rate in 16-byte units capped every grant at 30,186 TQ, so
+       one LLID could use under half of a 2 ms cycle and the grant split
+       could never happen.
+     - medium
+     - Rates are in 128-byte units; the split is reachable and its byte
+       shortfall is stated.
+     - ``dba_split``
+   * - A4
+     - A REPORT left from a deregistered LLID was used for the LLID's next
+       owner.
+     - medium
+     - The REPORT of an LLID that is not REGISTERED at a boundary becomes
+       zero.
+     - ``dba_midpass``
+   * - A5
+     - A poll threshold above the 16-bit stamp range, or a timeout above
+       discovery's clamp, meant an idle LLID was never polled again.
+     - medium
+     - The threshold is the smaller of ``DBA_POLL >> 11`` and the clamped
+       timeout ``>> 13``, at most 16,382.
+     - ``dba_polling``
+   * - A6
+     - A first LLID whose guaranteed part exceeded the capacity was trimmed
+       every pass with no overload shown.
+     - medium
+     - A trimmed first LLID sets OVERLOAD and the interrupt.
+     - ``dba_overload``
+   * - A7
+     - The placement rule, source priority, boundary times and reset state
+       were only in the unit notes, so a grant could not be predicted from
+       the ports.
+     - medium
+     - They are stated once in the interface specification (Allocation).
+     - ``dba_random`` (model written from the interface specification)
+   * - A8
+     - The count cycle of a downstream frame was given as 12 cycles before
+       its last block at the PMA, which holds only without parity inside the
+       frame.
+     - medium
+     - Two cycles more for every parity group in the frame.
+     - ``stats_mib``
+   * - A9
+     - A snapshot written during the sweep had two contradicting timings.
+     - medium
+     - A statistics command during the sweep completes with PSLVERR.
+     - ``stats_rst``
+   * - A10
+     - An LLID_CFG write cut short by ``i_presetn`` could reach the table and
+       not the allocator.
+     - medium
+     - The allocator gets a pulse whenever the window writes the table.
+     - ``top_rst_apb``
+   * - A11
+     - The ``DBA_CYCLE`` clamp could be read on the field or the whole word.
+     - low
+     - The clamp applies to the written 32-bit value after its byte strobes.
+     - ``regs_smoke``
+   * - A12
+     - The pass length and horizon bounds failed when host windows filled the
+       arrival list or discovery took more than a cycle.
+     - low
+     - Both bounds are stated with their conditions, and ``DISC_PERIOD`` has
+       a stated minimum.
+     - ``dba_host_mix``
