@@ -320,7 +320,8 @@ module bat_regs
 
   // A write to a read-only register, to an unknown address, to DEREG while the
   // previous one waits, or any access while i_rst_n holds the datapath, ends
-  // with PSLVERR. So does a RAM window during the sweep.
+  // with PSLVERR. So does a RAM window or a statistics command during the
+  // sweep.
   always_comb begin
     if (!i_rst_n) begin
       dec_err = 1'b1;
@@ -329,7 +330,7 @@ module bat_regs
     end else begin
       dec_err = !dec_known || (i_pwrite && dec_read_only)
           || (i_pwrite && dec_wr_kind == WR_DEREG && dereg_valid_r && !i_hdereg_ready)
-          || (i_pwrite && dec_wr_kind == WR_STATS_CMD && stats_busy);
+          || (i_pwrite && dec_wr_kind == WR_STATS_CMD && (stats_busy || i_sweep_busy));
     end
   end
 
