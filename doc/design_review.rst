@@ -155,7 +155,7 @@ run that covers it. Where that test does not exist yet the row says so.
        dropped: marked bad and counted as failed. Lane results carry codeword
        numbers. Decoded in full at 34 blocks between codewords two apart,
        which bursts that do not overlap keep when ``LASER_ON + SYNC_TIME`` is
-       at least 5 TQ (not enforced yet).
+       at least 5 TQ, which the register file enforces on ``SYNC_TIME``.
      - ``us_fec_spacing``, ``us_fec_overlap``, ``top_collision_in_burst``,
        ``top_deny``
 

@@ -829,7 +829,9 @@ complete with 2 wait states and the other windows with at most 7. If
 access that starts right after such a reset can wait up to 16 cycles. While
 ``i_rst_n`` is asserted every access completes with PSLVERR and writes are
 ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
-DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores 8.
+DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores 8, and a SYNC_TIME write below 5 stores 5, the
+least burst overhead at which the upstream decoder decodes every codeword of
+bursts that do not overlap.
 A DEREG write while the previous one has not been taken completes with PSLVERR
 and is dropped. An event in the cycle of the W1C write of its bit leaves the
 bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.

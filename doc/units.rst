@@ -247,8 +247,8 @@ more than 1 + 1 + 37 - 2 = 37 blocks apart; at 4 TQ they could be 33. Bursts of
 one schedule do not overlap when ``LASER_OFF + GUARD`` is at least twice
 ``WIN_TOL`` (interface specification, Numbers) and each burst lands within
 ``WIN_TOL``. Bursts of several ONUs in one discovery window keep to it when
-they do not collide. Nothing enforces the 5 TQ yet: ``LASER_ON`` and
-``SYNC_TIME`` accept 0. Closer codewords, which cut bursts, colliding bursts
+they do not collide. The register file keeps ``SYNC_TIME`` at 5 TQ or more,
+which enforces the 5 TQ. Closer codewords, which cut bursts, colliding bursts
 and delimiters inside a discovery burst bring, are dropped by the rule above
 and never decoded with another codeword's results.
 

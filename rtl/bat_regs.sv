@@ -136,6 +136,8 @@ module bat_regs
 
   localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
   localparam logic [3:0] BD_TOL_LIMIT = 4'(BD_TOL_MAX);
+  // The decoder needs 5 TQ between bursts (bat_us_fec lane spacing)
+  localparam logic [15:0] SYNC_TIME_MIN = 16'd5;
   localparam logic [31:0] DBA_CYCLE_MIN = 32'd15_625;
   localparam logic [31:0] DBA_CYCLE_MAX = 32'd125_000;
   localparam logic [31:0] LLID_CFG_FIELDS = 32'hFFFF_7FFF;
@@ -484,28 +486,29 @@ module bat_regs
       cfg_r.dba_poll      <= 32'd312_500;
     end else if (wr_fire && acc_wr_kind_r == WR_RW) begin
       case (acc_addr_r)
-        A_CTRL:          cfg_r.disc_en <= wr_word[0];
-        A_IRQ_ENABLE:    irq_enable_r <= wr_word[IRQ_N-1:0];
-        A_OLT_MAC_LO:    cfg_r.olt_mac[31:0] <= wr_word;
-        A_OLT_MAC_HI:    cfg_r.olt_mac[47:32] <= wr_word[15:0];
-        A_LASER_ON:      cfg_r.laser_on <= wr_word[15:0];
-        A_LASER_OFF:     cfg_r.laser_off <= wr_word[15:0];
-        A_SYNC_TIME:     cfg_r.sync_time <= wr_word[15:0];
-        A_GUARD:         cfg_r.guard <= wr_word[15:0];
-        A_WIN_TOL:       cfg_r.win_tol <= wr_word[7:0];
+        A_CTRL: cfg_r.disc_en <= wr_word[0];
+        A_IRQ_ENABLE: irq_enable_r <= wr_word[IRQ_N-1:0];
+        A_OLT_MAC_LO: cfg_r.olt_mac[31:0] <= wr_word;
+        A_OLT_MAC_HI: cfg_r.olt_mac[47:32] <= wr_word[15:0];
+        A_LASER_ON: cfg_r.laser_on <= wr_word[15:0];
+        A_LASER_OFF: cfg_r.laser_off <= wr_word[15:0];
+        A_SYNC_TIME:
+        cfg_r.sync_time <= wr_word[15:0] < SYNC_TIME_MIN ? SYNC_TIME_MIN : wr_word[15:0];
+        A_GUARD: cfg_r.guard <= wr_word[15:0];
+        A_WIN_TOL: cfg_r.win_tol <= wr_word[7:0];
         // Values past the limit would let a delimiter match the sync pattern
-        A_BD_TOL:        cfg_r.bd_tol <= wr_word[3:0] > BD_TOL_LIMIT ? BD_TOL_LIMIT : wr_word[3:0];
-        A_GATE_LEAD:     cfg_r.gate_lead <= wr_word[15:0];
-        A_DISC_PERIOD:   cfg_r.disc_period <= wr_word;
-        A_DISC_LEN:      cfg_r.disc_len <= wr_word[15:0];
-        A_ONU_TIMEOUT:   cfg_r.onu_timeout <= wr_word;
-        A_ACK_LEN:       cfg_r.ack_len <= wr_word[15:0];
+        A_BD_TOL: cfg_r.bd_tol <= wr_word[3:0] > BD_TOL_LIMIT ? BD_TOL_LIMIT : wr_word[3:0];
+        A_GATE_LEAD: cfg_r.gate_lead <= wr_word[15:0];
+        A_DISC_PERIOD: cfg_r.disc_period <= wr_word;
+        A_DISC_LEN: cfg_r.disc_len <= wr_word[15:0];
+        A_ONU_TIMEOUT: cfg_r.onu_timeout <= wr_word;
+        A_ACK_LEN: cfg_r.ack_len <= wr_word[15:0];
         A_RX_RESET_LEAD: cfg_r.rx_reset_lead <= wr_word[15:0];
-        A_US_SEED_LO:    cfg_r.us_seed[31:0] <= wr_word;
-        A_US_SEED_HI:    cfg_r.us_seed[SCR_W-1:32] <= wr_word[SCR_W-33:0];
-        A_DBA_CYCLE:     cfg_r.dba_cycle <= 17'(dba_cycle_clamp(wr_word));
-        A_DBA_POLL:      cfg_r.dba_poll <= wr_word;
-        default:         ;
+        A_US_SEED_LO: cfg_r.us_seed[31:0] <= wr_word;
+        A_US_SEED_HI: cfg_r.us_seed[SCR_W-1:32] <= wr_word[SCR_W-33:0];
+        A_DBA_CYCLE: cfg_r.dba_cycle <= 17'(dba_cycle_clamp(wr_word));
+        A_DBA_POLL: cfg_r.dba_poll <= wr_word;
+        default: ;
       endcase
     end
   end

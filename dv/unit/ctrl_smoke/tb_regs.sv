@@ -425,6 +425,7 @@ module tb_regs;
       wr_check(16'(addr), value, strb);
       value = strobe_merge(reg_model[addr], value, strb) & hdr_reg_writable(idx);
       if (addr == 32'h0044 && value > hdr_addr(22)) value = hdr_addr(22);
+      if (addr == 32'h0038 && value < 32'd5) value = 32'd5;
       // DBA_CYCLE stores the nearer limit of the whole word written
       if (addr == hdr_addr(24)) begin
         value = strobe_merge(reg_model[addr], wr_value, strb);

@@ -102,11 +102,6 @@ it.
   in this release. Until their top-level tests are in the list, the upstream
   efficiency target and the allocator's review cases (R2, R4, S3, S4 in
   `doc/design_review.rst`) are open.
-- Nothing enforces `LASER_ON + SYNC_TIME` of at least 5 TQ, which the
-  upstream decoder needs to decode every codeword of bursts that do not
-  overlap (`doc/units.rst`, bat_us_fec). Below it, closely spaced short bursts
-  can have a codeword dropped: marked bad and counted as `FEC_CW_FAIL`, never
-  decoded wrongly.
 - A burst whose end delimiter is lost and whose window closes two or more
   blocks after its last codeword is cut with a shortened last codeword's
   parity marked as data, so the decoder fails that codeword. Only a cut in or
