@@ -909,7 +909,8 @@ Port counters
      - codewords corrected
    * - 18
      - FEC_CW_FAIL
-     - codewords not correctable
+     - codewords not correctable, or dropped by the decoder for a codeword
+       that followed too closely
    * - 19
      - US_FRAME
      - upstream client frames delivered
