@@ -14,6 +14,7 @@ module tb_dba;
   localparam int CYCLE_MIN = 15625;
   localparam int CYCLE_MAX = 125000;
   localparam int RATE_MAX = 32767;
+  localparam int LEN_MAX = 65535;  // longest single grant
   localparam longint WATCHDOG_CYCLES = 400_000;
   localparam int ROUNDS_N = 5;  // excess rounds that gave capacity, 0 to 4
 
@@ -92,6 +93,7 @@ module tb_dba;
   int overload_pct;  // passes whose horizon takes capacity away
   int poll_short_pct;
   int big_report_pct;
+  int split_edges;
 
   // PASS STATE
   bit pass_open;
@@ -112,7 +114,6 @@ module tb_dba;
   tq_t next_target;
   int boundaries;
   longint cfg_change_at;
-  longint horizon_change_at;
   tq_t next_free;
 
   // MODEL INPUT HISTORY
@@ -240,7 +241,7 @@ module tb_dba;
   endfunction
 
   function automatic logic [31:0] random_bytes();
-    if (int'(rnd() % 100) < big_report_pct) return rnd_range(100_000, 700_000);
+    if (int'(rnd() % 100) < big_report_pct) return rnd_range(400_000, 700_000);
     case (rnd() % 20)
       0: return 0;
       1, 2, 3, 4, 5, 6, 7, 8: return rnd_range(64, 2000);
@@ -300,15 +301,22 @@ module tb_dba;
     return c;
   endfunction
 
-  function automatic tq_t random_horizon();
+  function automatic tq_t random_horizon(input cfg_t c);
     int unsigned h0;
     int unsigned want;
-    h0 = int'(cfg.gate_lead) + DRAIN_TQ + RTT_MAX;
+    h0 = int'(c.gate_lead) + DRAIN_TQ + RTT_MAX;
     if (int'(rnd() % 100) >= overload_pct) return (rnd() % 2 == 0) ? 0 : rnd_range(0, h0);
+    // With large overheads, a capacity that caps the first grant at either
+    // side of the split threshold
+    if (big_overheads && rnd() % 2 == 0) begin
+      split_edges++;
+      want = 32'(LEN_MAX) + int'(c.laser_off) + int'(c.guard) + ((split_edges % 4 == 3) ? 2 : split_edges % 2);
+      return tq_t'(h0 + int'(c.dba_cycle) - want);
+    end
     // Capacity between none and a little under the cycle
-    want = rnd_range(0, int'(cfg.dba_cycle));
+    want = rnd_range(0, int'(c.dba_cycle));
     if (rnd() % 8 == 0) want = 0;
-    return tq_t'(h0 + int'(cfg.dba_cycle) - want + rnd() % 3);
+    return tq_t'(h0 + int'(c.dba_cycle) - want + rnd() % 3);
   endfunction
 
   // AMBIGUITY BUDGET
@@ -367,7 +375,6 @@ module tb_dba;
     pass_start_tq = now.tq;
     boundaries++;
     cfg_change_at = cycle + longint'(rnd_range(BUSY_START_MAX + 8, CYCLE_MIN));
-    horizon_change_at = cycle + longint'(rnd_range(BUSY_START_MAX + 8, CYCLE_MIN));
   endtask
 
   task automatic close_pass(input bit cut);
@@ -588,6 +595,7 @@ module tb_dba;
     bit in_zone;
     bit running;
     llid_t llid;
+    cfg_t cfg_new;
 
     if (!rst_n) begin
       cfg_wr_valid <= 1'b0;
@@ -609,8 +617,11 @@ module tb_dba;
     req_ready <= int'(rnd() % 100) < ready_pct;
 
     // Configuration and horizon away from the boundary
-    if (!sweep_busy && pass_open && cycle == cfg_change_at && tq_diff(next_target, now_next.tq) > 8)
-      cfg <= random_config(cfg);
+    if (!sweep_busy && pass_open && cycle == cfg_change_at && tq_diff(next_target, now_next.tq) > 8) begin
+      cfg_new = random_config(cfg);
+      cfg <= cfg_new;
+      if (!horizon_moving) horizon <= random_horizon(cfg_new);
+    end
     if (horizon_moving) begin
       // Windows of other sources, a few per allocation cycle
       if (stim_on && rnd() % 10_000 < horizon_bump_pm) begin
@@ -618,8 +629,6 @@ module tb_dba;
         next_free = next_free + tq_t'(rnd_range(100, 4000));
       end
       horizon <= tq_diff(next_free, now_next.tq) > 0 ? next_free - now_next.tq : '0;
-    end else if (!sweep_busy && pass_open && cycle == horizon_change_at && tq_diff(next_target, now_next.tq) > 8) begin
-      horizon <= random_horizon();
     end
 
     // Registrations
@@ -824,6 +833,7 @@ module tb_dba;
     overload_pct = 25;
     poll_short_pct = 40;
     big_report_pct = 0;
+    split_edges = 0;
     tests_known = 1'b1;
 
     case (test_name)
@@ -876,7 +886,7 @@ module tb_dba;
         run_passes(2);
         for (int r = 0; r < 8; r++) begin
           case (r % 4)
-            0, 1: wait_in_pass(600);
+            0, 1: wait_in_pass(200);
             2: begin
               // In the sweep of the previous reset
               apply_reset(int'(rnd_range(1, 5)), 1'b0);
@@ -915,16 +925,16 @@ module tb_dba;
         choose_active(4);
         big_overheads = 1'b1;
         big_report_pct = 80;
-        overload_pct = 50;
+        overload_pct = 80;
         rpt_pm = 5;
         cycle_lo = 110_000;
         cycle_hi = CYCLE_MAX;
         apply_reset(3, 1'b0);
         stim_on = 1'b1;
         cfg <= random_config(cfg);
-        run_passes(7);
+        run_passes(10);
         finish_run();
-        require(splits_seen > 0, "a grant above 65,535 TQ");
+        require(splits_seen > 0 && capped_seen > 0, "a grant above 65,535 TQ and a first grant capped");
       end
       "overload": begin
         choose_active(LLID_N);
