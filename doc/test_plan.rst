@@ -33,7 +33,8 @@ means that the test is not the main cover for any finding.
      - finding
    * - ``model_selftest``
      - The reference model against committed and generated cases: line
-       coding, scrambler, RS codec from galois, MAC Control arithmetic.
+       coding, scrambler, RS codec from galois, MAC Control arithmetic, and
+       the allocation arithmetic and passes against hand-computed cases.
      - expected values come from an independent implementation
      - \-
    * - ``top_ds_bcast``
@@ -312,9 +313,54 @@ means that the test is not the main cover for any finding.
        cycle.
      - \-
      - \-
+   * - ``dba_recip``
+     - The reciprocal divider for divisors 27 and 5 over every 18-bit
+       input, one per cycle, then random inputs with gaps and a reset with
+       results in flight.
+     - fixed latency, exact floor and remainder
+     - \-
+   * - ``dba_random``
+     - Every pass's requests against the model, in order, with random
+       rates, REPORTs, registrations, ready backpressure, configuration and
+       horizon, cycles of 15,625 to 125,000 TQ. Odd seeds move the horizon
+       every cycle as placement does.
+     - pass length bound, ``DBA_PASSES``, ``DBA_RPT_DROP``, overload
+       status and pulse
+     - S4 (unit level)
+   * - ``dba_midpass``
+     - LLID_CFG writes, REPORTs and registration changes inside passes,
+       deregistration of an LLID whose request waits for ready.
+     - no request for an LLID that is not REGISTERED, writes applied at the
+       next boundary
+     - \-
+   * - ``dba_reset``
+     - ``i_rst_n`` inside passes, after them and in the sweep, from random
+       initial state, with a REPORT offered in the first cycle after each
+       reset for an LLID that is not REGISTERED.
+     - reset in mid-traffic, first-cycle access after reset
+     - \-
+   * - ``dba_wrap``
+     - Passes across the 2^32 and 2^27 TQ wraps of ``localTime`` with short
+       poll intervals.
+     - ``localTime`` wrapping during a grant
+     - \-
+   * - ``dba_split``
+     - 125,000 TQ cycles with laser-on and sync times large enough that a
+       grant passes 65,535 TQ, and capacities that cap the first grant at
+       either side of that limit.
+     - grant split into two requests
+     - \-
+   * - ``dba_overload``
+     - 256 eligible LLIDs whose guaranteed parts exceed the capacity.
+     - rotation and guaranteed credit
+     - S3 (unit level)
 
-The upstream efficiency target and findings R2, R4, S3 and S4 belong to the
-allocator, which is not in this release, so no test covers them yet.
+The allocator's testbench compares each pass with the model once the pass is
+over. Where the specification leaves open whether a pass read an LLID before
+or after a REPORT or a registration change that came near or inside it, the
+model tries both readings and keeps those that explain the requests seen.
+The upstream efficiency target, findings R2 and R4, and the wait bound of S3
+need the allocator at the top level, and no test covers them yet.
 
 Cover points
 ------------
