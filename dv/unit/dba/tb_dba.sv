@@ -89,6 +89,7 @@ module tb_dba;
   bit horizon_moving;
   int horizon_bump_pm;  // chances in 10,000 cycles
   bit cfg_in_pass_only;
+  bit edge_writes;  // an LLID_CFG write in the cycle before each boundary
   bit big_overheads;
   int overload_pct;  // passes whose horizon takes capacity away
   int poll_short_pct;
@@ -154,6 +155,7 @@ module tb_dba;
   int rpt_dropped;
   int cfg_writes;
   int cfg_writes_in_pass;
+  int edge_writes_done;
   int reg_toggles;
   int reg_toggles_in_pass;
   int held_deregs;
@@ -594,6 +596,7 @@ module tb_dba;
     bit boundary_next;
     bit in_zone;
     bit running;
+    bit boundary_after;
     llid_t llid;
     cfg_t cfg_new;
 
@@ -613,6 +616,7 @@ module tb_dba;
     boundary_next = !sweep_next && (sweep_busy || tq_diff(now_next.tq, next_target) >= 0);
     running = pass_open && !pass_ended;
     in_zone = sweep_busy || running || boundary_next || tq_diff(next_target, now_next.tq) <= NEAR_TQ;
+    boundary_after = !sweep_busy && !boundary_next && tq_diff(time_next(now_next).tq, next_target) >= 0;
 
     req_ready <= int'(rnd() % 100) < ready_pct;
 
@@ -688,7 +692,10 @@ module tb_dba;
         cfg_wr.data  <= random_rates();
         void'(init_writes.pop_front());
         cfg_last = cycle + 1;
-      end else if (stim_on && chance_pm(cfg_pm) && (!cfg_in_pass_only || running)) begin
+      end else if (stim_on && ((chance_pm(cfg_pm) && (!cfg_in_pass_only || running)) ||
+                               (edge_writes && boundary_after))) begin
+        // The cycle before a boundary is still before it
+        edge_writes_done += int'(boundary_after);
         llid = (rnd() % 3 == 0) ? llid_t'(cfg_last_llid) : pick_llid();
         cfg_wr_valid <= 1'b1;
         cfg_wr.llid  <= llid;
@@ -829,6 +836,8 @@ module tb_dba;
     horizon_moving = 1'b0;
     horizon_bump_pm = 0;
     cfg_in_pass_only = 1'b0;
+    edge_writes = 1'b0;
+    edge_writes_done = 0;
     big_overheads = 1'b0;
     overload_pct = 25;
     poll_short_pct = 40;
@@ -866,13 +875,14 @@ module tb_dba;
         amb_llids_max = 4;
         amb_reg_max = 3;
         cfg_in_pass_only = 1'b1;
+        edge_writes = 1'b1;
         apply_reset(4, 1'b0);
         stim_on = 1'b1;
         cfg <= random_config(cfg);
         cycle_hi = 20_000;
         run_passes(30);
         finish_run();
-        require(cfg_writes_in_pass > 50, "LLID_CFG writes during passes");
+        require(cfg_writes_in_pass > 50 && edge_writes_done > 20, "LLID_CFG writes during passes and just before boundaries");
         require(reg_toggles_in_pass > 5 && held_deregs > 0, "deregistrations during passes and of held requests");
         require(int'(bm_dpi_dba_stat(STAT_AMBIGUOUS)) > 5, "REPORTs and registrations inside passes");
       end
@@ -963,8 +973,8 @@ module tb_dba;
     $display("RESULT: polled %0d, split %0d, capped %0d, left out %0d, excess rounds 0..4: %0d %0d %0d %0d %0d",
              polled_seen, splits_seen, capped_seen, left_out_total, rounds_seen[0], rounds_seen[1], rounds_seen[2],
              rounds_seen[3], rounds_seen[4]);
-    $display("RESULT: REPORTs %0d (%0d dropped), LLID_CFG writes %0d (%0d in a pass), registration changes %0d (%0d in a pass, %0d of held requests), resets %0d (%0d in a pass)",
-             rpt_taken, rpt_dropped, cfg_writes, cfg_writes_in_pass, reg_toggles, reg_toggles_in_pass,
+    $display("RESULT: REPORTs %0d (%0d dropped), LLID_CFG writes %0d (%0d in a pass, %0d just before a boundary), registration changes %0d (%0d in a pass, %0d of held requests), resets %0d (%0d in a pass)",
+             rpt_taken, rpt_dropped, cfg_writes, cfg_writes_in_pass, edge_writes_done, reg_toggles, reg_toggles_in_pass,
              held_deregs, resets_done, resets_in_pass);
     $display("RESULT: longest pass %0d cycles to its last request offered (bound %0d), longest REPORT wait %0d cycles",
              length_max, PASS_BOUND, rpt_wait_max);
