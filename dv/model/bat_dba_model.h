@@ -87,7 +87,7 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
 
 /* TRACKER
    A testbench reports every input event with its cycle, each boundary, and
-   every request taken. At the end of a pass it closes the pass with the last
+   every request taken or withdrawn after it was offered. At the end of a pass it closes the pass with the last
    cycle in which the pass could still read state. Where the specification
    leaves open whether the pass read an LLID before or after an event (a
    REPORT or a registration change near or inside the pass), the tracker tries
