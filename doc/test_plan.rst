@@ -328,8 +328,10 @@ means that the test is not the main cover for any finding.
        status and pulse
      - S4 (unit level)
    * - ``dba_midpass``
-     - LLID_CFG writes, REPORTs and registration changes inside passes,
-       deregistration of an LLID whose request waits for ready.
+     - LLID_CFG writes, REPORTs and registration changes inside passes and
+       in the cycles around a boundary, REPORTs written in the cycle before
+       the scan reads their LLID and in that cycle, deregistration of an
+       LLID whose request waits for ready.
      - no request for an LLID that is not REGISTERED, writes applied at the
        next boundary
      - \-
@@ -356,9 +358,11 @@ means that the test is not the main cover for any finding.
      - S3 (unit level)
 
 The allocator's testbench compares each pass with the model once the pass is
-over. Where the specification leaves open whether a pass read an LLID before
-or after a REPORT or a registration change that came near or inside it, the
-model tries both readings and keeps those that explain the requests seen.
+over. The model takes LLID_CFG writes and registrations up to the boundary
+cycle into the pass, times each REPORT's write as the allocator's FIFO does,
+and uses it when it is written before the scan reads its LLID. The testbench
+also checks when BUSY, the overload pulse and ``DBA_PASSES`` change at the
+pass end.
 The upstream efficiency target, findings R2 and R4, and the wait bound of S3
 need the allocator at the top level, and no test covers them yet.
 

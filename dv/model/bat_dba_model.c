@@ -7,8 +7,6 @@
 #define BM_DBA_REPORT_FOOTPRINT 84
 #define BM_DBA_CW_DATA 27
 #define BM_DBA_CW_PAR 4
-#define BM_DBA_STATES_MAX 256
-#define BM_DBA_TRIALS_MAX 65536
 #define BM_DBA_OBSERVED_MAX 1024
 
 /* ARITHMETIC */
@@ -201,44 +199,46 @@ enum { EV_CFG = 0, EV_RPT, EV_REG };
 
 typedef struct {
   int kind;
-  int64_t cycle;
+  int64_t cycle;   /* taken, or the registration bit's first cycle */
   int llid;
   uint32_t value;
+  int dropped;     /* a REPORT for an LLID that was not REGISTERED */
+  int64_t written; /* REPORT table write cycle */
 } dba_event_t;
 
 static struct {
-  bm_dba_state_t states[BM_DBA_STATES_MAX];
-  int nstates;
-  bm_dba_state_t next[BM_DBA_STATES_MAX];
+  bm_dba_state_t state;
   dba_event_t *events;
   int nevents, events_cap;
   uint8_t registered[BM_DBA_LLIDS];
+  int64_t last_write;
   int open;
   int64_t boundary;
   bm_dba_params_t params;
   bm_dba_req_t observed[BM_DBA_OBSERVED_MAX];
   int nobserved;
-  int64_t passes, rpt_drop, mismatches, ambiguous;
+  int64_t passes, rpt_drop, mismatches, rpt_late, rpt_waits;
   int overload;
+  int started;
   bm_dba_result_t last;
-  int64_t serial;
 } trk;
 
 void bm_dba_track_reset(void) {
-  trk.nstates = 1;
-  bm_dba_clear(&trk.states[0]);
+  bm_dba_clear(&trk.state);
   trk.nevents = 0;
   memset(trk.registered, 0, sizeof trk.registered);
+  trk.last_write = INT64_MIN / 2;
   trk.open = 0;
   trk.nobserved = 0;
   trk.passes = 0;
   trk.rpt_drop = 0;
   trk.overload = 0;
+  trk.started = 1;
   memset(&trk.last, 0, sizeof trk.last);
 }
 
-static void push_event(int kind, int64_t cycle, int llid, uint32_t value) {
-  if (trk.nstates == 0) bm_dba_track_reset();
+static void push_event(int kind, int64_t cycle, int llid, uint32_t value, int dropped) {
+  if (!trk.started) bm_dba_track_reset();
   if (trk.nevents == trk.events_cap) {
     trk.events_cap = trk.events_cap ? 2 * trk.events_cap : 4096;
     trk.events = realloc(trk.events, sizeof(dba_event_t) * (size_t)trk.events_cap);
@@ -247,29 +247,27 @@ static void push_event(int kind, int64_t cycle, int llid, uint32_t value) {
       exit(2);
     }
   }
-  trk.events[trk.nevents++] = (dba_event_t){kind, cycle, llid & 0xFF, value};
+  trk.events[trk.nevents++] = (dba_event_t){kind, cycle, llid & 0xFF, value, dropped, 0};
 }
 
-void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data) { push_event(EV_CFG, cycle, llid, data); }
+void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data) { push_event(EV_CFG, cycle, llid, data, 0); }
 
 int bm_dba_track_report(int64_t cycle, int llid, uint32_t bytes) {
-  if (trk.nstates == 0) bm_dba_track_reset();
-  if (!trk.registered[llid & 0xFF]) {
-    trk.rpt_drop++;
-    return 0;
-  }
-  push_event(EV_RPT, cycle, llid, bytes);
-  return 1;
+  if (!trk.started) bm_dba_track_reset();
+  int dropped = !trk.registered[llid & 0xFF];
+  trk.rpt_drop += dropped;
+  push_event(EV_RPT, cycle, llid, bytes, dropped);
+  return !dropped;
 }
 
 void bm_dba_track_registered(int64_t cycle, int llid, int value) {
-  if (trk.nstates == 0) bm_dba_track_reset();
+  if (!trk.started) bm_dba_track_reset();
   trk.registered[llid & 0xFF] = value != 0;
-  push_event(EV_REG, cycle, llid, value != 0);
+  push_event(EV_REG, cycle, llid, value != 0, 0);
 }
 
 void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p) {
-  if (trk.nstates == 0) bm_dba_track_reset();
+  if (!trk.started) bm_dba_track_reset();
   if (trk.open) {
     printf("bat_dba model: boundary at cycle %lld while the previous pass is open\n", (long long)cycle);
     trk.mismatches++;
@@ -278,7 +276,6 @@ void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p) {
   trk.boundary = cycle;
   trk.params = *p;
   trk.nobserved = 0;
-  trk.serial++;
 }
 
 void bm_dba_track_observe(int64_t cycle, int llid, int len, int last) {
@@ -291,7 +288,9 @@ void bm_dba_track_observe(int64_t cycle, int llid, int len, int last) {
 static void apply_event(bm_dba_state_t *s, const dba_event_t *e) {
   switch (e->kind) {
     case EV_CFG: bm_dba_cfg_write(s, e->llid, e->value); break;
-    case EV_RPT: bm_dba_report_write(s, e->llid, e->value); break;
+    case EV_RPT:
+      if (!e->dropped) bm_dba_report_write(s, e->llid, e->value);
+      break;
     default: bm_dba_set_registered(s, e->llid, (int)e->value); break;
   }
 }
@@ -300,9 +299,8 @@ static int same_req(const bm_dba_req_t *a, const bm_dba_req_t *b) {
   return a->llid == b->llid && a->len == b->len && a->last == b->last;
 }
 
-/* What was seen must be the prediction, less requests of LLIDs whose
-   registration changed during the pass (those may be held back), and with a
-   cut pass only a prefix of it. */
+/* What was seen must be the prediction, less requests of LLIDs deregistered
+   during the pass (those are dropped), and with a cut pass only a prefix */
 static int requests_match(const bm_dba_result_t *r, const uint8_t *may_drop, int partial) {
   int seen = 0;
   if (trk.nobserved > BM_DBA_OBSERVED_MAX) return 0;
@@ -355,141 +353,71 @@ static void report_mismatch(const bm_dba_result_t *r, int overload_pulses, int p
 }
 
 int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
-  static int amb_llid[BM_DBA_LLIDS], amb_count[BM_DBA_LLIDS], amb_first[BM_DBA_LLIDS];
-  static dba_event_t amb[1 << 12];
-  static int cut[BM_DBA_LLIDS];
-  static bm_dba_state_t trial;
   static bm_dba_result_t result;
+  static uint8_t before[1 << 16];
   uint8_t may_drop[BM_DBA_LLIDS];
-  uint8_t is_amb[BM_DBA_LLIDS];
 
-  if (trk.nstates == 0) bm_dba_track_reset();
+  if (!trk.started) bm_dba_track_reset();
   if (!trk.open) {
     printf("bat_dba model: pass closed at cycle %lld with none open\n", (long long)end_cycle);
     trk.mismatches++;
     return 0;
   }
   int64_t b = trk.boundary;
+  int start = (int)(trk.state.start & 0xFF);
 
-  /* Sort the queue into events the pass surely saw, events it may or may
-     not have seen, and events for later passes */
-  int namb = 0, nkeep = 0;
-  memset(is_amb, 0, sizeof is_amb);
+  /* Events after the pass are left for the next one. The FIFO writes one
+     REPORT per cycle, and the head waits a cycle when the scan reads its LLID
+     in that cycle. The scan reads LLID (start + i) mod 256 in cycle
+     b + 1 + i. */
   memset(may_drop, 0, sizeof may_drop);
-  for (int i = 0; i < trk.nevents; i++) {
-    dba_event_t *e = &trk.events[i];
-    int64_t settle = e->kind == EV_RPT ? BM_DBA_RPT_SETTLE : BM_DBA_REG_MARGIN;
-    int where;
-    if (e->kind == EV_CFG) where = e->cycle < b ? 0 : 2;
-    else if (e->cycle < b - settle) where = 0;
-    else if (e->cycle <= end_cycle) where = 1;
-    else where = 2;
-    if (where == 0) {
-      for (int h = 0; h < trk.nstates; h++) apply_event(&trk.states[h], e);
-    } else if (where == 1 && namb < (int)(sizeof amb / sizeof amb[0])) {
-      amb[namb++] = *e;
-      is_amb[e->llid] = 1;
-      if (e->kind == EV_REG) may_drop[e->llid] = 1;
-    } else if (where == 2) {
-      trk.events[nkeep++] = *e;
-    } else {
-      printf("bat_dba model: too many events around pass %lld\n", (long long)trk.passes);
-      trk.mismatches++;
-    }
-  }
-  trk.nevents = nkeep;
-
-  /* Ambiguous events grouped by LLID, in time order within each */
-  int nllid = 0;
-  int64_t trials = 1;
-  for (int l = 0; l < BM_DBA_LLIDS; l++) {
-    if (!is_amb[l]) continue;
-    amb_llid[nllid] = l;
-    amb_count[nllid] = 0;
-    amb_first[nllid] = -1;
-    for (int i = 0; i < namb; i++)
-      if (amb[i].llid == l) {
-        if (amb_first[nllid] < 0) amb_first[nllid] = i;
-        amb_count[nllid]++;
-      }
-    if (trials <= BM_DBA_TRIALS_MAX) trials *= amb_count[nllid] + 1;
-    nllid++;
-  }
-  if (trials * trk.nstates > BM_DBA_TRIALS_MAX) {
-    printf("bat_dba model: pass %lld has %lld readings to try, over the limit; the testbench must space its "
-           "events\n",
-           (long long)trk.passes, (long long)(trials * trk.nstates));
+  int count = 0;
+  while (count < trk.nevents && trk.events[count].cycle <= end_cycle) count++;
+  if (count > (int)sizeof before) {
+    printf("bat_dba model: too many events in pass %lld\n", (long long)trk.passes);
     trk.mismatches++;
-    trials = 1;
-    nllid = 0;
+    count = (int)sizeof before;
   }
-  trk.ambiguous += trials > 1;
-
-  int nnext = 0;
-  int first_match = -1;
-  int full = 0;
-  for (int h = 0; h < trk.nstates && !full; h++) {
-    for (int64_t t = 0; t < trials && !full; t++) {
-      int64_t code = t;
-      for (int k = 0; k < nllid; k++) {
-        cut[k] = (int)(code % (amb_count[k] + 1));
-        code /= amb_count[k] + 1;
+  for (int i = 0; i < count; i++) {
+    dba_event_t *e = &trk.events[i];
+    int64_t read = b + 1 + ((e->llid - start) & 0xFF);
+    if (e->kind == EV_RPT) {
+      int64_t w = e->cycle + 1 > trk.last_write + 1 ? e->cycle + 1 : trk.last_write + 1;
+      if (w == read) {
+        w++;
+        trk.rpt_waits++;
       }
-      trial = trk.states[h];
-      for (int k = 0; k < nllid; k++) {
-        int taken = 0;
-        for (int i = amb_first[k]; i < namb && taken < cut[k]; i++)
-          if (amb[i].llid == amb_llid[k]) {
-            apply_event(&trial, &amb[i]);
-            taken++;
-          }
-      }
-      bm_dba_pass(&trial, &trk.params, &result);
-      int ok = requests_match(&result, may_drop, partial);
-      if (!partial) ok = ok && (overload_pulses > 0) == result.overload;
-      if (!ok) continue;
-      for (int k = 0; k < nllid; k++) {
-        int skipped = 0;
-        for (int i = amb_first[k]; i < namb; i++)
-          if (amb[i].llid == amb_llid[k] && skipped++ >= cut[k]) apply_event(&trial, &amb[i]);
-      }
-      int dup = 0;
-      for (int n = 0; n < nnext && !dup; n++) dup = memcmp(&trk.next[n], &trial, sizeof trial) == 0;
-      if (dup) continue;
-      if (nnext == BM_DBA_STATES_MAX) {
-        printf("bat_dba model: more than %d states explain pass %lld; the testbench must space its events\n",
-               BM_DBA_STATES_MAX, (long long)trk.passes);
-        trk.mismatches++;
-        full = 1;
-        continue;
-      }
-      if (first_match < 0) {
-        first_match = nnext;
-        trk.last = result;
-      }
-      trk.next[nnext++] = trial;
+      e->written = w;
+      trk.last_write = w;
+      before[i] = w < read;
+      if (!before[i] && w <= end_cycle && !e->dropped) trk.rpt_late++;
+    } else {
+      /* Configuration writes and registrations are taken with the boundary */
+      before[i] = e->cycle <= b;
+      if (e->kind == EV_REG && e->cycle > b && e->cycle <= end_cycle) may_drop[e->llid] = 1;
     }
   }
 
-  if (nnext == 0) {
-    /* Report against the reading that takes every event before the pass,
-       then carry on from it */
-    trial = trk.states[0];
-    for (int i = 0; i < namb; i++) apply_event(&trial, &amb[i]);
-    bm_dba_pass(&trial, &trk.params, &result);
+  for (int i = 0; i < count; i++)
+    if (before[i]) apply_event(&trk.state, &trk.events[i]);
+  bm_dba_pass(&trk.state, &trk.params, &result);
+  for (int i = 0; i < count; i++)
+    if (!before[i]) apply_event(&trk.state, &trk.events[i]);
+  memmove(trk.events, trk.events + count, sizeof(dba_event_t) * (size_t)(trk.nevents - count));
+  trk.nevents -= count;
+
+  int ok = requests_match(&result, may_drop, partial);
+  if (!partial) ok = ok && (overload_pulses > 0) == result.overload;
+  if (!ok) {
     report_mismatch(&result, overload_pulses, partial);
     trk.mismatches++;
-    trk.last = result;
-    trk.next[0] = trial;
-    nnext = 1;
   }
-  memcpy(trk.states, trk.next, sizeof(bm_dba_state_t) * (size_t)nnext);
-  trk.nstates = nnext;
-  trk.overload = trk.last.overload;
+  trk.last = result;
+  trk.overload = result.overload;
   if (!partial) trk.passes++;
   trk.open = 0;
   trk.nobserved = 0;
-  return first_match < 0 ? 0 : nnext;
+  return ok;
 }
 
 int64_t bm_dba_track_stat(int which) {
@@ -497,7 +425,7 @@ int64_t bm_dba_track_stat(int which) {
     case BM_DBA_STAT_PASSES: return trk.passes;
     case BM_DBA_STAT_RPT_DROP: return trk.rpt_drop;
     case BM_DBA_STAT_OVERLOAD: return trk.overload;
-    case BM_DBA_STAT_STATES: return trk.nstates;
+    case BM_DBA_STAT_NEXT_START: return trk.state.start;
     case BM_DBA_STAT_START: return trk.last.start;
     case BM_DBA_STAT_CAPACITY: return trk.last.capacity;
     case BM_DBA_STAT_WANTED: return trk.last.wanted;
@@ -509,8 +437,9 @@ int64_t bm_dba_track_stat(int which) {
     case BM_DBA_STAT_ROUNDS: return trk.last.rounds;
     case BM_DBA_STAT_CAPPED: return trk.last.capped;
     case BM_DBA_STAT_UNUSED: return trk.last.unused;
-    case BM_DBA_STAT_AMBIGUOUS: return trk.ambiguous;
+    case BM_DBA_STAT_RPT_LATE: return trk.rpt_late;
     case BM_DBA_STAT_MISMATCHES: return trk.mismatches;
+    case BM_DBA_STAT_RPT_WAITS: return trk.rpt_waits;
     default: return -1;
   }
 }
@@ -699,23 +628,39 @@ static void selftest_tracker(void) {
   bm_dba_params_t p = default_params();
   p.cycle = 15625;
 
-  /* A REPORT inside the pass may be read either way; both readings are kept
-     until a later pass tells them apart */
+  /* Boundary 1000 from LLID 0: LLID 4 is read in cycle 1005. A REPORT taken
+     in 1004 would be written in 1005, so it waits to 1006 and is left for
+     the next pass; this pass polls LLID 4 for 89 TQ. */
   bm_dba_track_reset();
   bm_dba_track_registered(10, 4, 1);
   bm_dba_track_cfg(20, 4, rates(1, 100, 100));
   bm_dba_track_boundary(1000, &p);
+  bm_dba_track_report(1004, 4, 500);
   bm_dba_track_observe(1500, 4, 89, 1);
-  bm_dba_track_report(1100, 4, 500);
-  DBA_CHECK(bm_dba_track_close(1600, 0, 0) == 1, "REPORT after the read");
+  DBA_CHECK(bm_dba_track_close(1600, 0, 0) == 1 && bm_dba_track_stat(BM_DBA_STAT_RPT_WAITS) == 1,
+            "REPORT meeting the read of its LLID");
   DBA_CHECK(bm_dba_track_report(1700, 9, 100) == 0 && bm_dba_track_stat(BM_DBA_STAT_RPT_DROP) == 1,
             "REPORT of an LLID not registered");
 
-  /* Deregistered in the pass: the grant may be held back */
+  /* From LLID 1, LLID 4 is read in 20004. The 500 bytes are fresh, and a
+     REPORT of 1000 taken in 20002 is written in 20003, in time: T(1000) = 147. */
   p.now = 15625;
   bm_dba_track_boundary(20000, &p);
-  bm_dba_track_registered(20100, 4, 0);
-  DBA_CHECK(bm_dba_track_close(20600, 0, 0) >= 1, "grant held back after deregistration");
+  bm_dba_track_report(20002, 4, 1000);
+  bm_dba_track_observe(20500, 4, 147, 1);
+  DBA_CHECK(bm_dba_track_close(20600, 0, 0) == 1, "REPORT written just before the read");
+
+  /* From LLID 2: LLID 4 has 200 bytes (T = 101) but is deregistered after the
+     boundary, so its request may be dropped. LLID 5, registered in the
+     boundary cycle, is eligible and polled. */
+  p.now = 31250;
+  bm_dba_track_report(30000, 4, 200);
+  bm_dba_track_cfg(30010, 5, rates(1, 10, 0));
+  bm_dba_track_registered(40000, 5, 1);
+  bm_dba_track_boundary(40000, &p);
+  bm_dba_track_registered(40001, 4, 0);
+  bm_dba_track_observe(40300, 5, 89, 1);
+  DBA_CHECK(bm_dba_track_close(40600, 0, 0) == 1, "deregistration after the boundary");
   DBA_CHECK(bm_dba_track_stat(BM_DBA_STAT_MISMATCHES) == 0, "tracker mismatches");
 }
 
@@ -726,7 +671,8 @@ int bm_dba_selftest(void) {
   selftest_tracker();
   bm_dba_track_reset();
   trk.mismatches = 0;
-  trk.ambiguous = 0;
+  trk.rpt_late = 0;
+  trk.rpt_waits = 0;
   printf("allocation model self-test: %d checks passed, %d failed\n", st_checks - st_failures, st_failures);
   return st_failures;
 }

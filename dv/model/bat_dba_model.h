@@ -14,12 +14,6 @@ extern "C" {
 #define BM_DBA_LEN_MAX 65535
 #define BM_DBA_ROUNDS 4
 
-/* A REPORT taken this many cycles before a boundary may still wait in the
-   allocator's queue when the pass reads its LLID. */
-#define BM_DBA_RPT_SETTLE 64
-/* A registration change this close before a boundary may reach the pass late */
-#define BM_DBA_REG_MARGIN 4
-
 /* Values latched at a boundary */
 typedef struct {
   uint32_t cycle;       /* DBA_CYCLE, TQ */
@@ -87,12 +81,13 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
 
 /* TRACKER
    A testbench reports every input event with its cycle, each boundary, and
-   every request taken or withdrawn after it was offered. At the end of a pass it closes the pass with the last
-   cycle in which the pass could still read state. Where the specification
-   leaves open whether the pass read an LLID before or after an event (a
-   REPORT or a registration change near or inside the pass), the tracker tries
-   both and keeps every state that explains what was seen. Closing returns the
-   number of such states, zero on a mismatch. */
+   every request taken or withdrawn after it was offered, and closes each pass
+   once it is over. The tracker applies LLID_CFG writes and registrations up
+   to the boundary cycle before the pass and the rest after it. It times each
+   REPORT's write as the allocator's FIFO does and applies it before the pass
+   when it is written before the scan reads its LLID. Closing returns 1 when
+   the requests and the overload pulse match, and prints the difference
+   otherwise. */
 void bm_dba_track_reset(void);
 void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data);
 /* Returns 0 when the REPORT is dropped because its LLID is not REGISTERED */
@@ -108,7 +103,7 @@ enum {
   BM_DBA_STAT_PASSES = 0,
   BM_DBA_STAT_RPT_DROP,
   BM_DBA_STAT_OVERLOAD,
-  BM_DBA_STAT_STATES,
+  BM_DBA_STAT_NEXT_START,
   BM_DBA_STAT_START,
   BM_DBA_STAT_CAPACITY,
   BM_DBA_STAT_WANTED,
@@ -120,11 +115,12 @@ enum {
   BM_DBA_STAT_ROUNDS,
   BM_DBA_STAT_CAPPED,
   BM_DBA_STAT_UNUSED,
-  BM_DBA_STAT_AMBIGUOUS,
+  BM_DBA_STAT_RPT_LATE,
   BM_DBA_STAT_MISMATCHES,
+  BM_DBA_STAT_RPT_WAITS,
   BM_DBA_STAT_N
 };
-/* Figures of the last closed pass (first matching state) and running counts */
+/* Figures of the last closed pass and running counts */
 int64_t bm_dba_track_stat(int which);
 
 int bm_dba_selftest(void);

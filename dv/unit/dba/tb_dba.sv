@@ -3,20 +3,18 @@ module tb_dba;
   import bat_pkg::*;
   import tb_dba_pkg::*;
 
-  localparam int PASS_BOUND = 4096;  // cycles from a boundary to the last request offered
-  localparam int BUSY_START_MAX = 16;
+  localparam int PASS_BOUND = 1580;  // cycles from a boundary to the last request offered, ready high
   localparam int ERRORS_MAX = 30;
-  localparam int NEAR_TQ = 60;  // events this close before a boundary count as inside the pass
-  localparam int AMB_EVENTS_MAX = 2;
-  localparam int STATES_CALM = 8;  // no new ambiguity while the model holds more readings
   localparam int DRAIN_TQ = 200;
   localparam int RTT_MAX = 12509;
   localparam int CYCLE_MIN = 15625;
   localparam int CYCLE_MAX = 125000;
   localparam int RATE_MAX = 32767;
   localparam int LEN_MAX = 65535;  // longest single grant
-  localparam longint WATCHDOG_CYCLES = 400_000;
+  localparam int SCAN_CYCLES = LLID_N;
+  localparam int RPT_QUIET = 8;  // cycles without a REPORT taken after which the FIFO is empty
   localparam int ROUNDS_N = 5;  // excess rounds that gave capacity, 0 to 4
+  localparam longint WATCHDOG_CYCLES = 400_000;
 
   // CLOCK
   logic clk = 1'b0;
@@ -80,16 +78,15 @@ module tb_dba;
   int active_n;
   llid_t active[LLID_N];
   int rpt_pm;  // chances per thousand cycles
+  int rpt_read_pm;  // REPORTs aimed at the scan's read of their LLID
   int cfg_pm;
   int reg_pm;
   int dereg_held_pm;
+  int edge_pct;  // passes with writes and registrations around the boundary
   int ready_pct;
-  int amb_llids_max;
-  int amb_reg_max;
   bit horizon_moving;
-  int horizon_bump_pm;  // chances in 10,000 cycles
+  int horizon_bump;  // chances in 10,000 cycles
   bit cfg_in_pass_only;
-  bit edge_writes;  // an LLID_CFG write in the cycle before each boundary
   bit big_overheads;
   int overload_pct;  // passes whose horizon takes capacity away
   int poll_short_pct;
@@ -100,11 +97,17 @@ module tb_dba;
   bit pass_open;
   bit pass_ended;
   bit first_pending;
-  bit busy_seen;
-  bit quiet_checked;
+  bit counters_checked;
+  bit edge_pass;
+  int edge_offset;  // the cycle around the boundary that gets a write, -1 to 1
   longint pass_start;
   tq_t pass_start_tq;
-  longint pass_end;
+  longint pass_end;  // first cycle with BUSY low again
+  longint last_take;
+  longint pulse_cycle;
+  logic end_overload;
+  logic [31:0] end_passes;
+  logic [31:0] before_end_passes;
   longint stall_count;
   longint offer_cycle;
   longint offer_stall;
@@ -112,29 +115,24 @@ module tb_dba;
   grant_req_t offer_req;
   int pulses;
   int pass_requests;
+  int pass_withdrawn;
+  int pass_start_llid;
   tq_t next_target;
   int boundaries;
   longint cfg_change_at;
   tq_t next_free;
 
-  // MODEL INPUT HISTORY
+  // INPUT HISTORY
   logic [LLID_N-1:0] reg_seen;
   logic [LLID_N-1:0] reg_prev;
-  bit rst_seen;
+  logic [LLID_N-1:0] reg_in_pass;  // registration changed after the boundary
   longint rpt_accepted[LLID_N];
-  longint reg_changed[LLID_N];
   longint rpt_any;
   longint rpt_offered;
-  bit rpt_noted;
   longint cfg_last;
   int cfg_last_llid;
   int rtt[LLID_N];
-  bit zone_llid[LLID_N];
-  int zone_events[LLID_N];
-  int zone_count;
-  int zone_reg_count;
   int init_writes[$];
-  llid_t registered_lately[$];  // REPORTs go to these first
   bit force_rpt;
   bit force_live;
   llid_t force_llid;
@@ -143,6 +141,7 @@ module tb_dba;
   int passes_checked;
   int passes_overload;
   int passes_empty;
+  int passes_timed;
   int requests_checked;
   int splits_seen;
   int capped_seen;
@@ -153,20 +152,18 @@ module tb_dba;
   int resets_in_pass;
   int rpt_taken;
   int rpt_dropped;
+  int rpt_aimed;
   int cfg_writes;
   int cfg_writes_in_pass;
-  int edge_writes_done;
+  int edge_writes;
+  int edge_regs;
   int reg_toggles;
   int reg_toggles_in_pass;
   int held_deregs;
   int withdrawn_seen;
-  int model_states;
   int wraps_in_pass;
   longint length_max;
-  int states_max;
   longint rpt_wait_max;
-  int served_max;
-  int starts_seen[LLID_N];
 
   // PRNG
   function automatic int unsigned rnd();
@@ -259,7 +256,7 @@ module tb_dba;
     return active[rnd()%active_n];
   endfunction
 
-  // DEFAULT CONFIGURATION
+  // CONFIGURATION
   task automatic config_defaults();
     cfg = '0;
     cfg.olt_mac       = 48'h0000_02BA_0000_0001;
@@ -321,100 +318,78 @@ module tb_dba;
     return tq_t'(h0 + int'(c.dba_cycle) - want + rnd() % 3);
   endfunction
 
-  // AMBIGUITY BUDGET
-  // Events that may fall either side of the pass's read of their LLID are
-  // kept to a few LLIDs per pass, so the model tries a bounded set of
-  // readings. REPORTs and registration changes have budgets of their own and
-  // go to LLIDs of opposite parity, which alternates from pass to pass, so
-  // that neither kind crowds out the other.
-  function automatic bit zone_ok(input llid_t llid, input bit reg_kind);
-    if (zone_llid[llid]) return zone_events[llid] < AMB_EVENTS_MAX;
-    if (model_states > STATES_CALM) return 1'b0;
-    if (reg_kind) return zone_reg_count < amb_reg_max;
-    return zone_count < amb_llids_max && llid[0] == 1'(boundaries);
-  endfunction
-
-  function automatic void zone_note(input llid_t llid, input bit reg_kind);
-    if (!zone_llid[llid]) begin
-      zone_llid[llid] = 1'b1;
-      if (reg_kind) zone_reg_count++;
-      else zone_count++;
-    end
-    zone_events[llid]++;
-  endfunction
-
-  function automatic void zone_clear();
-    for (int i = 0; i < LLID_N; i++) begin
-      zone_llid[i]   = 1'b0;
-      zone_events[i] = 0;
-    end
-    zone_count = 0;
-    zone_reg_count = 0;
-  endfunction
-
-  // A REPORT that may still be queued in the allocator
+  // A REPORT that may not have been dequeued yet; its LLID's registration is
+  // left alone so that the drop decision is known
   function automatic bit rpt_unsettled(input llid_t llid);
     if (rpt_valid && rpt.llid == llid) return 1'b1;
-    if (rpt_accepted[llid] < 0) return 1'b0;
-    if (cycle - rpt_accepted[llid] <= 2 * RPT_SETTLE) return 1'b1;
-    return pass_open && !pass_ended && rpt_accepted[llid] >= pass_start - 2 * RPT_SETTLE;
+    return rpt_accepted[llid] >= 0 && cycle - rpt_accepted[llid] <= longint'(RPT_QUIET);
   endfunction
 
-  // MODEL CALLS
+  // PASSES
   task automatic open_pass();
-    pass_open     = 1'b1;
-    pass_ended    = 1'b0;
-    pass_start    = cycle;
-    busy_seen     = 1'b0;
-    quiet_checked = 1'b0;
-    pulses        = 0;
-    stall_count   = 0;
+    pass_open = 1'b1;
+    pass_ended = 1'b0;
+    pass_start = cycle;
+    pass_start_tq = now.tq;
+    pass_start_llid = int'(bm_dpi_dba_stat(STAT_NEXT_START));
+    counters_checked = 1'b0;
+    pulses = 0;
+    pulse_cycle = -1;
+    stall_count = 0;
     pass_requests = 0;
+    pass_withdrawn = 0;
+    last_take = -1;
+    reg_in_pass = '0;
+    edge_pass = int'(rnd() % 100) < edge_pct;
+    edge_offset = int'(rnd() % 3) - 1;
+    if (status.busy) fail("DBA_STATUS.BUSY set in a boundary cycle");
     bm_dpi_dba_boundary(cycle, int'(cfg.dba_cycle), int'(cfg.laser_on), int'(cfg.laser_off), int'(cfg.sync_time),
                         int'(cfg.guard), int'(cfg.gate_lead), int'(cfg.dba_poll), int'(cfg.onu_timeout),
                         int'(horizon), int'(now.tq));
     next_target = now.tq + tq_t'(cfg.dba_cycle);
-    pass_start_tq = now.tq;
     boundaries++;
-    cfg_change_at = cycle + longint'(rnd_range(BUSY_START_MAX + 8, CYCLE_MIN));
+    cfg_change_at = cycle + longint'(rnd_range(SCAN_CYCLES + 40, CYCLE_MIN));
   endtask
 
+  // At the pass end BUSY falls and, in the same cycle, DBA_PASSES counts the
+  // pass, OVERLOAD takes its result and the overload pulse comes. The pass
+  // ends the cycle after its last request is taken.
   task automatic close_pass(input bit cut);
-    longint read_end;
-    int states;
+    bit partial;
+    bit matched;
+    bit left;
     int served;
     int rounds;
-    int start;
-    bit partial;
-    partial  = cut && !pass_ended;
-    read_end = pass_ended ? pass_end - 1 : cycle - 1;
-    if (!cut) begin
-      if (!pass_ended) fail($sformatf("pass from cycle %0d still running at the next boundary", pass_start));
-      if (!busy_seen) fail($sformatf("DBA_STATUS.BUSY never set in the pass from cycle %0d", pass_start));
-    end
+    partial = cut && !pass_ended;
+    if (!cut && !pass_ended) fail($sformatf("pass from cycle %0d still running at the next boundary", pass_start));
     if (pulses > 1) fail($sformatf("%0d overload pulses in the pass from cycle %0d", pulses, pass_start));
-    states = bm_dpi_dba_close(read_end, pulses, int'(partial));
-    model_states = int'(bm_dpi_dba_stat(STAT_STATES));
-    if (model_states > states_max) states_max = model_states;
-    if (states == 0)
-      fail($sformatf("pass %0d from cycle %0d does not match the model", passes_checked + 1, pass_start));
+    matched = bm_dpi_dba_close(pass_ended ? pass_end - 1 : cycle - 1, pulses, int'(partial)) != 0;
+    if (!matched) fail($sformatf("pass %0d from cycle %0d does not match the model", passes_checked + 1, pass_start));
     if (!partial) begin
       passes_checked++;
+      left = bm_dpi_dba_stat(STAT_OVERLOAD) != 0;
+      if (end_overload !== left)
+        fail($sformatf("DBA_STATUS.OVERLOAD %0b at the end of a pass that %s an LLID out", end_overload,
+                       left ? "left" : "left no"));
+      if (pulses == 1 && pulse_cycle != pass_end)
+        fail($sformatf("overload pulse in cycle %0d, the pass ended in %0d", pulse_cycle, pass_end - 1));
+      if (end_passes != before_end_passes + 1 || end_passes != 32'(boundaries))
+        fail($sformatf("DBA_PASSES went from %0d to %0d at the end of pass %0d", before_end_passes, end_passes,
+                       boundaries));
+      if (matched && pass_requests > 0 && pass_withdrawn == 0 && reg_in_pass == '0) begin
+        passes_timed++;
+        if (pass_end != last_take + 2)
+          fail($sformatf("BUSY fell in cycle %0d, the last request was taken in %0d", pass_end, last_take));
+      end
       served = int'(bm_dpi_dba_stat(STAT_SERVED));
-      if (!cut && status.overload !== 1'(bm_dpi_dba_stat(STAT_OVERLOAD)))
-        fail($sformatf("DBA_STATUS.OVERLOAD %0b after a pass that %s an LLID out", status.overload,
-                       bm_dpi_dba_stat(STAT_OVERLOAD) != 0 ? "left" : "left no"));
-      passes_overload += int'(bm_dpi_dba_stat(STAT_OVERLOAD));
+      rounds = int'(bm_dpi_dba_stat(STAT_ROUNDS));
+      passes_overload += int'(left);
       passes_empty += int'(served == 0);
       splits_seen += int'(bm_dpi_dba_stat(STAT_SPLITS));
       capped_seen += int'(bm_dpi_dba_stat(STAT_CAPPED));
       polled_seen += int'(bm_dpi_dba_stat(STAT_POLLED));
       left_out_total += int'(bm_dpi_dba_stat(STAT_LEFT_OUT));
-      rounds = int'(bm_dpi_dba_stat(STAT_ROUNDS));
-      start = int'(bm_dpi_dba_stat(STAT_START));
       rounds_seen[rounds]++;
-      starts_seen[start]++;
-      if (served > served_max) served_max = served;
       requests_checked += pass_requests;
     end
     pass_open = 1'b0;
@@ -427,17 +402,27 @@ module tb_dba;
     offer_held = 1'b0;
     boundaries = 0;
     reg_seen = '0;
+    reg_in_pass = '0;
     rpt_any = -1;
-    rpt_noted = 1'b0;
     cfg_last = -2;
     cfg_last_llid = 0;
-    for (int i = 0; i < LLID_N; i++) begin
-      rpt_accepted[i] = -1;
-      reg_changed[i]  = -1000;
-    end
-    zone_clear();
-    model_states = 1;
-    registered_lately.delete();
+    for (int i = 0; i < LLID_N; i++) rpt_accepted[i] = -1;
+  endtask
+
+  // A request held back after its LLID was deregistered was offered, so the
+  // model must predict it
+  task automatic withdrawn(input grant_req_t r);
+    bm_dpi_dba_observe(cycle, int'(r.llid), int'(r.len), int'(r.last));
+    withdrawn_seen++;
+    pass_withdrawn++;
+  endtask
+
+  // Placement as bat_grant does it, so the horizon moves as in the block
+  task automatic place_window(input grant_req_t r);
+    tq_t earliest;
+    earliest = now.tq + tq_t'(cfg.gate_lead) + tq_t'(rtt[r.llid]) + tq_t'(DRAIN_TQ);
+    if (tq_diff(earliest, next_free) > 0) next_free = earliest;
+    next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
   endtask
 
   // MONITOR
@@ -446,28 +431,26 @@ module tb_dba;
   task automatic monitor();
     int kept;
     if (!rst_n) begin
-      if (!rst_seen) begin
-        if (pass_open) begin
-          resets_in_pass += int'(!pass_ended);
-          close_pass(1'b1);
-        end
-        bm_dpi_dba_reset();
-        clear_bench();
-      end else begin
-        if (rpt_ready) fail("REPORT port ready in reset");
-        if (req_valid) fail("request offered in reset");
+      if (pass_open) begin
+        resets_in_pass += int'(!pass_ended);
+        close_pass(1'b1);
       end
-      rst_seen = 1'b1;
+      bm_dpi_dba_reset();
+      clear_bench();
+      if (rpt_ready) fail("REPORT port ready in reset");
+      if (req_valid) fail("request offered in reset");
       reg_prev = registered;
       return;
     end
-    rst_seen = 1'b0;
 
     if ($isunknown({req_valid, rpt_ready, status, passes_count, rpt_drop_count, overload}))
       fail("unknown value on an output");
 
     for (int i = 0; i < LLID_N; i++) begin
-      if (registered[i] != reg_seen[i]) bm_dpi_dba_registered(cycle, i, int'(registered[i]));
+      if (registered[i] != reg_seen[i]) begin
+        bm_dpi_dba_registered(cycle, i, int'(registered[i]));
+        if (pass_open && !pass_ended && cycle > pass_start) reg_in_pass[i] = 1'b1;
+      end
     end
     reg_seen = registered;
 
@@ -475,13 +458,15 @@ module tb_dba;
     if (sweep_busy) begin
       first_pending = 1'b1;
       if (req_valid) fail("request offered during the sweep");
-      if (overload) fail("overload pulse during the sweep");
-      if (passes_count != 0) fail("DBA_PASSES not zero during the sweep");
-      if (status.overload) fail("DBA_STATUS.OVERLOAD set during the sweep");
+      if (rpt_ready) fail("REPORT port ready during the sweep");
+      if (overload || status != '0 || passes_count != 0 || rpt_drop_count != 0)
+        fail("allocator status not clear during the sweep");
     end else if (first_pending || tq_diff(now.tq, next_target) >= 0) begin
       if (pass_open) close_pass(1'b0);
       open_pass();
       first_pending = 1'b0;
+    end else if (pass_open && cycle == pass_start + 1 && !status.busy) begin
+      fail("DBA_STATUS.BUSY not set in the cycle after the boundary");
     end
 
     // Inputs taken in this cycle
@@ -496,9 +481,9 @@ module tb_dba;
       rpt_dropped += int'(kept == 0);
       rpt_accepted[rpt.llid] = cycle;
       rpt_any = cycle;
-      if (!rpt_noted && (sweep_busy || (pass_open && !pass_ended) || tq_diff(next_target, now.tq) <= NEAR_TQ))
-        zone_note(rpt.llid, 1'b0);
-      if (cycle - rpt_offered > rpt_wait_max) rpt_wait_max = cycle - rpt_offered;
+      if (cycle - rpt_offered > rpt_wait_max && !sweep_busy) rpt_wait_max = cycle - rpt_offered;
+    end else if (!sweep_busy && !rpt_ready && (rpt_any < 0 || cycle - rpt_any > longint'(RPT_QUIET))) begin
+      fail("REPORT port not ready with its FIFO empty");
     end
 
     // Requests
@@ -517,15 +502,16 @@ module tb_dba;
         if (!offer_held || req != offer_req) begin
           offer_cycle = cycle;
           offer_stall = stall_count;
+          if (pass_open && offer_cycle - pass_start - offer_stall > longint'(PASS_BOUND))
+            fail($sformatf("request offered %0d cycles after the boundary, %0d of them waiting for ready",
+                           offer_cycle - pass_start, offer_stall));
+          if (pass_open && offer_cycle - pass_start - offer_stall > length_max)
+            length_max = offer_cycle - pass_start - offer_stall;
         end
-        if (pass_open && offer_cycle - pass_start - offer_stall > longint'(PASS_BOUND) && !(offer_held && req == offer_req))
-          fail($sformatf("request offered %0d cycles after the boundary, %0d of them waiting for ready",
-                         offer_cycle - pass_start, offer_stall));
-        if (pass_open && offer_cycle - pass_start - offer_stall > length_max)
-          length_max = offer_cycle - pass_start - offer_stall;
         if (req_ready) begin
           bm_dpi_dba_observe(cycle, int'(req.llid), int'(req.len), int'(req.last));
           pass_requests++;
+          last_take  = cycle;
           offer_held = 1'b0;
           if (horizon_moving) place_window(req);
         end else begin
@@ -541,29 +527,28 @@ module tb_dba;
       offer_held = 1'b0;
     end
 
-    // Status
-    if (status.busy) begin
-      if (!pass_open) fail("DBA_STATUS.BUSY with no pass since the sweep");
-      busy_seen = 1'b1;
-    end
+    // Pass end
     if (overload) begin
       if (!pass_open) fail("overload pulse with no pass since the sweep");
       pulses++;
+      pulse_cycle = cycle;
     end
-    if (pass_open && !pass_ended && (busy_seen || cycle > pass_start + longint'(BUSY_START_MAX)) && !status.busy &&
-        !req_valid && cycle > pass_start) begin
+    if (pass_open && !pass_ended && cycle > pass_start + 1 && !status.busy) begin
       pass_ended = 1'b1;
-      pass_end   = cycle;
+      pass_end = cycle;
+      end_overload = status.overload;
+      end_passes = passes_count;
+      if (req_valid) fail("request offered after BUSY fell");
       wraps_in_pass += int'(now.tq[26:0] < pass_start_tq[26:0]);
-      zone_clear();
     end
+    if (pass_open && !pass_ended) before_end_passes = passes_count;
+    if (pass_ended && status.overload !== end_overload) fail("DBA_STATUS.OVERLOAD changed between passes");
+    if (pass_ended && status.busy) fail("DBA_STATUS.BUSY set between passes");
 
-    // Counters once the pass is over and every REPORT has been written
-    if (pass_open && pass_ended && !quiet_checked && cycle >= pass_end + 4 && !rpt_valid &&
-        (rpt_any < 0 || cycle - rpt_any > 2 * RPT_SETTLE)) begin
-      quiet_checked = 1'b1;
-      if (passes_count != 32'(boundaries))
-        fail($sformatf("DBA_PASSES %0d after %0d passes", passes_count, boundaries));
+    // Dropped REPORTs once every REPORT has been written
+    if (pass_open && pass_ended && !counters_checked && !rpt_valid &&
+        (rpt_any < 0 || cycle - rpt_any > longint'(RPT_QUIET))) begin
+      counters_checked = 1'b1;
       if (longint'(rpt_drop_count) != bm_dpi_dba_stat(STAT_RPT_DROP))
         fail($sformatf("DBA_RPT_DROP %0d, model %0d", rpt_drop_count, bm_dpi_dba_stat(STAT_RPT_DROP)));
     end
@@ -571,56 +556,43 @@ module tb_dba;
     reg_prev = registered;
   endtask
 
-  // A request held back after its LLID was deregistered was still offered, so
-  // the pass read the LLID as eligible; the model must predict it.
-  task automatic withdrawn(input grant_req_t r);
-    bm_dpi_dba_observe(cycle, int'(r.llid), int'(r.len), int'(r.last));
-    withdrawn_seen++;
-  endtask
-
-  // Placement as bat_grant does it, so the horizon moves as in the block
-  task automatic place_window(input grant_req_t r);
-    tq_t earliest;
-    earliest = now.tq + tq_t'(cfg.gate_lead) + tq_t'(rtt[r.llid]) + tq_t'(DRAIN_TQ);
-    if (tq_diff(earliest, next_free) > 0) next_free = earliest;
-    next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
-  endtask
-
   // STIMULUS
-  // Decides the inputs of the next cycle. Events that the specification
-  // times to the cycle (boundary values, LLID_CFG writes) are kept off the
-  // boundary cycle only where the specification leaves the outcome open.
+  // Decides the inputs of the next cycle from the state of this one.
   task automatic stimulate();
     time_t now_next;
     bit sweep_next;
     bit boundary_next;
-    bit in_zone;
-    bit running;
     bit boundary_after;
+    bit edge_now;
+    bit edge_write;
+    bit running;
+    bit aimed;
+    int read_offset;
     llid_t llid;
     cfg_t cfg_new;
 
     if (!rst_n) begin
       cfg_wr_valid <= 1'b0;
       rpt_valid    <= force_rpt;
-      force_live = force_rpt;
       rpt.llid     <= force_llid;
       rpt.bytes    <= 32'd1000;
       req_ready    <= 1'b0;
+      force_live = force_rpt;
       rpt_offered = cycle + 1;
-      rpt_noted   = 1'b1;
       return;
     end
     now_next = time_next(now);
     sweep_next = sweep_busy && sweep_addr != 8'hFF;
     boundary_next = !sweep_next && (sweep_busy || tq_diff(now_next.tq, next_target) >= 0);
-    running = pass_open && !pass_ended;
-    in_zone = sweep_busy || running || boundary_next || tq_diff(next_target, now_next.tq) <= NEAR_TQ;
     boundary_after = !sweep_busy && !boundary_next && tq_diff(time_next(now_next).tq, next_target) >= 0;
+    running = pass_open && !pass_ended;
+    edge_now = boundary_next || boundary_after || (pass_open && cycle == pass_start);
+    edge_write = edge_pass && (edge_offset == -1 ? boundary_after : edge_offset == 0 ? boundary_next :
+                               pass_open && cycle == pass_start);
 
     req_ready <= int'(rnd() % 100) < ready_pct;
 
-    // Configuration and horizon away from the boundary
+    // Configuration and horizon, once per pass
     if (!sweep_busy && pass_open && cycle == cfg_change_at && tq_diff(next_target, now_next.tq) > 8) begin
       cfg_new = random_config(cfg);
       cfg <= cfg_new;
@@ -628,74 +600,71 @@ module tb_dba;
     end
     if (horizon_moving) begin
       // Windows of other sources, a few per allocation cycle
-      if (stim_on && rnd() % 10_000 < horizon_bump_pm) begin
+      if (stim_on && rnd() % 10_000 < horizon_bump) begin
         if (tq_diff(now_next.tq, next_free) > 0) next_free = now_next.tq;
         next_free = next_free + tq_t'(rnd_range(100, 4000));
       end
       horizon <= tq_diff(next_free, now_next.tq) > 0 ? next_free - now_next.tq : '0;
     end
 
-    // Registrations
+    // Registrations, some in the cycles around a boundary
     if (stim_on && !sweep_busy) begin
       llid = pick_llid();
       if (dereg_held_pm > 0 && offer_held && registered[offer_req.llid] && chance_pm(dereg_held_pm)) begin
         llid = offer_req.llid;
-        if (!rpt_unsettled(llid) && (!in_zone || zone_ok(llid, 1'b1))) begin
+        if (!rpt_unsettled(llid)) begin
           registered[llid] <= 1'b0;
-          reg_changed[llid] = cycle + 1;
-          if (in_zone) zone_note(llid, 1'b1);
           reg_toggles++;
           reg_toggles_in_pass += int'(running);
           held_deregs++;
         end
-      end else if (chance_pm(reg_pm) && !rpt_unsettled(llid) && (!in_zone || zone_ok(llid, 1'b1)) &&
-                   (registered[llid] ? rnd() % 10 < 3 : rnd() % 10 < 9)) begin
+      end else if (!rpt_unsettled(llid) && ((chance_pm(reg_pm) && (registered[llid] ? rnd() % 10 < 3 : rnd() % 10 < 9)) ||
+                                            (edge_pass && edge_now && rnd() % 2 == 0))) begin
         registered[llid] <= !registered[llid];
-        if (!registered[llid]) registered_lately.push_back(llid);
-        reg_changed[llid] = cycle + 1;
-        if (in_zone) zone_note(llid, 1'b1);
         reg_toggles++;
         reg_toggles_in_pass += int'(running);
+        edge_regs += int'(edge_now);
       end
     end
 
-    // REPORTs, each held until taken
+    // REPORTs, each held until taken. Some are aimed at the scan: with the
+    // FIFO empty, a REPORT taken in cycle t is written in t + 1, which is just
+    // before the read of one LLID and meets the read of the one before it.
+    aimed = 1'b0;
     if (rpt_valid && !rpt_ready) begin
       // waiting
     end else if (force_live) begin
       force_live = 1'b0;
       force_rpt  = 1'b0;
       rpt_valid <= 1'b0;
-    end else if (stim_on && !sweep_busy && chance_pm(rpt_pm)) begin
+    end else if (stim_on && !sweep_busy && (chance_pm(rpt_pm) || (running && chance_pm(rpt_read_pm)))) begin
       llid = pick_llid();
-      if (registered_lately.size() != 0 && rnd() % 2 == 0) llid = registered_lately.pop_front();
-      if (cycle + 1 - reg_changed[llid] > longint'(REG_MARGIN) + 2 && !(in_zone && !zone_ok(llid, 1'b0))) begin
-        rpt_valid   <= 1'b1;
-        rpt.llid    <= llid;
-        rpt.bytes   <= random_bytes();
-        rpt_offered = cycle + 1;
-        rpt_noted   = in_zone;
-        if (in_zone) zone_note(llid, 1'b0);
-      end else begin
-        rpt_valid <= 1'b0;
+      read_offset = int'(cycle + 1 - pass_start);
+      if (running && read_offset >= 0 && read_offset < SCAN_CYCLES && cycle - rpt_any > 2 && chance_pm(500)) begin
+        llid = llid_t'(pass_start_llid + read_offset + int'(rnd() % 2));
+        aimed = 1'b1;
       end
+      rpt_valid <= 1'b1;
+      rpt.llid  <= llid;
+      rpt.bytes <= random_bytes();
+      rpt_offered = cycle + 1;
+      rpt_aimed += int'(aimed);
     end else begin
       rpt_valid <= 1'b0;
     end
 
-    // LLID_CFG writes, at most one every second cycle, never in a boundary cycle
+    // LLID_CFG writes, at most one every second cycle, some just before, in
+    // and after a boundary cycle
     cfg_wr_valid <= 1'b0;
-    if (!sweep_busy && !boundary_next && cycle + 1 - cfg_last >= 2) begin
+    if (!sweep_busy && cycle + 1 - cfg_last >= 2) begin
       if (init_writes.size() != 0) begin
         cfg_wr_valid <= 1'b1;
         cfg_wr.llid  <= llid_t'(init_writes[0]);
         cfg_wr.data  <= random_rates();
         void'(init_writes.pop_front());
         cfg_last = cycle + 1;
-      end else if (stim_on && ((chance_pm(cfg_pm) && (!cfg_in_pass_only || running)) ||
-                               (edge_writes && boundary_after))) begin
-        // The cycle before a boundary is still before it
-        edge_writes_done += int'(boundary_after);
+      end else if (stim_on && ((chance_pm(cfg_pm) && (!cfg_in_pass_only || running && !edge_now)) || edge_write)) begin
+        edge_writes += int'(edge_write);
         llid = (rnd() % 3 == 0) ? llid_t'(cfg_last_llid) : pick_llid();
         cfg_wr_valid <= 1'b1;
         cfg_wr.llid  <= llid;
@@ -776,7 +745,7 @@ module tb_dba;
     longint waited;
     stim_on = 1'b0;
     waited  = 0;
-    while (!(pass_open && pass_ended && quiet_checked) && waited < 20_000) begin
+    while (!(pass_open && pass_ended && counters_checked) && waited < 20_000) begin
       @(posedge clk);
       waited++;
     end
@@ -801,7 +770,6 @@ module tb_dba;
     void'(rnd());
     cycle = 0;
     errors = 0;
-    rst_seen = 1'b0;
     stim_on = 1'b0;
     time_start = '0;
     next_free = '0;
@@ -817,27 +785,25 @@ module tb_dba;
     force_llid = '0;
     registered = '0;
     reg_prev = '0;
+    rpt_offered = 0;
     config_defaults();
     clear_bench();
     for (int i = 0; i < LLID_N; i++) rtt[i] = int'(rnd_range(8, RTT_MAX));
     for (int i = 0; i < ROUNDS_N; i++) rounds_seen[i] = 0;
-    for (int i = 0; i < LLID_N; i++) starts_seen[i] = 0;
 
     // Common settings, then each test's own
     cycle_lo = CYCLE_MIN;
     cycle_hi = 40_000;
     rpt_pm = 20;
+    rpt_read_pm = 0;
     cfg_pm = 2;
     reg_pm = 1;
     dereg_held_pm = 0;
+    edge_pct = 25;
     ready_pct = 75;
-    amb_llids_max = 4;
-    amb_reg_max = 2;
     horizon_moving = 1'b0;
-    horizon_bump_pm = 0;
+    horizon_bump = 0;
     cfg_in_pass_only = 1'b0;
-    edge_writes = 1'b0;
-    edge_writes_done = 0;
     big_overheads = 1'b0;
     overload_pct = 25;
     poll_short_pct = 40;
@@ -849,7 +815,8 @@ module tb_dba;
       "random": begin
         choose_active(int'(rnd_range(8, LLID_N)));
         horizon_moving = seed % 2 == 1;
-        horizon_bump_pm = 1;
+        horizon_bump = 1;
+        rpt_read_pm = 20;
         time_start = (seed == 3) ? 32'hFFFF_0000 : tq_t'(rnd());
         apply_reset(6, 1'b0);
         stim_on = 1'b1;
@@ -867,28 +834,30 @@ module tb_dba;
       end
       "midpass": begin
         choose_active(24);
-        rpt_pm = 60;
+        rpt_pm = 30;
+        rpt_read_pm = 150;
         cfg_pm = 60;
         reg_pm = 8;
         dereg_held_pm = 100;
+        edge_pct = 100;
         ready_pct = 30;
-        amb_llids_max = 4;
-        amb_reg_max = 3;
         cfg_in_pass_only = 1'b1;
-        edge_writes = 1'b1;
         apply_reset(4, 1'b0);
         stim_on = 1'b1;
         cfg <= random_config(cfg);
         cycle_hi = 20_000;
         run_passes(30);
         finish_run();
-        require(cfg_writes_in_pass > 50 && edge_writes_done > 20, "LLID_CFG writes during passes and just before boundaries");
-        require(reg_toggles_in_pass > 5 && held_deregs > 0, "deregistrations during passes and of held requests");
-        require(int'(bm_dpi_dba_stat(STAT_AMBIGUOUS)) > 5, "REPORTs and registrations inside passes");
+        require(cfg_writes_in_pass > 50 && edge_writes > 20, "LLID_CFG writes during passes and around boundaries");
+        require(reg_toggles_in_pass > 5 && held_deregs > 0 && edge_regs > 20,
+                "registration changes during passes, around boundaries and of held requests");
+        require(bm_dpi_dba_stat(STAT_RPT_WAITS) > 10 && bm_dpi_dba_stat(STAT_RPT_LATE) > 10,
+                "REPORTs meeting the scan's read and written after it");
       end
       "reset": begin
         choose_active(int'(rnd_range(16, 64)));
         ready_pct = 50;
+        rpt_read_pm = 20;
         apply_reset(3, 1'b0);
         stim_on = 1'b1;
         cfg <= random_config(cfg);
@@ -918,7 +887,7 @@ module tb_dba;
         choose_active(int'(rnd_range(16, 64)));
         poll_short_pct = 90;
         horizon_moving = 1'b1;
-        horizon_bump_pm = 1;
+        horizon_bump = 1;
         time_start = 32'hFFFF_FF00;
         apply_reset(3, 1'b0);
         stim_on = 1'b1;
@@ -968,18 +937,19 @@ module tb_dba;
       fail($sformatf("%0d model mismatches", bm_dpi_dba_stat(STAT_MISMATCHES)));
     if (passes_checked == 0) fail("no pass was checked");
 
-    $display("RESULT: %0d passes checked, %0d requests, %0d overloaded, %0d empty, %0d read with ambiguity",
-             passes_checked, requests_checked, passes_overload, passes_empty, bm_dpi_dba_stat(STAT_AMBIGUOUS));
+    $display("RESULT: %0d passes checked (%0d with the end timed), %0d requests, %0d overloaded, %0d empty",
+             passes_checked, passes_timed, requests_checked, passes_overload, passes_empty);
     $display("RESULT: polled %0d, split %0d, capped %0d, left out %0d, excess rounds 0..4: %0d %0d %0d %0d %0d",
              polled_seen, splits_seen, capped_seen, left_out_total, rounds_seen[0], rounds_seen[1], rounds_seen[2],
              rounds_seen[3], rounds_seen[4]);
-    $display("RESULT: REPORTs %0d (%0d dropped), LLID_CFG writes %0d (%0d in a pass, %0d just before a boundary), registration changes %0d (%0d in a pass, %0d of held requests), resets %0d (%0d in a pass)",
-             rpt_taken, rpt_dropped, cfg_writes, cfg_writes_in_pass, edge_writes_done, reg_toggles, reg_toggles_in_pass,
-             held_deregs, resets_done, resets_in_pass);
-    $display("RESULT: longest pass %0d cycles to its last request offered (bound %0d), longest REPORT wait %0d cycles",
+    $display("RESULT: REPORTs %0d (%0d dropped, %0d aimed at the scan, %0d meeting its read, %0d written after it)",
+             rpt_taken, rpt_dropped, rpt_aimed, bm_dpi_dba_stat(STAT_RPT_WAITS), bm_dpi_dba_stat(STAT_RPT_LATE));
+    $display("RESULT: LLID_CFG writes %0d (%0d in a pass, %0d around a boundary), registration changes %0d (%0d in a pass, %0d around a boundary, %0d of held requests)",
+             cfg_writes, cfg_writes_in_pass, edge_writes, reg_toggles, reg_toggles_in_pass, edge_regs, held_deregs);
+    $display("RESULT: resets %0d (%0d in a pass), %0d requests withdrawn after deregistration", resets_done,
+             resets_in_pass, withdrawn_seen);
+    $display("RESULT: longest pass %0d cycles to its last request offered, not counting waits for ready (bound %0d), longest REPORT wait %0d cycles",
              length_max, PASS_BOUND, rpt_wait_max);
-    $display("RESULT: %0d requests withdrawn after deregistration, at most %0d model readings kept", withdrawn_seen,
-             states_max);
     $display("tb_dba: %0d errors", errors);
     if (errors == 0) $display("tb_dba: PASS");
     else $error("tb_dba: FAIL");

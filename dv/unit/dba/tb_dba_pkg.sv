@@ -18,7 +18,7 @@ package tb_dba_pkg;
   localparam int STAT_PASSES = 0;
   localparam int STAT_RPT_DROP = 1;
   localparam int STAT_OVERLOAD = 2;
-  localparam int STAT_STATES = 3;
+  localparam int STAT_NEXT_START = 3;
   localparam int STAT_START = 4;
   localparam int STAT_CAPACITY = 5;
   localparam int STAT_WANTED = 6;
@@ -30,11 +30,8 @@ package tb_dba_pkg;
   localparam int STAT_ROUNDS = 12;
   localparam int STAT_CAPPED = 13;
   localparam int STAT_UNUSED = 14;
-  localparam int STAT_AMBIGUOUS = 15;
+  localparam int STAT_RPT_LATE = 15;
   localparam int STAT_MISMATCHES = 16;
-
-  // Cycles around a boundary in which the tracker treats events as ambiguous
-  localparam int RPT_SETTLE = 64;
-  localparam int REG_MARGIN = 4;
+  localparam int STAT_RPT_WAITS = 17;
 
 endpackage
