@@ -323,7 +323,9 @@ means that the test is not the main cover for any finding.
      - Every pass's requests against the model, in order, with random
        rates, REPORTs, registrations, ready backpressure, configuration and
        horizon, cycles of 15,625 to 125,000 TQ. Odd seeds move the horizon
-       every cycle as placement does.
+       every cycle as placement does. Some passes get a capacity within
+       1 TQ of ``F(0)``, of the first ``F(gb)``, of a sum of ``F(gb)`` or of
+       the sum of ``F(q)``, where the pass's comparisons are met exactly.
      - pass length bound, ``DBA_PASSES``, ``DBA_RPT_DROP``, overload
        status and pulse
      - S4 (unit level)

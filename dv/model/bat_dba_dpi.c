@@ -32,6 +32,22 @@ void bm_dpi_dba_boundary(long long cycle, int dba_cycle, int laser_on, int laser
   bm_dba_track_boundary(cycle, &p);
 }
 
+long long bm_dpi_dba_edge_capacity(int dba_cycle, int laser_on, int laser_off, int sync_time, int guard,
+                                   int gate_lead, int poll, int onu_timeout, int now, int which) {
+  bm_dba_params_t p;
+  p.cycle = (uint32_t)dba_cycle;
+  p.laser_on = (uint32_t)laser_on;
+  p.laser_off = (uint32_t)laser_off;
+  p.sync_time = (uint32_t)sync_time;
+  p.guard = (uint32_t)guard;
+  p.gate_lead = (uint32_t)gate_lead;
+  p.poll = (uint32_t)poll;
+  p.onu_timeout = (uint32_t)onu_timeout;
+  p.horizon = 0;
+  p.now = (uint32_t)now;
+  return bm_dba_track_edge_capacity(&p, which);
+}
+
 void bm_dpi_dba_observe(long long cycle, int llid, int len, int last) {
   bm_dba_track_observe(cycle, llid, len, last);
 }

@@ -352,9 +352,44 @@ static void report_mismatch(const bm_dba_result_t *r, int overload_pulses, int p
   }
 }
 
+/* Runs the open pass on st with the first count queued events, each applied
+   before the pass when the pass sees it and after it otherwise. The FIFO
+   writes one REPORT per cycle, and the head waits a cycle when the scan reads
+   its LLID in that cycle. The scan reads LLID (start + i) mod 256 in cycle
+   b + 1 + i. Configuration writes and registrations are taken with the
+   boundary. */
+static void run_pass(bm_dba_state_t *st, int64_t *last_write, int count, int64_t end_cycle, uint8_t *may_drop,
+                     bm_dba_result_t *result, int record) {
+  static uint8_t before[1 << 16];
+  int64_t b = trk.boundary;
+  int start = (int)(st->start & 0xFF);
+  memset(may_drop, 0, BM_DBA_LLIDS);
+  for (int i = 0; i < count; i++) {
+    dba_event_t *e = &trk.events[i];
+    int64_t read = b + 1 + ((e->llid - start) & 0xFF);
+    if (e->kind == EV_RPT) {
+      int64_t w = e->cycle + 1 > *last_write + 1 ? e->cycle + 1 : *last_write + 1;
+      if (w == read) {
+        w++;
+        trk.rpt_waits += record;
+      }
+      *last_write = w;
+      before[i] = w < read;
+      if (record && !before[i] && w <= end_cycle && !e->dropped) trk.rpt_late++;
+    } else {
+      before[i] = e->cycle <= b;
+      if (e->kind == EV_REG && e->cycle > b && e->cycle <= end_cycle) may_drop[e->llid] = 1;
+    }
+  }
+  for (int i = 0; i < count; i++)
+    if (before[i]) apply_event(st, &trk.events[i]);
+  bm_dba_pass(st, &trk.params, result);
+  for (int i = 0; i < count; i++)
+    if (!before[i]) apply_event(st, &trk.events[i]);
+}
+
 int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
   static bm_dba_result_t result;
-  static uint8_t before[1 << 16];
   uint8_t may_drop[BM_DBA_LLIDS];
 
   if (!trk.started) bm_dba_track_reset();
@@ -363,46 +398,16 @@ int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
     trk.mismatches++;
     return 0;
   }
-  int64_t b = trk.boundary;
-  int start = (int)(trk.state.start & 0xFF);
 
-  /* Events after the pass are left for the next one. The FIFO writes one
-     REPORT per cycle, and the head waits a cycle when the scan reads its LLID
-     in that cycle. The scan reads LLID (start + i) mod 256 in cycle
-     b + 1 + i. */
-  memset(may_drop, 0, sizeof may_drop);
+  /* Events after the pass are left for the next one */
   int count = 0;
   while (count < trk.nevents && trk.events[count].cycle <= end_cycle) count++;
-  if (count > (int)sizeof before) {
+  if (count > 1 << 16) {
     printf("bat_dba model: too many events in pass %lld\n", (long long)trk.passes);
     trk.mismatches++;
-    count = (int)sizeof before;
+    count = 1 << 16;
   }
-  for (int i = 0; i < count; i++) {
-    dba_event_t *e = &trk.events[i];
-    int64_t read = b + 1 + ((e->llid - start) & 0xFF);
-    if (e->kind == EV_RPT) {
-      int64_t w = e->cycle + 1 > trk.last_write + 1 ? e->cycle + 1 : trk.last_write + 1;
-      if (w == read) {
-        w++;
-        trk.rpt_waits++;
-      }
-      e->written = w;
-      trk.last_write = w;
-      before[i] = w < read;
-      if (!before[i] && w <= end_cycle && !e->dropped) trk.rpt_late++;
-    } else {
-      /* Configuration writes and registrations are taken with the boundary */
-      before[i] = e->cycle <= b;
-      if (e->kind == EV_REG && e->cycle > b && e->cycle <= end_cycle) may_drop[e->llid] = 1;
-    }
-  }
-
-  for (int i = 0; i < count; i++)
-    if (before[i]) apply_event(&trk.state, &trk.events[i]);
-  bm_dba_pass(&trk.state, &trk.params, &result);
-  for (int i = 0; i < count; i++)
-    if (!before[i]) apply_event(&trk.state, &trk.events[i]);
+  run_pass(&trk.state, &trk.last_write, count, end_cycle, may_drop, &result, 1);
   memmove(trk.events, trk.events + count, sizeof(dba_event_t) * (size_t)(trk.nevents - count));
   trk.nevents -= count;
 
@@ -418,6 +423,45 @@ int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
   trk.open = 0;
   trk.nobserved = 0;
   return ok;
+}
+
+int64_t bm_dba_track_edge_capacity(const bm_dba_params_t *p, int which) {
+  static bm_dba_state_t st;
+  static bm_dba_result_t result;
+  uint8_t may_drop[BM_DBA_LLIDS];
+  int64_t last_write = trk.last_write;
+
+  if (!trk.started) bm_dba_track_reset();
+  st = trk.state;
+  if (trk.open) {
+    int count = trk.nevents < 1 << 16 ? trk.nevents : 1 << 16;
+    run_pass(&st, &last_write, count, INT64_MAX, may_drop, &result, 0);
+  } else {
+    for (int i = 0; i < trk.nevents; i++) apply_event(&st, &trk.events[i]);
+  }
+
+  /* Demand of the next pass at full capacity, in rotation order */
+  bm_dba_params_t full = *p;
+  full.horizon = 0;
+  int start = (int)(st.start & 0xFF);
+  bm_dba_pass(&st, &full, &result);
+  int64_t first = -1, guaranteed = 0, wanted = 0, fitting = 0;
+  for (int j = 0; j < BM_DBA_LLIDS; j++) {
+    const dba_detail_t *d = &detail[(start + j) & 0xFF];
+    if (!d->wants) continue;
+    int64_t need = bm_dba_footprint(d->gb, p);
+    if (first < 0) first = need;
+    guaranteed += need;
+    if (guaranteed <= (int64_t)p->cycle) fitting = guaranteed;
+    wanted += bm_dba_footprint(d->q, p);
+  }
+  switch (which) {
+    case BM_DBA_EDGE_POLL: return bm_dba_footprint(0, p);
+    case BM_DBA_EDGE_FIRST: return first;
+    case BM_DBA_EDGE_GUARANTEED: return fitting > 0 ? fitting : -1;
+    case BM_DBA_EDGE_WANTED: return first < 0 ? -1 : wanted;
+    default: return -1;
+  }
 }
 
 int64_t bm_dba_track_stat(int which) {
@@ -661,6 +705,16 @@ static void selftest_tracker(void) {
   bm_dba_track_registered(40001, 4, 0);
   bm_dba_track_observe(40300, 5, 89, 1);
   DBA_CHECK(bm_dba_track_close(40600, 0, 0) == 1, "deregistration after the boundary");
+
+  /* Next pass: only LLID 5 is eligible, and its poll falls due 152 units
+     after its stamp (unit 15) */
+  p.now = 31250 + 100 * 2048;
+  DBA_CHECK(bm_dba_track_edge_capacity(&p, BM_DBA_EDGE_FIRST) == -1, "no demand before the poll is due");
+  p.now = 31250 + 152 * 2048;
+  DBA_CHECK(bm_dba_track_edge_capacity(&p, BM_DBA_EDGE_POLL) == 125 &&
+                bm_dba_track_edge_capacity(&p, BM_DBA_EDGE_FIRST) == 125 &&
+                bm_dba_track_edge_capacity(&p, BM_DBA_EDGE_WANTED) == 125,
+            "capacity of a lone poll");
   DBA_CHECK(bm_dba_track_stat(BM_DBA_STAT_MISMATCHES) == 0, "tracker mismatches");
 }
 

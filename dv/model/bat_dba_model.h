@@ -99,6 +99,14 @@ void bm_dba_track_observe(int64_t cycle, int llid, int len, int last);
    prefix of the prediction */
 int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial);
 
+/* Capacities at which a comparison of the next pass is met exactly, from the
+   state the model expects at the next boundary with events so far: F(0), the
+   first wanting LLID's F(gb), the largest sum of F(gb) over the first LLIDs
+   in rotation order that is at most DBA_CYCLE, and the sum of F(q) over every
+   LLID that wants a grant. -1 when no LLID wants one. */
+enum { BM_DBA_EDGE_POLL = 0, BM_DBA_EDGE_FIRST, BM_DBA_EDGE_GUARANTEED, BM_DBA_EDGE_WANTED };
+int64_t bm_dba_track_edge_capacity(const bm_dba_params_t *p, int which);
+
 enum {
   BM_DBA_STAT_PASSES = 0,
   BM_DBA_STAT_RPT_DROP,

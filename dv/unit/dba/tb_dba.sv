@@ -14,6 +14,7 @@ module tb_dba;
   localparam int SCAN_CYCLES = LLID_N;
   localparam int RPT_QUIET = 8;  // cycles without a REPORT taken after which the FIFO is empty
   localparam int ROUNDS_N = 5;  // excess rounds that gave capacity, 0 to 4
+  localparam int EXACT_LEAD_TQ = 24;  // inputs held still this long before an exact-capacity boundary
   localparam longint WATCHDOG_CYCLES = 400_000;
 
   // CLOCK
@@ -92,6 +93,7 @@ module tb_dba;
   int poll_short_pct;
   int big_report_pct;
   int split_edges;
+  int exact_pct;  // passes whose capacity meets one of the pass's comparisons exactly
 
   // PASS STATE
   bit pass_open;
@@ -121,6 +123,8 @@ module tb_dba;
   int boundaries;
   longint cfg_change_at;
   tq_t next_free;
+  bit exact_next;
+  bit exact_set;
 
   // INPUT HISTORY
   logic [LLID_N-1:0] reg_seen;
@@ -162,6 +166,7 @@ module tb_dba;
   int held_deregs;
   int withdrawn_seen;
   int wraps_in_pass;
+  int exact_seen[EDGE_N];
   longint length_max;
   longint rpt_wait_max;
 
@@ -349,6 +354,31 @@ module tb_dba;
     next_target = now.tq + tq_t'(cfg.dba_cycle);
     boundaries++;
     cfg_change_at = cycle + longint'(rnd_range(SCAN_CYCLES + 40, CYCLE_MIN));
+    exact_next = int'(rnd() % 100) < exact_pct;
+    exact_set = 1'b0;
+  endtask
+
+  // Sets the horizon so that the next pass's capacity is one of the values
+  // at which the pass compares exactly, give or take one TQ. The inputs are
+  // then held still up to the boundary.
+  task automatic set_exact_capacity();
+    int which;
+    longint target;
+    longint over;
+    tq_t h;
+    which = int'(rnd() % EDGE_N);
+    target = bm_dpi_dba_edge_capacity(int'(cfg.dba_cycle), int'(cfg.laser_on), int'(cfg.laser_off),
+                                      int'(cfg.sync_time), int'(cfg.guard), int'(cfg.gate_lead), int'(cfg.dba_poll),
+                                      int'(cfg.onu_timeout), int'(next_target), which);
+    exact_set = 1'b1;
+    if (target < 0) return;
+    target = target + longint'(rnd() % 3) - 1;
+    if (target < 0 || target > longint'(cfg.dba_cycle)) return;
+    over = longint'(cfg.dba_cycle) - target;
+    h = tq_t'(longint'(cfg.gate_lead) + DRAIN_TQ + RTT_MAX + over);
+    if (horizon_moving) next_free = next_target + h;
+    else horizon <= h;
+    exact_seen[which]++;
   endtask
 
   // At the pass end BUSY falls and, in the same cycle, DBA_PASSES counts the
@@ -565,6 +595,7 @@ module tb_dba;
     bit boundary_after;
     bit edge_now;
     bit edge_write;
+    bit frozen;
     bit running;
     bit aimed;
     int read_offset;
@@ -586,6 +617,10 @@ module tb_dba;
     boundary_next = !sweep_next && (sweep_busy || tq_diff(now_next.tq, next_target) >= 0);
     boundary_after = !sweep_busy && !boundary_next && tq_diff(time_next(now_next).tq, next_target) >= 0;
     running = pass_open && !pass_ended;
+    if (stim_on && exact_next && !exact_set && pass_ended && !rpt_valid &&
+        tq_diff(next_target, now_next.tq) <= EXACT_LEAD_TQ)
+      set_exact_capacity();
+    frozen = exact_set;
     edge_now = boundary_next || boundary_after || (pass_open && cycle == pass_start);
     edge_write = edge_pass && (edge_offset == -1 ? boundary_after : edge_offset == 0 ? boundary_next :
                                pass_open && cycle == pass_start);
@@ -600,7 +635,7 @@ module tb_dba;
     end
     if (horizon_moving) begin
       // Windows of other sources, a few per allocation cycle
-      if (stim_on && rnd() % 10_000 < horizon_bump) begin
+      if (stim_on && !frozen && rnd() % 10_000 < horizon_bump) begin
         if (tq_diff(now_next.tq, next_free) > 0) next_free = now_next.tq;
         next_free = next_free + tq_t'(rnd_range(100, 4000));
       end
@@ -608,7 +643,7 @@ module tb_dba;
     end
 
     // Registrations, some in the cycles around a boundary
-    if (stim_on && !sweep_busy) begin
+    if (stim_on && !sweep_busy && !frozen) begin
       llid = pick_llid();
       if (dereg_held_pm > 0 && offer_held && registered[offer_req.llid] && chance_pm(dereg_held_pm)) begin
         llid = offer_req.llid;
@@ -637,7 +672,7 @@ module tb_dba;
       force_live = 1'b0;
       force_rpt  = 1'b0;
       rpt_valid <= 1'b0;
-    end else if (stim_on && !sweep_busy && (chance_pm(rpt_pm) || (running && chance_pm(rpt_read_pm)))) begin
+    end else if (stim_on && !sweep_busy && !frozen && (chance_pm(rpt_pm) || (running && chance_pm(rpt_read_pm)))) begin
       llid = pick_llid();
       read_offset = int'(cycle + 1 - pass_start);
       if (running && read_offset >= 0 && read_offset < SCAN_CYCLES && cycle - rpt_any > 2 && chance_pm(500)) begin
@@ -656,7 +691,7 @@ module tb_dba;
     // LLID_CFG writes, at most one every second cycle, some just before, in
     // and after a boundary cycle
     cfg_wr_valid <= 1'b0;
-    if (!sweep_busy && cycle + 1 - cfg_last >= 2) begin
+    if (!sweep_busy && !frozen && cycle + 1 - cfg_last >= 2) begin
       if (init_writes.size() != 0) begin
         cfg_wr_valid <= 1'b1;
         cfg_wr.llid  <= llid_t'(init_writes[0]);
@@ -809,6 +844,10 @@ module tb_dba;
     poll_short_pct = 40;
     big_report_pct = 0;
     split_edges = 0;
+    exact_pct = 30;
+    exact_next = 1'b0;
+    exact_set = 1'b0;
+    for (int i = 0; i < EDGE_N; i++) exact_seen[i] = 0;
     tests_known = 1'b1;
 
     case (test_name)
@@ -817,6 +856,7 @@ module tb_dba;
         horizon_moving = seed % 2 == 1;
         horizon_bump = 1;
         rpt_read_pm = 20;
+        exact_pct = 40;
         time_start = (seed == 3) ? 32'hFFFF_0000 : tq_t'(rnd());
         apply_reset(6, 1'b0);
         stim_on = 1'b1;
@@ -830,6 +870,8 @@ module tb_dba;
         require(passes_overload > 0 && passes_overload < passes_checked, "passes with and without overload");
         require(polled_seen > 0 && rounds_seen[1] + rounds_seen[2] + rounds_seen[3] + rounds_seen[4] > 0,
                 "polls and excess rounds");
+        require(exact_seen[EDGE_FIRST] + exact_seen[EDGE_GUARANTEED] + exact_seen[EDGE_WANTED] > 2,
+                "capacities that the pass meets exactly");
         require(rpt_dropped > 0 && reg_toggles > 0, "dropped REPORTs and registration changes");
       end
       "midpass": begin
@@ -918,6 +960,7 @@ module tb_dba;
       "overload": begin
         choose_active(LLID_N);
         rpt_pm = 50;
+        exact_pct = 40;
         overload_pct = 40;
         cycle_hi = 22_000;
         apply_reset(3, 1'b0);
@@ -948,6 +991,8 @@ module tb_dba;
              cfg_writes, cfg_writes_in_pass, edge_writes, reg_toggles, reg_toggles_in_pass, edge_regs, held_deregs);
     $display("RESULT: resets %0d (%0d in a pass), %0d requests withdrawn after deregistration", resets_done,
              resets_in_pass, withdrawn_seen);
+    $display("RESULT: capacity set to F(0), the first F(gb), a sum of F(gb) and the sum of F(q), each give or take 1 TQ: %0d %0d %0d %0d",
+             exact_seen[EDGE_POLL], exact_seen[EDGE_FIRST], exact_seen[EDGE_GUARANTEED], exact_seen[EDGE_WANTED]);
     $display("RESULT: longest pass %0d cycles to its last request offered, not counting waits for ready (bound %0d), longest REPORT wait %0d cycles",
              length_max, PASS_BOUND, rpt_wait_max);
     $display("tb_dba: %0d errors", errors);

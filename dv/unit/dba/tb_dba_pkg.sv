@@ -8,6 +8,9 @@ package tb_dba_pkg;
   import "DPI-C" function void bm_dpi_dba_boundary(
     input longint cycle, input int dba_cycle, input int laser_on, input int laser_off, input int sync_time,
     input int guard, input int gate_lead, input int poll, input int onu_timeout, input int horizon, input int now);
+  import "DPI-C" function longint bm_dpi_dba_edge_capacity(
+    input int dba_cycle, input int laser_on, input int laser_off, input int sync_time, input int guard,
+    input int gate_lead, input int poll, input int onu_timeout, input int now, input int which);
   import "DPI-C" function void bm_dpi_dba_observe(input longint cycle, input int llid, input int len, input int last);
   import "DPI-C" function int bm_dpi_dba_close(input longint end_cycle, input int overload_pulses, input int partial);
   import "DPI-C" function longint bm_dpi_dba_stat(input int which);
@@ -33,5 +36,12 @@ package tb_dba_pkg;
   localparam int STAT_RPT_LATE = 15;
   localparam int STAT_MISMATCHES = 16;
   localparam int STAT_RPT_WAITS = 17;
+
+  // Capacities met exactly by the next pass
+  localparam int EDGE_POLL = 0;
+  localparam int EDGE_FIRST = 1;
+  localparam int EDGE_GUARANTEED = 2;
+  localparam int EDGE_WANTED = 3;
+  localparam int EDGE_N = 4;
 
 endpackage
