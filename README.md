@@ -91,10 +91,11 @@ it.
 
 - The per-LLID statistics `bat_stats` are not built, so the full build is
   open. Their rules are in `doc/units.rst`.
-- The allocator `bat_dba` is built but has no unit or top-level test in the
-  list yet, so the upstream efficiency target and the allocator's review
-  cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open, and its
-  mutants are drawn but not run.
+- The allocator `bat_dba` has unit tests (`dba_*`) but no top-level test
+  yet, so the upstream efficiency target and the allocator's review cases
+  (R2, R4, S3, S4 in `doc/design_review.rst`) are open. Of its three
+  mutants one is killed, one is proved equivalent and one is waived, the
+  first waiver (`dv/mutants/waived.txt`).
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
