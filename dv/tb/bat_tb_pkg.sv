@@ -28,6 +28,11 @@ package bat_tb_pkg;
   localparam logic [15:0] A_HGRANT = 16'h0070;
   localparam logic [15:0] A_HGRANT_STATUS = 16'h0074;
   localparam logic [15:0] A_DEREG = 16'h0078;
+  localparam logic [15:0] A_DBA_CYCLE = 16'h0080;
+  localparam logic [15:0] A_DBA_POLL = 16'h0084;
+  localparam logic [15:0] A_DBA_STATUS = 16'h0088;
+  localparam logic [15:0] A_DBA_PASSES = 16'h008C;
+  localparam logic [15:0] A_DBA_RPT_DROP = 16'h0090;
   localparam logic [15:0] A_COUNT = 16'h0100;
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
   localparam logic [15:0] A_REGISTERED = 16'h0200;
@@ -44,6 +49,9 @@ package bat_tb_pkg;
   localparam int STATUS_FEC_FATAL = 1;
   localparam int STATUS_DISC_HOLD = 2;
   localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
+  localparam int DBA_STATUS_OVERLOAD = 0;
+  localparam int DBA_STATUS_BUSY = 1;
+  localparam int IRQ_DBA_OVERLOAD = 8;
 
   localparam int COUNTERS = 32;
   typedef int unsigned counters_t[COUNTERS];
@@ -70,6 +78,29 @@ package bat_tb_pkg;
   localparam int DF_ERROR = 3;
   localparam int DF_MPCP = 4;
   localparam int DF_SLOT = 5;
+
+  // One grant of a unicast GATE and the burst that used it
+  typedef struct {
+    longint      gate_cycle;  // cycle the GATE's /S/ block was on the line
+    int unsigned ts;
+    int unsigned start;       // ONU time
+    int          len;
+    int          index;       // grant index in its GATE
+    bit          ack;         // first GATE after the LLID's REGISTER
+    bit          used;
+    longint      bd_cycle;
+    int          frames;
+    longint      bytes;       // client frames with FCS
+    longint      units;       // the same in REPORT units, 20 more per frame
+    longint      report;      // REPORT of the burst, -1 without one
+  } grant_log_t;
+
+  // A discovery GATE
+  typedef struct {
+    int unsigned ts;
+    int unsigned start;
+    int          len;
+  } disc_log_t;
 
   // REFERENCE MODEL
   import "DPI-C" function void bm_dpi_init(input longint seed);
@@ -143,6 +174,7 @@ package bat_tb_pkg;
   localparam int BI_FRAMES = 5;
   localparam int BI_BLOCKS = 6;
   localparam int BI_MPCP = 7;
+  localparam int BI_GRANT_START = 9;
   localparam int BI_REPORT = 11;
   localparam int BL_ONU_START = 0;
   localparam int BL_BD_OFFSET = 1;

@@ -77,9 +77,24 @@ module bat_tb_pma
   longint    deny_mac;  // DA of the latest REGISTER with the deny flag
   int unsigned disc_start;  // start of the latest discovery GATE, OLT time
 
+  // GRANT AND PAYLOAD LOGS
+  // Off unless a test turns them on, because a long run fills them
+  bit         log_grants;
+  grant_log_t grant_log[256][$];
+  disc_log_t  disc_log[$];
+  bit         ack_next[256];  // the next GATE of the LLID carries its REGISTER_ACK grant
+  longint     payload_from;  // line bits, delimiters arriving in [from, to) count
+  longint     payload_to;
+  longint     payload_bytes;
+  longint     payload_frames;
+  int         payload_bursts;
+  longint     payload_llid[256];
+
   // FAULTS
   bit        drop_dereg;  // deregister REGISTERs are lost on the fiber
   int        registers_dropped;
+  bit        mpcp_cut_allowed;  // a datapath reset may cut an MPCP frame on the line
+  int        mpcp_cut;
 
   // WRAP CORNERS
   // A grant whose ONU-time span or discovery window runs across 2^32, a burst
@@ -195,6 +210,65 @@ module bat_tb_pma
     end
   endfunction
 
+  function void log_gate(longint s_bit, int llid, int unsigned ts, int count, bit [479:0] frame);
+    grant_log_t entry;
+    disc_log_t disc;
+    if (llid == LLID_BCAST) begin
+      disc.ts = ts;
+      disc.start = be32(frame, 21);
+      disc.len = be16(frame, 25);
+      disc_log.push_back(disc);
+      return;
+    end
+    if (llid > 255) return;
+    for (int g = 0; g < count && g < 4; g++) begin
+      entry = '{default: 0};
+      entry.gate_cycle = s_bit / CYCLE_LINE_BITS;
+      entry.ts = ts;
+      entry.start = be32(frame, 21 + 6 * g);
+      entry.len = be16(frame, 25 + 6 * g);
+      entry.index = g;
+      entry.ack = ack_next[llid];
+      entry.report = -1;
+      grant_log[llid].push_back(entry);
+    end
+    ack_next[llid] = 1'b0;
+  endfunction
+
+  // The burst that used a logged grant, matched by its start time
+  function void log_burst(int llid, int id, longint bd_bit);
+    int unsigned start;
+    int frame_id;
+    start = bm_dpi_burst_info(id, BI_GRANT_START);
+    for (int i = grant_log[llid].size() - 1; i >= 0 && i >= grant_log[llid].size() - 64; i--) begin
+      if (grant_log[llid][i].used || grant_log[llid][i].start != start) continue;
+      grant_log[llid][i].used = 1'b1;
+      grant_log[llid][i].bd_cycle = bd_bit / CYCLE_LINE_BITS;
+      grant_log[llid][i].frames = bm_dpi_burst_info(id, BI_FRAMES);
+      grant_log[llid][i].report = bm_dpi_burst_info(id, BI_REPORT);
+      for (int f = 0; f < grant_log[llid][i].frames; f++) begin
+        frame_id = bm_dpi_burst_frame(id, f);
+        grant_log[llid][i].bytes += bm_dpi_frame_len(frame_id) + 4;
+        grant_log[llid][i].units += bm_dpi_frame_len(frame_id) + 24;
+      end
+      return;
+    end
+  endfunction
+
+  function void count_payload(int id, longint bd_bit);
+    int frames, llid, bytes;
+    if (bd_bit < payload_from || bd_bit >= payload_to) return;
+    frames = bm_dpi_burst_info(id, BI_FRAMES);
+    llid = bm_dpi_burst_info(id, BI_LLID);
+    for (int f = 0; f < frames; f++) begin
+      bytes = bm_dpi_frame_len(bm_dpi_burst_frame(id, f)) + 4;
+      payload_bytes += bytes;
+      if (llid < 256) payload_llid[llid] += bytes;
+    end
+    payload_frames += frames;
+    payload_bursts++;
+  endfunction
+
   function void mpcp_frame(longint s_bit, int llid, int flags, int len);
     bit [479:0] frame;
     int opcode, count, onu;
@@ -203,6 +277,10 @@ module bat_tb_pma
     opcode = be16(frame, 14);
     ts = be32(frame, 16);
     if (!flags[DF_PREAMBLE] || !flags[DF_CRC8] || !flags[DF_FCS] || flags[DF_ERROR] || len != 60) begin
+      if (mpcp_cut_allowed) begin
+        mpcp_cut++;
+        return;
+      end
       mpcp_errors++;
       $error("MPCP frame with opcode %0d for LLID 0x%04h is damaged (flags 0x%02h, %0d bytes)", opcode, llid,
              flags, len);
@@ -230,6 +308,7 @@ module bat_tb_pma
         if (llid == LLID_BCAST) grant_end += DISC_SPAN_TQ;
         if (grant_end < grant_start) grants_across_wrap++;
       end
+      if (log_grants) log_gate(s_bit, llid, ts, count, frame);
       if (llid == LLID_BCAST) begin
         gates_disc++;
         disc_start = start;
@@ -258,7 +337,10 @@ module bat_tb_pma
         registers_deny++;
         deny_mac = mac;
       end
-      if (be16(frame, 20) < 256) reg_llid[be16(frame, 20)] = frame[8*22+:8];
+      if (be16(frame, 20) < 256) begin
+        reg_llid[be16(frame, 20)] = frame[8*22+:8];
+        if (frame[8*22]) ack_next[be16(frame, 20)] = 1'b1;
+      end
       onu = int'((mac - ONU_MAC_BASE) / 2);
       if (mac >= ONU_MAC_BASE && onu < onus) begin
         if (frame[8*22] && be16(frame, 20) < 256) llid_owner[be16(frame, 20)] = onu;
@@ -329,6 +411,8 @@ module bat_tb_pma
     end
     frames = bm_dpi_burst_info(id, BI_FRAMES);
     for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
+    if (log_grants && llid < 256) log_burst(llid, id, bd_bit);
+    if (!disc) count_payload(id, bd_bit);
   endfunction
 
   function void run_onus(longint now);

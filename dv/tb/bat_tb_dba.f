@@ -1,0 +1,11 @@
++define+BAT_DBA_EN=1
+-f rtl/bat_olt_dba.f
++incdir+dv/tb
+dv/tb/bat_tb_pkg.sv
+dv/tb/bat_tb_sb.sv
+dv/tb/bat_tb_apb.sv
+dv/tb/bat_tb_axis_src.sv
+dv/tb/bat_tb_axis_sink.sv
+dv/tb/bat_tb_pma.sv
+dv/tb/bat_tb.sv
+dv/tb/bat_cover.sv
