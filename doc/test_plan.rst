@@ -149,6 +149,67 @@ means that the test is not the main cover for any finding.
        stale schedule pointer.
      - \-
      - S5
+   * - ``dba_efficiency``
+     - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
+       frames, a small guarantee and a large maximum, 1 ms cycle and
+       discovery closed. Payload over 16 cycles of upstream time against
+       the capacity (see `Allocator figures`_), every frame delivered.
+     - upstream efficiency at least 80%
+     - R4
+   * - ``dba_exact_fit``
+     - One frame at a time queued at an idle LLID: the poll grant is T(0),
+       its REPORT counts the frame, and the next grant is exactly T(R) from
+       the model's arithmetic and carries the frame with a REPORT of zero.
+       Frames of 64 to 2,000 bytes, on both sides of 27, 54 and 81 data
+       blocks, and random ones.
+     - \-
+     - R2
+   * - ``dba_rates``
+     - 16 backlogged LLIDs in four groups (large guarantee capped at it,
+       medium guarantee uncapped, small guarantee with a low cap, excess
+       only) over 24 passes of 1 ms. Every grant between T(Gb) and T(Mb),
+       one grant per pass, footprints of a pass within the cycle, the
+       guaranteed rate met and the maximum never passed.
+     - \-
+     - R4
+   * - ``dba_many_llids``
+     - 128 ONUs with two LLIDs each, all backlogged, in a 250 us cycle that
+       holds fewer than half of them. Every LLID is granted within half of
+       ``ONU_TIMEOUT`` over 80 passes, none is deregistered, and the
+       overload interrupt is set.
+     - \-
+     - S3
+   * - ``dba_host_mix``
+     - Four LLIDs under the allocator and four left to host grants written
+       every cycle, with discovery open and a ninth ONU joining, over 30
+       cycles. The schedule horizon stays within the bound, discovery keeps
+       its period, the allocator never grants a host LLID.
+     - \-
+     - S4
+   * - ``dba_polling``
+     - 14 idle LLIDs polled at ``DBA_POLL`` and then at the ``ONU_TIMEOUT``
+       limit, three timeouts each. Every poll is T(0) with a REPORT of
+       zero at the interval the rules give, none times out, and two LLIDs
+       without admin enable get no grant and are deregistered.
+     - \-
+     - R2
+   * - ``dba_time_wrap``
+     - ``localTime`` started 600,000 TQ before the wrap, one cycle stretched
+       so that a pass runs over it. Pass spacing from ``DBA_STATUS``, the
+       grants of that pass, an idle LLID's polls and traffic across it.
+     - ``localTime`` wrapping during a grant
+     - \-
+   * - ``dba_rst``
+     - ``i_rst_n`` while a pass runs under traffic. Allocator registers in
+       the first cycle after the reset, reset values, no grant before an
+       LLID registers again, traffic after re-registration.
+     - reset in mid-traffic, first-cycle access
+     - \-
+   * - ``dba_random_init``
+     - ``dba_exact_fit`` with two ONUs from random initial state of every
+       flop.
+     - nothing relies on initial values
+     - \-
    * - ``ds_throughput``
      - Back-to-back random frames through ``bat_ds_mac`` and ``bat_ds_pcs``
        against the model's bound and FEC buffer high-water mark.
@@ -313,8 +374,53 @@ means that the test is not the main cover for any finding.
      - \-
      - \-
 
-The upstream efficiency target and findings R2, R4, S3 and S4 belong to the
-allocator, which is not in this release, so no test covers them yet.
+The ``dba_`` tests run on the build with the allocator
+(``dv/tb/bat_tb_dba.f``), with the host's polling off unless a test says
+otherwise.
+
+Allocator figures
+-----------------
+
+The allocator tests measure the following quantities. Each is taken from the
+line through the ONU model, never from the design.
+
+- Payload is the bytes of client frames carried upstream and delivered to
+  the client, from DA to FCS, which is the count of the per-LLID octet
+  counters. Preambles, gaps, MPCP frames and idle fill are not payload.
+- The FEC-reduced upstream capacity of a stretch of time is the line rate
+  times 27/31 over it, 20.625 bytes per TQ times 27/31.
+- Upstream efficiency is payload over capacity for one stretch of upstream
+  time as long as the measured allocation cycles, starting at the earliest
+  arrival ``H0`` after the first measured boundary. A burst counts when its
+  delimiter arrives inside the stretch, and every frame of it must reach the
+  client.
+
+The rate checks use the units of the allocation rules. A guarantee ``Gb``
+counts REPORT units (frame with FCS plus 20). Each group of ``dba_rates``
+sends frames of one length, and ``Gb`` is a whole number of them, so a grant
+of at least T(Gb) carries at least ``Gb`` units, because the ONU sends every
+frame that its REPORT counted in the granted bytes. The maximum is checked in
+client bytes. A grant of at most T(Mb) holds at most two data blocks beyond
+D(Mb), from the rounding to whole TQ, and each frame of ``f`` bytes with FCS
+takes ``ceil((f + 9) / 8)`` blocks behind the 10-block REPORT, so ``n`` frames
+in it carry at most ``Mb + 27 - 9n`` bytes, and at most ``Mb + 18`` bytes a
+pass.
+
+A pass offers its last request within 4,096 cycles of its boundary and the
+GATE queue drains in 200 TQ, so the tests take every GATE of a pass to leave
+within 3,577 TQ of the boundary and bin GATEs to passes by their timestamps.
+A poll is due at the first boundary at which the age reaches
+``P = min(DBA_POLL >> 11, ONU_TIMEOUT >> 13)`` units of 2,048 TQ, so the
+boundaries of two polls are more than ``P - 1`` units and at most ``P`` units
+plus one cycle apart, and their GATEs that much and the pass spread.
+
+``dba_host_mix`` reads the schedule horizon through a read-only probe of the
+``o_horizon`` port of ``bat_grant`` in ``bat_olt``, and checks the same bound
+from the line as each window's end plus ``LASER_OFF + GUARD`` less its GATE's
+timestamp. ``W`` is taken as the largest sum of footprints of discovery,
+REGISTER_ACK and host windows whose GATEs leave within ``DBA_CYCLE`` plus
+400 TQ of each other, which is never less than what those sources place in
+one allocation cycle.
 
 Cover points
 ------------
