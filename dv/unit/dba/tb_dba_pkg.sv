@@ -8,6 +8,9 @@ package tb_dba_pkg;
   import "DPI-C" function void bm_dpi_dba_boundary(
     input longint cycle, input int dba_cycle, input int laser_on, input int laser_off, input int sync_time,
     input int guard, input int gate_lead, input int poll, input int onu_timeout, input int horizon, input int now);
+  import "DPI-C" function longint bm_dpi_dba_edge_capacity(
+    input int dba_cycle, input int laser_on, input int laser_off, input int sync_time, input int guard,
+    input int gate_lead, input int poll, input int onu_timeout, input int now, input int which);
   import "DPI-C" function void bm_dpi_dba_observe(input longint cycle, input int llid, input int len, input int last);
   import "DPI-C" function int bm_dpi_dba_close(input longint end_cycle, input int overload_pulses, input int partial);
   import "DPI-C" function longint bm_dpi_dba_stat(input int which);
@@ -18,7 +21,7 @@ package tb_dba_pkg;
   localparam int STAT_PASSES = 0;
   localparam int STAT_RPT_DROP = 1;
   localparam int STAT_OVERLOAD = 2;
-  localparam int STAT_STATES = 3;
+  localparam int STAT_NEXT_START = 3;
   localparam int STAT_START = 4;
   localparam int STAT_CAPACITY = 5;
   localparam int STAT_WANTED = 6;
@@ -30,11 +33,15 @@ package tb_dba_pkg;
   localparam int STAT_ROUNDS = 12;
   localparam int STAT_CAPPED = 13;
   localparam int STAT_UNUSED = 14;
-  localparam int STAT_AMBIGUOUS = 15;
+  localparam int STAT_RPT_LATE = 15;
   localparam int STAT_MISMATCHES = 16;
+  localparam int STAT_RPT_WAITS = 17;
 
-  // Cycles around a boundary in which the tracker treats events as ambiguous
-  localparam int RPT_SETTLE = 64;
-  localparam int REG_MARGIN = 4;
+  // Capacities met exactly by the next pass
+  localparam int EDGE_POLL = 0;
+  localparam int EDGE_FIRST = 1;
+  localparam int EDGE_GUARANTEED = 2;
+  localparam int EDGE_WANTED = 3;
+  localparam int EDGE_N = 4;
 
 endpackage

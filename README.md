@@ -111,6 +111,8 @@ it.
   plus `WIN_TOL` mostly ends the burst normally, with no `BURST_CUT` count,
   where the specification says the burst is cut there. Block kinds are right.
   This was seen in a probe run and has no committed test yet.
+- Of the allocator's three mutants one is killed, one is proved equivalent
+  and one is waived (`dv/mutants/waived.txt`).
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
