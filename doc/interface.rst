@@ -363,7 +363,10 @@ sweep, and each later one is the first cycle whose ``localTime`` is at or
 past the previous boundary's ``localTime`` plus the ``DBA_CYCLE`` latched
 there. The first pass after ``i_rst_n`` starts at LLID 0 with every REPORT,
 credit and stamp at zero and no LLID eligible in a previous pass. A pass
-works as follows, with every value latched at its boundary.
+works as follows, with every value latched at its boundary. A host write of
+``LLID_CFG`` is applied by the pass of the first boundary at or after the
+cycle in which the write completes, and a write cut short by ``i_presetn``
+that still reaches the table is applied the same way.
 
 1. Capacity. ``K = DBA_CYCLE - max(0, H - H0)``, where ``H`` is the schedule
    horizon (``next_free`` less ``localTime``, see below) and

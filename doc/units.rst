@@ -11,7 +11,9 @@ Common rules
 ------------
 
 - Every link between units is valid/ready unless it is listed as a pulse. A
-  pulse link has no ready and its receiver takes every pulse.
+  pulse link has no ready and its receiver takes every pulse. A valid, once
+  raised, stays until its transfer, with one exception: the allocator
+  withdraws a request whose LLID's REGISTERED bit falls before it is taken.
 - Every unit drives a full ``evt_vec_t`` with its own events as one-cycle
   pulses and zero elsewhere. The top ORs them and ``bat_stats_port`` counts
   them. Each event index belongs to one unit.
