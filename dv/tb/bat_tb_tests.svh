@@ -391,9 +391,10 @@ task automatic test_rst_datapath();
   check(status[STATUS_DISC_HOLD], "discovery hold ended before ONU_TIMEOUT");
   check(pma.registers == registers_before, "a REGISTER was sent during the discovery hold");
 
-  // Every ONU registers again, and traffic resumes
+  // Every ONU registers again, and traffic resumes. An ONU counts itself
+  // registered once it sends REGISTER_ACK, and the OLT only when it arrives.
   poll_on = 1'b1;
-  wait_registered(1, 800_000, done);
+  wait_both_registered(1, 800_000, done);
   check(done, "ONUs did not register again after i_rst_n");
   check_ownership(1);
   traffic_round(5, 20);

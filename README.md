@@ -119,8 +119,6 @@ it.
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
-- `top_rst_datapath` fails on seed 3 (not a listed seed) because the test
-  checks LLID ownership while a REGISTER_ACK is still on the fiber.
 - A full CI run takes about 25 minutes on 8 cores (`make test` about 20),
   above the ten-minute aim. Most of it is the Verilator builds of the large
   testbenches.
