@@ -75,7 +75,8 @@ exist yet the row says so.
      - high
      - The sweeper takes one slot in four and every host window answers
        within a stated bound.
-     - ``top_apb_windows`` (PREADY bound assertion under traffic)
+     - ``top_apb_windows`` (PREADY bound assertion under traffic),
+       ``top_apb_cut``, ``regs_smoke``
    * - R7
      - After a datapath reset or a lost deregister, an LLID still held by an
        ONU was handed to another.

@@ -649,9 +649,10 @@ only.
 Read data of a flop register is taken in the setup cycle, and a write takes
 effect at the end of the completing cycle. ``o_pready``, ``o_pslverr`` and
 ``o_prdata`` are zero outside the completing cycle. LLID_CFG and LLID_REPORT
-complete with 2 wait states and the other windows with at most 7. If
-``i_presetn`` cuts a window access short, the window still finishes it, so an
-access that starts right after such a reset can wait up to 16 cycles. While
+complete with 2 wait states and the other windows with at most 7. The bound
+of 8 wait states also holds for an access that starts right after an
+``i_presetn`` which cut a window access short. An LLID_CFG write whose setup
+phase came before such a reset still takes effect. While
 ``i_rst_n`` is asserted every access completes with PSLVERR and writes are
 ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
 DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores 8.

@@ -137,6 +137,14 @@ means that the test is not the main cover for any finding.
        bound, and a window access cut by ``i_presetn``.
      - PREADY bound on every RAM window
      - R6
+   * - ``top_apb_cut``
+     - ``i_presetn`` cuts an access to each RAM window short, in the first or
+       second cycle of its access phase and for one or two cycles, under
+       traffic. A read of each window starts in the first cycle after the
+       reset, keeps the PREADY bound and returns a checked value. A cut
+       LLID_CFG write still takes effect.
+     - PREADY bound after ``i_presetn``
+     - R6
    * - ``top_wrap``
      - ``localTime`` started 200,000 TQ before the 2^32 wrap. A discovery
        window spans the wrap, a REGISTER_REQ sent before it arrives after
@@ -299,8 +307,9 @@ means that the test is not the main cover for any finding.
      - \-
    * - ``regs_smoke``
      - Register map against a model, strobes, W1C against a same-cycle
-       event, RAM windows with the wait bound, APB access in the first
-       cycle after each reset, access cut by ``i_presetn``.
+       event, RAM windows with the wait bound at every answer latency, APB
+       access in the first cycle after each reset, access cut by
+       ``i_presetn`` with the next one to the same unit and to the other.
      - first-cycle access after each reset
      - R6, R8
    * - ``regs_smoke_rinit``

@@ -25,8 +25,11 @@ Common rules
   cycle, and an assertion checks it. Flop FIFOs use ``bat_fifo``, and the signal
   detect input goes through ``bat_sync``.
 - Host windows (``host_req_t``) are held valid until the unit answers with a
-  one-cycle ``ack`` carrying ``rdata``. A unit answers within 6 cycles of the
-  request, so ``bat_regs`` meets the 8-cycle PREADY bound.
+  one-cycle ``ack`` carrying ``rdata``. A unit answers within 4 cycles of the
+  request. A request that ``i_presetn`` abandons is still held until its
+  answer, which ``bat_regs`` drops, and only a new request to the same unit
+  waits for it. So ``bat_regs`` meets the 8-cycle PREADY bound, also in the
+  first access after ``i_presetn``.
 
 bat_time
 --------

@@ -140,18 +140,9 @@ module bat_regs
   logic [31:0] acc_wdata_r;
   logic [3:0] acc_strb_r;
   logic acc_win_wait_r;
-  logic acc_win_defer_r;
-  win_target_e acc_win_target_r;
-  logic [1:0] acc_win_sel_r;
 
   // WINDOW ENGINE
   logic win_start;
-  win_target_e win_start_target;
-  logic win_start_write;
-  logic [1:0] win_start_sel;
-  llid_t win_start_llid;
-  logic [31:0] win_start_wdata;
-  logic win_busy;
   logic win_done;
   logic [31:0] win_rdata;
 
@@ -273,53 +264,29 @@ module bat_regs
 
   // APB PROTOCOL
   // Flop registers answer in the first access cycle. A RAM window starts the
-  // window engine at setup and answers when the engine is done. After an
-  // i_presetn that abandoned a window access, the engine finishes that access
-  // first and a new window access waits for it.
-  assign win_start = (setup && dec_window && !dec_err && !win_busy)
-      || (acc_win_defer_r && !win_busy && i_rst_n && i_presetn);
-
-  always_comb begin
-    if (acc_win_defer_r) begin
-      win_start_target = acc_win_target_r;
-      win_start_write  = acc_write_r;
-      win_start_sel    = acc_win_sel_r;
-      win_start_llid   = acc_addr_r[9:2];
-      win_start_wdata  = acc_wdata_r;
-    end else begin
-      win_start_target = win_target;
-      win_start_write  = i_pwrite;
-      win_start_sel    = win_sel;
-      win_start_llid   = addr[9:2];
-      win_start_wdata  = i_pwdata;
-    end
-  end
+  // window engine at setup and answers when the engine is done. i_presetn
+  // gives up the engine's access, so the engine is idle at every setup.
+  assign win_start = setup && dec_window && !dec_err;
 
   always_ff @(posedge i_clk) begin
     if (!i_presetn) begin
-      pready_r         <= 1'b0;
-      pslverr_r        <= 1'b0;
-      prdata_r         <= '0;
-      acc_write_r      <= 1'b0;
-      acc_wr_kind_r    <= WR_NONE;
-      acc_addr_r       <= '0;
-      acc_wdata_r      <= '0;
-      acc_strb_r       <= '0;
-      acc_win_wait_r   <= 1'b0;
-      acc_win_defer_r  <= 1'b0;
-      acc_win_target_r <= WIN_CFG;
-      acc_win_sel_r    <= '0;
+      pready_r       <= 1'b0;
+      pslverr_r      <= 1'b0;
+      prdata_r       <= '0;
+      acc_write_r    <= 1'b0;
+      acc_wr_kind_r  <= WR_NONE;
+      acc_addr_r     <= '0;
+      acc_wdata_r    <= '0;
+      acc_strb_r     <= '0;
+      acc_win_wait_r <= 1'b0;
     end else if (setup) begin
-      acc_write_r      <= i_pwrite;
-      acc_wr_kind_r    <= (dec_window || dec_err) ? WR_NONE : dec_wr_kind;
-      acc_addr_r       <= addr;
-      acc_wdata_r      <= i_pwdata;
-      acc_strb_r       <= i_pstrb;
-      acc_win_target_r <= win_target;
-      acc_win_sel_r    <= win_sel;
+      acc_write_r   <= i_pwrite;
+      acc_wr_kind_r <= (dec_window || dec_err) ? WR_NONE : dec_wr_kind;
+      acc_addr_r    <= addr;
+      acc_wdata_r   <= i_pwdata;
+      acc_strb_r    <= i_pstrb;
       if (dec_window && !dec_err) begin
-        acc_win_wait_r  <= 1'b1;
-        acc_win_defer_r <= win_busy;
+        acc_win_wait_r <= 1'b1;
       end else begin
         pready_r  <= 1'b1;
         pslverr_r <= dec_err;
@@ -332,12 +299,9 @@ module bat_regs
       acc_wr_kind_r <= WR_NONE;
     end else if (acc_win_wait_r && !i_rst_n) begin
       // The datapath reset cleared the engine, so the access ends in error
-      acc_win_wait_r  <= 1'b0;
-      acc_win_defer_r <= 1'b0;
-      pready_r        <= 1'b1;
-      pslverr_r       <= 1'b1;
-    end else if (acc_win_defer_r) begin
-      if (!win_busy) acc_win_defer_r <= 1'b0;
+      acc_win_wait_r <= 1'b0;
+      pready_r       <= 1'b1;
+      pslverr_r      <= 1'b1;
     end else if (acc_win_wait_r && win_done) begin
       acc_win_wait_r <= 1'b0;
       pready_r       <= 1'b1;
@@ -354,13 +318,13 @@ module bat_regs
       .i_rst_n           (i_rst_n),
       .i_sweep_busy      (i_sweep_busy),
       .i_sweep_addr      (i_sweep_addr),
+      .i_abort           (!i_presetn),
       .i_start           (win_start),
-      .i_target          (win_start_target),
-      .i_write           (win_start_write),
-      .i_sel             (win_start_sel),
-      .i_llid            (win_start_llid),
-      .i_wdata           (win_start_wdata),
-      .o_busy            (win_busy),
+      .i_target          (win_target),
+      .i_write           (i_pwrite),
+      .i_sel             (win_sel),
+      .i_llid            (addr[9:2]),
+      .i_wdata           (i_pwdata),
       .o_done            (win_done),
       .o_rdata           (win_rdata),
       .i_rpt_valid       (i_rpt_valid),
@@ -562,30 +526,20 @@ module bat_regs
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [4:0] wait_count_r;
-  logic deferred_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_presetn) begin
       wait_count_r <= '0;
-      deferred_r   <= 1'b0;
     end else if (setup) begin
       wait_count_r <= '0;
-      deferred_r   <= dec_window && !dec_err && win_busy;
     end else if (i_psel && i_penable && !o_pready && wait_count_r != '1) begin
       wait_count_r <= wait_count_r + 1'b1;
     end
   end
 
-  // An access queued behind an abandoned one may take the engine's time twice
   a_pready_bound :
-  assert property (@(posedge i_clk) disable iff (!i_presetn)
-      !deferred_r |-> wait_count_r <= 5'(HOST_WAIT_MAX))
+  assert property (@(posedge i_clk) disable iff (!i_presetn) wait_count_r <= 5'(HOST_WAIT_MAX))
   else $error("bat_regs: PREADY low past the wait bound");
-
-  a_pready_bound_deferred :
-  assert property (@(posedge i_clk) disable iff (!i_presetn)
-      deferred_r |-> wait_count_r <= 5'(2 * HOST_WAIT_MAX))
-  else $error("bat_regs: PREADY low past the wait bound after i_presetn");
 
   a_penable_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_presetn)
@@ -598,7 +552,7 @@ module bat_regs
 
   a_access_stable :
   assert property (@(posedge i_clk) disable iff (!i_presetn)
-      i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
+      i_presetn && i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
       {i_paddr, i_pwrite, i_pwdata, i_pstrb}
   ))
   else $error("bat_regs: APB transfer changed while waiting");

@@ -8,14 +8,14 @@ module bat_regs_win
     input logic  i_sweep_busy,
     input llid_t i_sweep_addr,
 
-    // One access at a time from the APB slave
+    // One access at a time from the APB slave, given up while i_abort is high
+    input  logic               i_abort,
     input  logic               i_start,
     input  win_target_e        i_target,
     input  logic               i_write,
     input  logic        [ 1:0] i_sel,
     input  llid_t              i_llid,
     input  logic        [31:0] i_wdata,
-    output logic               o_busy,
     output logic               o_done,
     output logic        [31:0] o_rdata,
 
@@ -43,6 +43,12 @@ module bat_regs_win
   logic own_issue;
   logic own_done;
   logic remote_done;
+  logic disc_active;
+  logic grant_active;
+  logic disc_orphan_r;
+  logic grant_orphan_r;
+  host_req_t disc_orphan_req_r;
+  host_req_t grant_orphan_req_r;
 
   logic cfg_en;
   logic cfg_we;
@@ -65,12 +71,15 @@ module bat_regs_win
 
   // ACCESS STATE
   // An own-table access issues in its first busy cycle and ends on the next.
-  // A remote one holds its request until the unit answers.
+  // A remote one holds its request until the unit answers. i_abort ends any
+  // access at once, and an own-table access that has issued keeps its effect.
   assign own_target = target_r == WIN_CFG || target_r == WIN_REPORT;
   assign own_issue = busy_r && own_target && !issued_r;
   assign own_done = busy_r && own_target && issued_r;
-  assign remote_done = busy_r && ((target_r == WIN_DISC && i_disc_host_ack)
-      || (target_r == WIN_GRANT && i_grant_host_ack));
+  assign disc_active = busy_r && target_r == WIN_DISC;
+  assign grant_active = busy_r && target_r == WIN_GRANT;
+  assign remote_done = (disc_active && !disc_orphan_r && i_disc_host_ack)
+      || (grant_active && !grant_orphan_r && i_grant_host_ack);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -86,7 +95,7 @@ module bat_regs_win
       req_r.sel   <= i_sel;
       req_r.llid  <= i_llid;
       req_r.wdata <= i_wdata;
-    end else if (o_done) begin
+    end else if (o_done || i_abort) begin
       busy_r   <= 1'b0;
       issued_r <= 1'b0;
     end else if (own_issue) begin
@@ -94,7 +103,6 @@ module bat_regs_win
     end
   end
 
-  assign o_busy = busy_r;
   assign o_done = own_done || remote_done;
 
   always_comb begin
@@ -108,10 +116,37 @@ module bat_regs_win
   end
 
   // REMOTE TABLES
-  assign o_disc_host_valid = busy_r && target_r == WIN_DISC;
-  assign o_disc_host = req_r;
-  assign o_grant_host_valid = busy_r && target_r == WIN_GRANT;
-  assign o_grant_host = req_r;
+  // A request that i_abort leaves unanswered stays out until the unit answers,
+  // because the unit may have taken it already, and the answer is dropped. A
+  // new access to that unit waits for it, while one to any other table starts
+  // at once. This keeps the first access after an APB reset within the wait
+  // bound.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      disc_orphan_r      <= 1'b0;
+      grant_orphan_r     <= 1'b0;
+      disc_orphan_req_r  <= '0;
+      grant_orphan_req_r <= '0;
+    end else begin
+      if (disc_orphan_r) begin
+        if (i_disc_host_ack) disc_orphan_r <= 1'b0;
+      end else if (i_abort && disc_active && !i_disc_host_ack) begin
+        disc_orphan_r     <= 1'b1;
+        disc_orphan_req_r <= req_r;
+      end
+      if (grant_orphan_r) begin
+        if (i_grant_host_ack) grant_orphan_r <= 1'b0;
+      end else if (i_abort && grant_active && !i_grant_host_ack) begin
+        grant_orphan_r     <= 1'b1;
+        grant_orphan_req_r <= req_r;
+      end
+    end
+  end
+
+  assign o_disc_host_valid = disc_active || disc_orphan_r;
+  assign o_disc_host = disc_orphan_r ? disc_orphan_req_r : req_r;
+  assign o_grant_host_valid = grant_active || grant_orphan_r;
+  assign o_grant_host = grant_orphan_r ? grant_orphan_req_r : req_r;
 
   // LLID CONFIG TABLE
   // Bit 15 is not a field, so it is never stored and reads zero
@@ -226,6 +261,20 @@ module bat_regs_win
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (i_disc_host_ack |-> o_disc_host_valid) and (i_grant_host_ack |-> o_grant_host_valid))
   else $error("bat_regs_win: host window answer with no request");
+
+  a_disc_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_disc_host_valid && !i_disc_host_ack |=> o_disc_host_valid && $stable(
+      o_disc_host
+  ))
+  else $error("bat_regs_win: discovery window request dropped or changed before its answer");
+
+  a_grant_request_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_grant_host_valid && !i_grant_host_ack |=> o_grant_host_valid && $stable(
+      o_grant_host
+  ))
+  else $error("bat_regs_win: grant window request dropped or changed before its answer");
 `endif
 
 endmodule

@@ -515,10 +515,10 @@ module bat_tb;
       failures++;
       $error("PREADY stayed low %0d cycles, more than %0d", apb.max_wait, HOST_WAIT_MAX);
     end
-    if (apb.max_wait_after_cut > 2 * HOST_WAIT_MAX) begin
+    if (apb.max_wait_after_cut > HOST_WAIT_MAX) begin
       failures++;
       $error("PREADY stayed low %0d cycles after a cut access, more than %0d", apb.max_wait_after_cut,
-             2 * HOST_WAIT_MAX);
+             HOST_WAIT_MAX);
     end
     $display("RESULT: %s apb_max_wait_cycles=%0d cycles=%0d", test_name, apb.max_wait, cycle);
     if (apb.max_wait_after_cut > 0)
@@ -531,32 +531,20 @@ module bat_tb;
 
   // ASSERTIONS
 
-  // PREADY wait bound. An i_presetn that cuts a RAM window access short leaves
-  // the window to finish it, so the next access may wait twice the bound.
+  // PREADY wait bound, which holds for the first access after an i_presetn
+  // that cut a RAM window access short as well
   logic apb_window;
-  logic apb_cut = 1'b0;
 
   assign apb_window = paddr >= A_LLID_CFG;
 
-  always @(posedge clk) begin
-    if (!presetn && psel && apb_window) apb_cut <= 1'b1;
-    else if (presetn && psel && penable && pready) apb_cut <= 1'b0;
-  end
-
   a_window_wait :
   assert property (@(posedge clk) disable iff (!presetn)
-      psel && !penable && apb_window && !apb_cut |=> ##[0:HOST_WAIT_MAX] pready)
+      psel && !penable && apb_window |=> ##[0:HOST_WAIT_MAX] pready)
   else $error("RAM window access to 0x%04h not complete within %0d wait states", paddr, HOST_WAIT_MAX);
 
   a_flop_wait :
-  assert property (@(posedge clk) disable iff (!presetn) psel && !penable && !apb_window && !apb_cut |=> pready)
+  assert property (@(posedge clk) disable iff (!presetn) psel && !penable && !apb_window |=> pready)
   else $error("register access to 0x%04h took a wait state", paddr);
-
-  a_wait_after_cut :
-  assert property (@(posedge clk) disable iff (!presetn)
-      psel && !penable && apb_cut |=> ##[0:2*HOST_WAIT_MAX] pready)
-  else $error("access to 0x%04h after a cut window access not complete within %0d wait states", paddr,
-              2 * HOST_WAIT_MAX);
 
   a_pready_in_access :
   assert property (@(posedge clk) disable iff (!presetn) pready |-> psel && penable)

@@ -33,22 +33,21 @@ module bat_tb_apb (
     o_pprot   = '0;
   end
 
-  // Starts the setup phase in the cycle after the calling edge
-  task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
-                        input logic [3:0] strb, output logic [31:0] rdata, output bit error);
-    int waited;
-    bus.get(1);
-    // Nonblocking writes that different statements make to one variable in one
-    // time step are committed in source order under Verilator, so the closing
-    // writes of the previous access would win over this setup. An idle cycle
-    // keeps them apart.
-    if ($realtime == last_end) @(posedge i_clk);
+  // Setup phase in the cycle after the calling edge
+  task automatic drive_setup(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                             input logic [3:0] strb);
     o_psel    <= 1'b1;
     o_penable <= 1'b0;
     o_pwrite  <= write;
     o_paddr   <= addr;
     o_pwdata  <= write ? wdata : 32'h0;
     o_pstrb   <= write ? strb : 4'h0;
+  endtask
+
+  // Access phase up to PREADY, then the bus is released
+  task automatic complete(input bit write, input logic [15:0] addr, output logic [31:0] rdata,
+                          output bit error);
+    int waited;
     @(posedge i_clk);
     o_penable <= 1'b1;
     waited = 0;
@@ -76,6 +75,19 @@ module bat_tb_apb (
     bus.put(1);
   endtask
 
+  // Starts the setup phase in the cycle after the calling edge
+  task automatic access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                        input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    bus.get(1);
+    // Nonblocking writes that different statements make to one variable in one
+    // time step are committed in source order under Verilator, so the closing
+    // writes of the previous access would win over this setup. An idle cycle
+    // keeps them apart.
+    if ($realtime == last_end) @(posedge i_clk);
+    drive_setup(write, addr, wdata, strb);
+    complete(write, addr, rdata, error);
+  endtask
+
   task automatic write(input logic [15:0] addr, input logic [31:0] data);
     logic [31:0] unused;
     bit error;
@@ -99,19 +111,28 @@ module bat_tb_apb (
     access(1'b1, addr, data, 4'hF, unused, error);
   endtask
 
-  // A read that is left in its access phase after the calling edge, for an
-  // i_presetn to cut short; abandon() ends it
-  task automatic start_read(input logic [15:0] addr);
+  // An access that is left in its access phase after the calling edge, for an
+  // i_presetn to cut short; restart() or abandon() ends it
+  task automatic start_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata);
     bus.get(1);
     if ($realtime == last_end) @(posedge i_clk);
-    o_psel    <= 1'b1;
-    o_penable <= 1'b0;
-    o_pwrite  <= 1'b0;
-    o_paddr   <= addr;
-    o_pwdata  <= 32'h0;
-    o_pstrb   <= 4'h0;
+    drive_setup(write, addr, wdata, 4'hF);
     @(posedge i_clk);
     o_penable <= 1'b1;
+  endtask
+
+  task automatic start_read(input logic [15:0] addr);
+    start_access(1'b0, addr, 32'h0);
+  endtask
+
+  // The access left by start_access is given up without its PREADY, and the next
+  // access goes straight into its setup phase in the cycle after the calling
+  // edge, with PSEL held high throughout
+  task automatic restart(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                         input logic [3:0] strb, output logic [31:0] rdata, output bit error);
+    after_cut = 1'b1;
+    drive_setup(write, addr, wdata, strb);
+    complete(write, addr, rdata, error);
   endtask
 
   // The access in flight is abandoned, as the slave's own reset does

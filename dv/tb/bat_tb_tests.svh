@@ -895,10 +895,10 @@ endtask
 localparam int WINDOWS = 7;
 localparam int REPORT_SETTLE = 200;  // cycles from a burst's end to its REPORT in the tables
 
-// The latest burst of an LLID that the OLT has surely taken in, or -1
-function automatic int settled_burst(int llid);
+// The latest burst of an LLID that the OLT had surely taken in by a cycle, or -1
+function automatic int settled_burst(int llid, longint at_cycle);
   for (int i = pma.llid_bursts[llid].size() - 1; i >= 0; i--)
-    if (pma.llid_bursts[llid][i].end_cycle + REPORT_SETTLE < cycle) return i;
+    if (pma.llid_bursts[llid][i].end_cycle + REPORT_SETTLE < at_cycle) return i;
   return -1;
 endfunction
 
@@ -914,12 +914,28 @@ function automatic int holder(int llid, output int link);
   return -1;
 endfunction
 
-// Reads window kind for one LLID and checks its value. A registered LLID is
-// checked once a burst since its registration has settled, an LLID that was
-// never handed out against the reset values, and others only for completion.
+logic [31:0] llid_cfg_written[256];  // zero after the sweep
+
+// Reads window kind for one LLID and checks its value. LLID_CFG is written
+// with a random value first.
 task automatic check_window(int kind, int llid, output bit checked);
   logic [15:0] base[WINDOWS] = '{A_LLID_CFG, A_LLID_REPORT, A_RTT, A_ONU_MAC_LO, A_ONU_MAC_HI, A_LAST_SEEN, A_LLID_STATE};
-  logic [31:0] value, written;
+  logic [31:0] value;
+  longint start = cycle;
+  if (kind == 0) begin
+    llid_cfg_written[llid] = 32'(rng.next());
+    apb.write(A_LLID_CFG + 16'(4 * llid), llid_cfg_written[llid]);
+  end
+  apb.read(base[kind] + 16'(4 * llid), value);
+  check_window_value(kind, llid, value, start, checked);
+endtask
+
+// Checks a value of window kind for one LLID, read by an access that started
+// at start. A registered LLID is checked once a burst since its registration
+// has settled, an LLID that was never handed out against the reset values, and
+// others not at all.
+task automatic check_window_value(int kind, int llid, logic [31:0] value, longint start, output bit checked);
+  logic [15:0] base[WINDOWS] = '{A_LLID_CFG, A_LLID_REPORT, A_RTT, A_ONU_MAC_LO, A_ONU_MAC_HI, A_LAST_SEEN, A_LLID_STATE};
   int onu, link, first;
   bit settled, unused;
   longint mac;
@@ -927,18 +943,15 @@ task automatic check_window(int kind, int llid, output bit checked);
   int unsigned low, high;
 
   onu = holder(llid, link);
-  first = settled_burst(llid);
+  first = settled_burst(llid, start);
   settled = onu >= 0 && bm_dpi_onu_link_state(onu, link) == 2 && first >= 0;
   unused = onu < 0 && pma.reg_llid[llid] < 0;
   checked = kind == 0 || settled || unused;
   if (kind == 0) begin
-    written = 32'(rng.next());
-    apb.write(A_LLID_CFG + 16'(4 * llid), written);
-    apb.read(A_LLID_CFG + 16'(4 * llid), value);
-    check(value == (written & 32'hFFFF_7FFF), $sformatf("LLID_CFG[%0d] = 0x%08h after writing 0x%08h", llid, value, written));
+    check(value == (llid_cfg_written[llid] & 32'hFFFF_7FFF),
+          $sformatf("LLID_CFG[%0d] = 0x%08h after writing 0x%08h", llid, value, llid_cfg_written[llid]));
     return;
   end
-  apb.read(base[kind] + 16'(4 * llid), value);
   if (unused) begin
     check(value == 0, $sformatf("window 0x%04h of unused LLID %0d reads 0x%08h", base[kind], llid, value));
     return;
@@ -1024,7 +1037,7 @@ task automatic test_apb_windows();
     presetn <= 1'b1;
     apb.read_status(base[other] + 16'(4 * llid), value, error);
     check(!error, $sformatf("PSLVERR on 0x%04h right after a cut read of 0x%04h", base[other], base[kind]));
-    check(apb.last_wait <= 2 * HOST_WAIT_MAX,
+    check(apb.last_wait <= HOST_WAIT_MAX,
           $sformatf("read of 0x%04h after a cut read waited %0d cycles", base[other], apb.last_wait));
     if (other != 0) check_window(other, llid, checked);
     wait_cycles(20);
@@ -1056,6 +1069,85 @@ task automatic test_apb_windows();
   $display("%s", line);
   $display("RESULT: apb_windows registered_meanwhile=%0d wait_after_cut=%0d", delta[EV_REG_DONE],
            apb.max_wait_after_cut);
+endtask
+
+// APB RESET CUTTING RAM WINDOW ACCESSES
+
+// i_presetn cuts an access to each RAM window short, in the first or second
+// cycle of its access phase and for one or two cycles, and a read of each
+// window starts in the first cycle after it. The cut access is a write for
+// LLID_CFG, which still takes effect. Polling stops for each set of cuts, but
+// the bursts that it granted, downstream frames and discovery keep the units'
+// RAM ports busy meanwhile.
+task automatic test_apb_cut();
+  bit done, error, checked;
+  int llids[$], llid, cuts, value_checks, worst;
+  logic [15:0] base[WINDOWS] = '{A_LLID_CFG, A_LLID_REPORT, A_RTT, A_ONU_MAC_LO, A_ONU_MAC_HI, A_LAST_SEEN, A_LLID_STATE};
+  logic [31:0] value;
+  longint start;
+  counters_t first_counts, last_counts, delta;
+  set_limit(2_000_000);
+  cfg_disc_period = 20_000;
+  start_up(400_000);
+  poll_on = 1'b1;
+  src.gap_max = 4;
+  src.gap_permille = 100;
+  bring_up(3, 2, 1000, 19_000, 800, 1_000_000, done);
+  read_counters(first_counts);
+  traffic_round(20, 200);
+  wait_cycles(20_000);
+
+  for (int kind = 0; kind < WINDOWS; kind++) begin
+    poll_on = 1'b1;
+    traffic_round(2, 20, 1'b1);
+    wait_cycles(rng.range(500, 1500));
+    poll_on = 1'b0;
+    wait (!poll_busy);
+    void'(registered_llids(llids));
+    for (int other = 0; other < WINDOWS; other++)
+      for (int delay = 0; delay < 2; delay++)
+        for (int length = 1; length <= 2; length++) begin
+          llid = llids[rng.range(0, llids.size() - 1)];
+          wait_cycles(rng.range(0, 3));
+          if (kind == 0) begin
+            llid_cfg_written[llid] = 32'(rng.next());
+            apb.start_access(1'b1, base[kind] + 16'(4 * llid), llid_cfg_written[llid]);
+          end else begin
+            apb.start_read(base[kind] + 16'(4 * llid));
+          end
+          repeat (delay) @(posedge clk);
+          presetn <= 1'b0;
+          repeat (length) @(posedge clk);
+          presetn <= 1'b1;
+          start = cycle;
+          apb.restart(1'b0, base[other] + 16'(4 * llid), 32'h0, 4'h0, value, error);
+          cuts++;
+          if (apb.last_wait > worst) worst = apb.last_wait;
+          check(!error, $sformatf("PSLVERR on 0x%04h right after a cut access to 0x%04h", base[other], base[kind]));
+          check(apb.last_wait <= HOST_WAIT_MAX,
+                $sformatf("read of 0x%04h after a cut access to 0x%04h waited %0d cycles", base[other], base[kind],
+                          apb.last_wait));
+          check_window_value(other, llid, value, start, checked);
+          value_checks += checked;
+        end
+  end
+
+  poll_on = 1'b1;
+  wait_upstream(400_000, done);
+  check(done, "upstream traffic did not complete across the cuts");
+  drain(100_000);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check(delta[EV_DEREG] == 0, $sformatf("%0d LLIDs deregistered", delta[EV_DEREG]));
+  check(sb.ds_outstanding() == 0 && sb.ds_matched > 0, "downstream frames outstanding");
+  check(value_checks >= cuts / 2, $sformatf("only %0d of %0d reads after a cut had a known value", value_checks, cuts));
+  check_ownership(2);
+  check_clean(delta);
+  $display("RESULT: apb_cut cuts=%0d values_checked=%0d max_wait_after_cut=%0d", cuts, value_checks, worst);
 endtask
 
 // LOCALTIME WRAP
@@ -1205,6 +1297,7 @@ task automatic run_test(string name);
     "deny": test_deny();
     "lost_dereg": test_lost_dereg();
     "apb_windows": test_apb_windows();
+    "apb_cut": test_apb_cut();
     "wrap": test_wrap();
     "idle_schedule": test_idle_schedule();
     default: $fatal(1, "unknown test %s", name);

@@ -6,7 +6,7 @@ module tb_host_unit
 ) (
     input  logic             i_clk,
     input  logic             i_rst_n,
-    input  int               i_latency,   // cycles from request to answer, 1 to 6
+    input  int               i_latency,   // cycles from request to answer, 1 to 4
     input  logic             i_valid,
     input  host_req_t        i_req,
     output logic             o_ack,

@@ -13,6 +13,7 @@ module tb_regs;
   localparam int KIND_RW = 1;
   localparam int KIND_W1C = 2;
   localparam int RPT_LLIDS = 16;
+  localparam int REMOTE_LATENCY_MAX = 4;  // cycles from a host window request to its answer
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -671,7 +672,7 @@ module tb_regs;
     int table_idx;
     logic [31:0] expect_value;
     $display("tb_regs: remote windows at each answer latency");
-    for (int latency = 1; latency <= 6; latency++) begin
+    for (int latency = 1; latency <= REMOTE_LATENCY_MAX; latency++) begin
       disc_latency  = latency;
       grant_latency = latency;
       repeat (20) begin
@@ -701,7 +702,7 @@ module tb_regs;
     hgrant_ready = 1'b0;
     wr_check(16'(hdr_addr(3)), 32'h8003_0010);
     hgrant_expect.push_back('{1'b0, 8'h03, 16'h0010, 1'b1});
-    disc_latency = 6;
+    disc_latency = REMOTE_LATENCY_MAX;
 
     // Abandon a remote read after three wait states
     psel    = 1'b1;
@@ -722,13 +723,61 @@ module tb_regs;
     r.sel = 2'd2;
     r.llid = 8'd9;
     fork
-      rd_check(16'(hdr_addr(14) + 4 * 9), remote_value(1'b0, r), 1'b0, 2 * ram_wait_max);
+      rd_check(16'(hdr_addr(14) + 4 * 9), remote_value(1'b0, r), 1'b0, ram_wait_max);
       begin
         @(posedge clk);
         if (pready || pslverr) fail("PREADY or PSLVERR not idle after i_presetn");
         #1;
       end
     join
+
+    // A cut in the first access cycle, with the answer to the cut read as late
+    // as a unit may give it. The next read of the same unit waits for that
+    // answer and one of the other unit does not, and both keep the bound.
+    grant_latency = REMOTE_LATENCY_MAX;
+    for (int same = 0; same < 2; same++) begin
+      for (int cut_grant = 0; cut_grant < 2; cut_grant++) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = 1'b0;
+        paddr   = cut_grant ? 16'(hdr_addr(11) + 4 * 7) : 16'(hdr_addr(13) + 4 * 7);
+        tick();
+        penable = 1'b1;
+        presetn = 1'b0;
+        tick();
+        presetn = 1'b1;
+        psel    = 1'b0;
+        penable = 1'b0;
+        r = '0;
+        r.llid = 8'd12;
+        if (cut_grant == same) begin
+          rd_check(16'(hdr_addr(11) + 4 * 12), remote_value(1'b1, r), 1'b0, ram_wait_max);
+        end else begin
+          r.sel = 2'd3;
+          rd_check(16'(hdr_addr(15) + 4 * 12), remote_value(1'b0, r), 1'b0, ram_wait_max);
+        end
+        if (same == 0 && waits > 5) fail($sformatf("read of the other unit after a cut waited %0d cycles", waits));
+        tick(8);
+      end
+    end
+    grant_latency = 2;
+
+    // An LLID_CFG write cut short still lands
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = 16'(hdr_addr(9) + 4 * 21);
+    pwdata  = 32'h8123_4567;
+    pstrb   = 4'hF;
+    tick();
+    penable = 1'b1;
+    presetn = 1'b0;
+    tick();
+    presetn = 1'b1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    lcfg_model[21] = 32'h8123_4567 & 32'hFFFF_7FFF;
+    rd_check(16'(hdr_addr(9) + 4 * 21), lcfg_model[21], 1'b0, ram_wait_max);
 
     // A flop access in the first cycle after the reset
     presetn = 1'b0;
@@ -774,7 +823,7 @@ module tb_regs;
 
   task automatic test_datapath_reset();
     $display("tb_regs: i_rst_n in mid-access and the sweep");
-    disc_latency = 6;
+    disc_latency = REMOTE_LATENCY_MAX;
     fork
       begin
         apb(1'b0, 16'(hdr_addr(13) + 4 * 7), '0, '0, rd, err, waits);

@@ -113,8 +113,6 @@ it.
   so hold time and the fast corner are unchecked.
 - The equivalent mutant's proof (`dv/mutants/equivalent.txt`) was run once and
   is not rerun in CI.
-- An APB access that starts right after an `i_presetn` which cut a RAM window
-  access short can wait up to 16 cycles instead of 8.
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
