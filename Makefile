@@ -26,9 +26,12 @@ define lint_build
 
 endef
 
-lint: builds
+# Every testbench of the test list is also read by Verilator, as the coverage
+# build reads it, so that make coverage keeps building
+lint: builds venv
 	$(foreach list,$(BUILDS),$(call lint_build,$(list)))
 	verible-verilog-format --verify --inplace rtl/*.sv
+	$(PYTHON) dv/tests/run.py --lint --build $(BUILD) --jobs $(JOBS)
 
 format:
 	verible-verilog-format --inplace rtl/*.sv

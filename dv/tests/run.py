@@ -152,36 +152,191 @@ def result_lines(log):
         return [line.rstrip() for line in text if line.startswith("RESULT:")]
 
 
+def seed_path(options, test, seed):
+    return (options.build / "test" / test.name / f"seed{seed}").resolve()
+
+
 def seed_folder(options, test, seed):
-    folder = (options.build / "test" / test.name / f"seed{seed}").resolve()
+    folder = seed_path(options, test, seed)
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     return folder
 
 
-def run_simulator(options, test, seed):
-    folder = seed_folder(options, test, seed)
-    failed = run_generator(test, seed, folder)
-    if failed:
-        return failed
+# SIMULATOR
+# The runs of a testbench without a C model go to the simulator wrapper in one
+# batch, which compiles the testbench once for all of them. The wrapper
+# compiles a testbench with C sources for every run anyway, so each of those
+# runs is a batch of its own and the runs spread over the jobs. Runs that
+# differ in random start or time limit never share a batch.
 
-    log = folder / "sim.log"
-    command = [options.sim, "-f", test.filelist, "--top", test.top, "--seed", seed]
-    if test.random_init:
-        command += ["--random-init", test.random_init]
-    command += test.models + test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
-    code = run_logged(command, log, test.timeout)
+SIM_REASONS = {
+    1: "the test failed",
+    2: "the testbench did not build",
+    3: "the run ended without $finish or crashed",
+}
 
-    reasons = {1: "the test failed", 2: "the testbench did not build", 3: "the run ended without $finish or crashed"}
-    if code is None:
-        return Outcome("ERROR", f"timed out after {test.timeout} s", log)
-    if code == 0:
-        return Outcome("PASS", log=log, results=result_lines(log))
-    status = "FAIL" if code == 1 else "ERROR"
-    return Outcome(status, reasons.get(code, f"exit {code}"), log, result_lines(log))
+
+def batch_key(test):
+    return (test.top, test.filelist, tuple(test.models), test.random_init, test.timeout)
+
+
+def run_batch(options, runs):
+    """Runs (test, seed) pairs of one batch key on one job; returns their outcomes by (name, seed)."""
+    first = runs[0][0]
+    key = repr(batch_key(first)) + (f" {first.name} {runs[0][1]}" if len(runs) == 1 else "")
+    folder = (options.build / "batch" / f"{first.top}-{hashlib.sha1(key.encode()).hexdigest()[:8]}").resolve()
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+
+    lines = []
+    for test, seed in runs:
+        path = seed_path(options, test, seed)
+        words = [str(path), str(seed)] + test.plusargs + [f"+seed={seed}", f"+data_dir={path}"]
+        lines.append(" ".join(words))
+    (folder / "runs.txt").write_text("\n".join(lines) + "\n")
+
+    command = [options.sim, "--batch", folder, "--jobs", 1, "--timeout", first.timeout,
+               "-f", first.filelist, "--top", first.top]
+    if first.random_init:
+        command += ["--random-init", first.random_init]
+    command += first.models
+    # The guard allows every run and its compile one after another
+    start = time.monotonic()
+    code = run_logged(command, folder / "wrapper.log", (first.timeout + 60) * len(runs))
+    if len(runs) > 1:
+        print(f"batch  {first.top:28} {len(runs)} runs of {first.filelist} in {time.monotonic() - start:.1f} s")
+        sys.stdout.flush()
+
+    outcomes = {}
+    for test, seed in runs:
+        path = seed_path(options, test, seed)
+        log = path / "sim.log"
+        exit_file = path / "sim.exit"
+        text = exit_file.read_text().strip() if exit_file.is_file() else ""
+        if not text.isdigit():
+            reason = "the batch timed out" if code is None else f"no result from the simulator (exit {code})"
+            outcome = Outcome("ERROR", reason, folder / "wrapper.log")
+        elif int(text) == 0:
+            outcome = Outcome("PASS", log=log, results=result_lines(log))
+        elif int(text) == 4:
+            outcome = Outcome("ERROR", f"timed out after {test.timeout} s", log, result_lines(log))
+        else:
+            status = "FAIL" if int(text) == 1 else "ERROR"
+            outcome = Outcome(status, SIM_REASONS.get(int(text), f"exit {text}"), log, result_lines(log))
+        outcomes[(test.name, seed)] = outcome
+    return outcomes
+
+
+def run_on_simulator(options, tests):
+    """Runs every seed of the tests; returns their outcomes by (name, seed)."""
+    outcomes = {}
+    lock = threading.Lock()
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
+    futures = []
+    groups = {}
+    for test in tests:
+        if not test.models:
+            group = groups.setdefault(batch_key(test), {"left": 0, "runs": []})
+            group["left"] += len(test.seeds)
+
+    # A crash of the runner itself still fails the runs concerned
+    def batch(runs):
+        try:
+            result = run_batch(options, runs)
+        except Exception as error:
+            result = {(test.name, seed): Outcome("ERROR", f"runner error: {error}") for test, seed in runs}
+        with lock:
+            outcomes.update(result)
+
+    def generate(test, seed):
+        try:
+            return run_generator(test, seed, seed_folder(options, test, seed))
+        except Exception as error:
+            return Outcome("ERROR", f"runner error: {error}")
+
+    # Each run's generator goes first. A run with a C model goes on at once,
+    # and a batch joins the queue once the generators of all its runs are done.
+    def prepare(test, seed):
+        start = time.monotonic()
+        failed = generate(test, seed)
+        if test.models:
+            if failed:
+                with lock:
+                    outcomes[(test.name, seed)] = failed
+            else:
+                batch([(test, seed)])
+            outcomes[(test.name, seed)].seconds = time.monotonic() - start
+            return
+        with lock:
+            group = groups[batch_key(test)]
+            if failed:
+                outcomes[(test.name, seed)] = failed
+            else:
+                group["runs"].append((test, seed))
+            group["left"] -= 1
+            ready = group["left"] == 0 and group["runs"]
+            if ready:
+                futures.append(pool.submit(batch, group["runs"]))
+
+    with lock:
+        for test in tests:
+            for seed in test.seeds:
+                futures.append(pool.submit(prepare, test, seed))
+    done = 0
+    while True:
+        with lock:
+            if done == len(futures):
+                break
+            future = futures[done]
+        future.result()
+        done += 1
+    pool.shutdown()
+    return outcomes
 
 
 # VERILATOR
+
+VERILATOR_FLAGS = [
+    "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+]
+
+
+def lint_testbenches(options, tests):
+    """Verilator reads each testbench of the list as the coverage build does; returns the exit code."""
+    benches = {}
+    for test in tests.values():
+        benches.setdefault((test.top, test.filelist), [])
+    folder = (options.build / "lint").resolve()
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+
+    def lint(top, filelist):
+        if not Path(filelist).is_file():
+            return Outcome("ERROR", f"{filelist} is missing")
+        digest = hashlib.sha1(f"{top} {filelist}".encode()).hexdigest()[:8]
+        log = folder / f"{top}-{digest}.log"
+        command = ["verilator", "--lint-only"] + VERILATOR_FLAGS + ["-f", filelist, "--top-module", top]
+        code = run_logged(command, log, 1800)
+        if code is None:
+            return Outcome("ERROR", "timed out after 1800 s", log)
+        if code != 0:
+            return Outcome("FAIL", f"Verilator exit {code}", log)
+        return Outcome("PASS", log=log)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+        jobs = {bench: pool.submit(lint, *bench) for bench in benches}
+    failed = 0
+    for (top, filelist), job in jobs.items():
+        outcome = job.result()
+        detail = "" if outcome.status == "PASS" else f" {outcome.reason}"
+        if outcome.log:
+            detail += f" ({outcome.log})"
+        print(f"{outcome.status:6} {top:28} {filelist}{detail}")
+        failed += outcome.status != "PASS"
+    print(f"lint: {len(benches) - failed} of {len(benches)} testbenches read by Verilator")
+    return 1 if failed else 0
 
 
 class VerilatorBuilds:
@@ -221,9 +376,7 @@ class VerilatorBuilds:
                 return Outcome("ERROR", "the C model did not compile", folder / f"model{index}.log")
             objects.append(target)
 
-        command = [
-            "verilator", "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-            "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+        command = ["verilator", "--binary"] + VERILATOR_FLAGS + [
             "--build-jobs", str(self.options.jobs),
             "-f", test.filelist, "--top-module", test.top, "-Mdir", folder / "obj", "-o", "sim",
         ] + objects
@@ -417,13 +570,11 @@ def coverage_report(options, tests):
 # REPORT
 
 
-def combine(outcomes, build):
+def combine(outcomes):
     for status in ("ERROR", "FAIL"):
         for seed, outcome in outcomes:
             if outcome.status == status:
                 return Outcome(status, f"seed {seed}: {outcome.reason}", outcome.log)
-    if build and build.status != "PASS":
-        return build
     return Outcome("PASS")
 
 
@@ -432,8 +583,10 @@ def report(test, outcome, outcomes, known):
     if test.name in known:
         status = "XPASS" if status == "PASS" else "XFAIL"
     if outcome.status == "PASS":
+        detail = f"seeds {','.join(str(seed) for seed in test.seeds)}"
         seconds = sum(seed_outcome.seconds for _, seed_outcome in outcomes)
-        detail = f"seeds {','.join(str(seed) for seed in test.seeds)}, {seconds:.1f} s"
+        if seconds:
+            detail += f", {seconds:.1f} s"
     else:
         detail = f"{outcome.reason} ({outcome.log})"
     if test.name in known:
@@ -455,7 +608,8 @@ def main():
     parser.add_argument("--verilator", action="store_true", help="run the tests under Verilator with coverage")
     parser.add_argument("--coverage", action="store_true", help="with --verilator, write the coverage summary")
     parser.add_argument("--exclude", type=Path, default=Path("dv/tests/coverage_exclude.txt"))
-    parser.add_argument("--only", help="run one test, stopping at its first failing seed; exit 0 pass, 1 fail, 2 error")
+    parser.add_argument("--lint", action="store_true", help="read each testbench of the list with Verilator")
+    parser.add_argument("--only", help="run one test on one job; exit 0 pass, 1 fail, 2 error")
     options = parser.parse_args()
     options.sim = os.environ.get("SIM", "")
     options.jobs = max(1, options.jobs)
@@ -474,6 +628,8 @@ def main():
     if not tests:
         print(f"test: {options.tests} lists no test")
         return 2
+    if options.lint:
+        return lint_testbenches(options, tests)
     if not options.verilator and not os.access(options.sim, os.X_OK):
         print("test: SIM must name the simulator wrapper; run this through make")
         return 2
@@ -482,10 +638,7 @@ def main():
 
     def run_seed(test, seed):
         start = time.monotonic()
-        if options.verilator:
-            outcome = run_verilator(options, builds, test, seed)
-        else:
-            outcome = run_simulator(options, test, seed)
+        outcome = run_verilator(options, builds, test, seed)
         outcome.seconds = time.monotonic() - start
         return outcome
 
@@ -495,33 +648,41 @@ def main():
         if missing:
             print(f"ERROR  {test.name}: missing {' '.join(missing)}")
             return 2
-        for seed in test.seeds:
-            outcome = run_seed(test, seed)
-            if outcome.status != "PASS":
-                print(f"{outcome.status:6} {test.name} seed {seed}: {outcome.reason} ({outcome.log})")
-                return 1 if outcome.status == "FAIL" else 2
+        if options.verilator:
+            outcomes = []
+            for seed in test.seeds:
+                outcomes.append((seed, run_seed(test, seed)))
+                if outcomes[-1][1].status != "PASS":
+                    break
+        else:
+            options.jobs = 1
+            results = run_on_simulator(options, [test])
+            outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
+        outcome = combine(outcomes)
+        if outcome.status != "PASS":
+            print(f"{outcome.status:6} {test.name} {outcome.reason} ({outcome.log})")
+            return 1 if outcome.status == "FAIL" else 2
         print(f"PASS   {test.name} seeds {','.join(str(seed) for seed in test.seeds)}")
         return 0
 
-    counts = {"PASS": 0, "FAIL": 0, "ERROR": 0, "XFAIL": 0, "XPASS": 0}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-        pending = {}
-        for test in tests.values():
-            missing = missing_inputs(test)
-            if missing:
-                outcome = Outcome("ERROR", f"missing {' '.join(missing)}", options.tests)
-                counts[report(test, outcome, [], known)] += 1
-                continue
-            jobs = [(seed, pool.submit(run_seed, test, seed)) for seed in test.seeds]
-            build = None
-            if not options.verilator:
-                build = pool.submit(builds.get, test)
-            pending[test.name] = (test, jobs, build)
+    runnable = [test for test in tests.values() if not missing_inputs(test)]
+    results = {}
+    if options.verilator:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
+            jobs = {(test.name, seed): pool.submit(run_seed, test, seed) for test in runnable for seed in test.seeds}
+        results = {key: job.result() for key, job in jobs.items()}
+    else:
+        results = run_on_simulator(options, runnable)
 
-        for name, (test, jobs, build) in pending.items():
-            outcomes = [(seed, job.result()) for seed, job in jobs]
-            outcome = combine(outcomes, build.result() if build else None)
-            counts[report(test, outcome, outcomes, known)] += 1
+    counts = {"PASS": 0, "FAIL": 0, "ERROR": 0, "XFAIL": 0, "XPASS": 0}
+    for test in tests.values():
+        missing = missing_inputs(test)
+        if missing:
+            outcome = Outcome("ERROR", f"missing {' '.join(missing)}", options.tests)
+            counts[report(test, outcome, [], known)] += 1
+            continue
+        outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
+        counts[report(test, combine(outcomes), outcomes, known)] += 1
 
     coverage_ok = True
     if options.verilator and options.coverage:
