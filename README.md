@@ -117,9 +117,6 @@ it.
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
-- A full CI run takes about 25 minutes on 8 cores (`make test` about 20),
-  above the ten-minute aim. Most of it is the Verilator builds of the large
-  testbenches.
 - `bat_disc` takes the missed-window report from the burst receiver but does
   not use it, because a missing REGISTER_ACK is found by its deadline.
 
@@ -132,13 +129,21 @@ test command, which CI runs through `.ci/run`, is:
 
 `make coverage`, `make model` (the Murphi models, which need the `rumur`
 package), `make synth`, `make synth-eq` and `make synth-sim` run outside CI.
-Build products go under `build/`.
+Build products go under `build/`. `JOBS` sets the number of parallel jobs and
+defaults to the number of cores.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check, and a Verilator read of each testbench of `dv/tests/tests.txt` (every distinct top and file list) with the options of the coverage build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; each testbench is also built under Verilator; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
+| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; the runs of a testbench without a C model share one compile; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
 | `make mutants` | the deliberate RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make coverage` | the tests under Verilator with line and branch coverage and the cover points |
+| `make coverage` | the tests under Verilator with line and branch coverage and the cover points; each testbench is built once for all its tests and seeds |
+
+We timed the CI targets once in one clone with `JOBS=8`, on a machine of 8
+cores that others were using at the same time (load average 8 to 19), with
+the Python environment already in place. `make lint elab test` took 3 minutes
+40 seconds and `make mutants formal` 3 minutes 6 seconds, so the test command
+takes about 7 minutes after the environment is set up. It was not timed on 2
+cores.
