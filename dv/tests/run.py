@@ -305,9 +305,7 @@ VERILATOR_FLAGS = [
 
 def lint_testbenches(options, tests):
     """Verilator reads each testbench of the list as the coverage build does; returns the exit code."""
-    benches = {}
-    for test in tests.values():
-        benches.setdefault((test.top, test.filelist), [])
+    benches = dict.fromkeys((test.top, test.filelist) for test in tests.values())
     folder = (options.build / "lint").resolve()
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
