@@ -70,7 +70,10 @@ if [[ -n $batch ]]; then
     exit 2
   fi
 
-  options=(--plain --lanes "$rows" --out "$out" -j "$jobs" --timeout "$timeout" --status status --status-ended)
+  # Each row writes its status file somewhere under its own folder in out/rows,
+  # and the batch leaves one more at the path given
+  options=(--plain --lanes "$rows" --out "$out" -j "$jobs" --timeout "$timeout" --status "$batch/status"
+    --status-ended)
   ((${#sources[@]})) && options+=(--calls-out)
   rm -rf "$out"
   poppy batch "${options[@]}" -f "$filelist" "${sources[@]}" --top "$top" > "$batch/batch.log" 2>&1
@@ -80,6 +83,7 @@ if [[ -n $batch ]]; then
 
   for index in "${!folders[@]}"; do
     folder=${folders[index]}
+    status=$(find "$out/rows/$index" -type f -name status 2> /dev/null | head -n 1)
     record=$(awk -v row="$index" '$1 == row { print $3, $4 }' "$out/records.txt" 2> /dev/null)
     case $record in
       "EXIT status="*) rc=${record#EXIT status=} ;;
@@ -90,11 +94,11 @@ if [[ -n $batch ]]; then
       echo "batch row $index: $(sed -n "$((index + 1))p" "$rows")"
       echo
       cat "$out/rows/$index/stdout" "$out/rows/$index/stderr" 2> /dev/null
-      if [[ ${compiles:-} == 0 && ! -f $out/rows/$index/files/status ]]; then
+      if [[ ${compiles:-} == 0 && -z $status ]]; then
         echo "sim.sh: the sources did not build"
         echo 2 > "$folder/sim.exit"
       else
-        verdict "$out/rows/$index/files/status" "$rc" 2>&1
+        verdict "${status:-/dev/null}" "$rc" 2>&1
         echo $? > "$folder/sim.exit"
       fi
     } > "$folder/sim.log"
