@@ -858,6 +858,8 @@ module tb_regs;
     paddr   = 16'(hdr_addr(9) + 4 * 21);
     pwdata  = 32'h8123_4567;
     pstrb   = 4'hF;
+    // The allocator sees every write that reaches the table
+    cfg_wr_expect.push_back('{8'd21, 32'h8123_4567 & 32'hFFFF_7FFF});
     tick();
     penable = 1'b1;
     presetn = 1'b0;
