@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it by reading and reported only faults they
 could show. A second reading of the plan against the requirements added the
-cases S1 to S6, and failures found by the tests added T1. Each row gives the
-failing case, its severity, the fix now in the specification and the test or
-run that covers it. Where that test does not exist yet the row says so.
+cases S1 to S6. Each row gives the failing case, its severity, the fix now in
+the specification and the test or run that covers it. Where that test does not
+exist yet the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -22,8 +22,7 @@ run that covers it. Where that test does not exist yet the row says so.
        codewords arrive every 15.5 cycles, so a long burst falls behind
        without bound.
      - high
-     - Two decoder lanes take codewords in turn, each with 31 cycles. See
-       T1 for codewords closer than that.
+     - Two decoder lanes take codewords in turn, each with 31 cycles.
      - ``us_fec_backtoback`` (200 codewords with errors, lane-busy
        assertion)
    * - D2
@@ -146,19 +145,6 @@ run that covers it. Where that test does not exist yet the row says so.
        first TLAST. The client discards an upstream frame left open by a
        reset.
      - ``top_ds_rst_midframe`` and ``ds_drops``
-   * - T1
-     - A delimiter that cuts a discovery burst near a codeword end, or
-       colliding discovery bursts, start codewords closer than the two lanes
-       allow. A codeword started on a busy lane, and blocks took the verdict
-       and corrections of another codeword.
-     - high
-     - The newest codeword takes a lane, and the codeword before it is
-       dropped: marked bad and counted as failed. Lane results carry codeword
-       numbers. Decoded in full at 34 blocks between codewords two apart,
-       which bursts that do not overlap keep when ``LASER_ON + SYNC_TIME`` is
-       at least 5 TQ, which the register file enforces on ``SYNC_TIME``.
-     - ``us_fec_spacing``, ``us_fec_overlap``, ``top_collision_in_burst``,
-       ``top_deny``
 
 The allocator and the per-LLID statistics were specified later and reviewed
 the same way before their RTL was final, by a reviewer who read only the

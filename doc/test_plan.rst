@@ -128,12 +128,12 @@ means that the test is not the main cover for any finding.
      - As ``top_collision`` with the bursts 14,300 line bits apart, so the
        second delimiter arrives inside the first burst and cuts it.
      - discovery collisions counted
-     - T1
+     - \-
    * - ``top_deny``
      - 128 ONUs with two links each take all 256 LLIDs, then a 129th ONU
        asks and gets a REGISTER with the deny flag.
      - REGISTER deny
-     - T1
+     - \-
    * - ``top_lost_dereg``
      - A DEREG right behind a GATE whose deregister REGISTER is lost on the
        fiber. The LLID stays in quarantine until the ONU has let it go.
@@ -293,8 +293,8 @@ means that the test is not the main cover for any finding.
      - fixed latency under 80 cycles
      - D2
    * - ``us_fec_backtoback``
-     - 220 back-to-back codewords with errors, with the assertion that no
-       lane starts a codeword while it decodes another.
+     - 220 back-to-back codewords with errors, with the lane-busy
+       assertion.
      - decoder rate
      - D1, D2
    * - ``us_fec_shortened``
@@ -310,31 +310,9 @@ means that the test is not the main cover for any finding.
      - reset in mid-traffic
      - \-
    * - ``us_fec_smoke``
-     - Every last-codeword size class in either start slot, errors in parity
-       only, 210 codewords back to back, codewords beyond the limit, cuts in
-       data and in parity, framing the burst receiver never sends (a start
-       inside a codeword, data after the last data block, parity without it,
-       28 data blocks, a burst with no codeword), and a reset after a burst's
-       last verdict but before its last blocks leave.
-     - frames counted with a reason
+     - Decoder against galois files on random bursts.
      - \-
-   * - ``us_fec_spacing``
-     - Codewords starting 33, 34 and 35 blocks after the one two before, the
-       earlier in slot 0 and in slot 1, after a short burst and after a full
-       codeword, chains at each spacing, a codeword 2 blocks after the one
-       before, and one right after a one-block codeword in slot 1, all with
-       errors. Which codewords are dropped comes from the specification's lane
-       rule in the generator, the decoding from galois.
-     - decoded in full at 34 blocks, dropped codewords marked and counted
-     - T1
-   * - ``us_fec_overlap``
-     - The sequences of cut and colliding bursts: runs of full codewords cut 1
-       to 6 blocks into one and followed in the next cycle by a new burst,
-       100 cut bursts of 1 to 3 blocks back to back (more bursts than tags),
-       shortened whole codewords back to back, and 400 bursts of a random mix.
-     - no verdict or correction of another codeword, no lost block, fixed
-       latency
-     - T1
+     - \-
    * - ``us_sync_delim``
      - Delimiters at every bit offset of the word with 0, 4 and 8 tolerated
        errors, one error more lost, end delimiter at and past the

@@ -192,7 +192,7 @@ LLID of each missed unicast window.
 bat_us_fec
 ----------
 
-Two decoder lanes take codewords in turn (see Lanes below). Each computes syndromes at 16
+Two decoder lanes take codewords in turn. Each computes syndromes at 16
 symbols per cycle, runs an inversionless Berlekamp-Massey solver at two
 iterations per cycle, and runs Chien search and Forney at 16 positions per
 cycle. Blocks wait in a 64-deep delay RAM. Every block leaves exactly the same
@@ -213,56 +213,10 @@ leave exactly as received. Blocks outside any codeword, such as those after a
 reset in mid-burst, leave marked bad. The delay RAM is 64 x 144 because each
 slot's control fields are stored with its block.
 
-Lanes. A codeword's first pair is the cycle in which its first block is at
-the input, or the cycle after when that block is in slot 1. A lane decodes a
-codeword whose first pair comes at least 17 cycles after that of the codeword
-it decoded before, which keeps its solver, search and correction store clear
-of the earlier codeword. A new codeword takes the lane that the codeword just
-before it did not take, when that lane's latest first pair is at least 17
-cycles earlier and the codeword just before it had its first pair in an
-earlier cycle. Otherwise the new codeword takes the lane of the codeword just
-before it, and that codeword is dropped: its syndromes are at most 15 cycles
-old, so it never reaches its verdict. A dropped codeword's data blocks leave
-as received with ``bad`` set, ``burst_end`` included as for any other, and it
-counts as ``EV_FEC_CW_FAIL`` (``FEC_CW_FAIL``, COUNT[18]) before its first
-block leaves, a few cycles after the codeword that dropped it starts. A lane
-verdict has the cycle's failure pulse first, so in the cycle of a pass or a
-correction a failure belongs to a dropped codeword. Every codeword carries a
-number (the count of codeword starts, 6 bits) with its blocks and its lane
-result, and a block takes its lane's verdict and corrections only when the
-numbers agree, so it never takes those of another codeword. Both lanes are
-free after a reset. The newest codeword wins because cut bursts and collisions
-end the codeword before it early, while it is often the first codeword of a
-new burst and holds its MPCP frame.
-
-Spacing. Codewords that each start at least 2 blocks after the codeword before
-them and at least 34 blocks after the one two before them are all decoded in
-full: 34 blocks put two first pairs 17 cycles apart in either slot, 33 blocks
-only when the earlier codeword starts in slot 0. Bursts that do not overlap on
-the line, each burst's laser coming on after the end delimiter of the burst
-before, keep to this whatever their lengths when ``LASER_ON + SYNC_TIME`` is
-at least 5 TQ. On the line the first codeword of a burst then starts at least
-k + 18.5 blocks after the last codeword of the burst before, k being its data
-blocks (then its 4 parity blocks, the end delimiter, at least 12.5 blocks of
-laser-on time and sync pattern, and the delimiter). ``bat_us_sync`` puts the
-first block of every burst in slot 0, 11 cycles after the cycle in which its
-delimiter began, so a burst moves by less than 2 blocks against the burst
-before. Around a burst of one codeword, codewords two apart are therefore
-more than 1 + 1 + 37 - 2 = 37 blocks apart; at 4 TQ they could be 33. Bursts of
-one schedule do not overlap when ``LASER_OFF + GUARD`` is at least twice
-``WIN_TOL`` (interface specification, Numbers) and each burst lands within
-``WIN_TOL``. Bursts of several ONUs in one discovery window keep to it when
-they do not collide. The register file keeps ``SYNC_TIME`` at 5 TQ or more,
-which enforces the 5 TQ. Closer codewords, which cut bursts, colliding bursts
-and delimiters inside a discovery burst bring, are dropped by the rule above
-and never decoded with another codeword's results.
-
-Burst tags. The tag FIFO holds 8 bursts. A burst whose first block enters
-while 8 bursts whose first blocks entered in the 54 cycles before it still
-hold tags takes none: all its data blocks leave with ``bad`` set, whatever
-their codewords' verdicts, which are counted as usual, and ``o_tag`` keeps
-the tag of the burst before. Bursts that keep the spacing above start at
-least 18 blocks apart, so at most 6 of them hold tags.
+A lane can take a new codeword 17 cycles after its previous one, and the tag
+FIFO holds 8 bursts. A codeword must therefore start at least 35 blocks after
+the one two places before it. The smallest legal grant and gap
+(``LASER_ON + SYNC_TIME + LASER_OFF + GUARD`` of at least 5 TQ) keep to this.
 
 bat_us_mac
 ----------

@@ -14,10 +14,7 @@ module bat_us_fec
 
   localparam int LANES = 2;
   localparam int INDEX_W = 5;
-  // Codeword numbers. Every codeword in the decoder, and every one a lane
-  // verdict can still belong to, is fewer than 64 starts from the newest.
-  localparam int ID_W = 6;
-  localparam int IDS = 1 << ID_W;
+  localparam int SEQ_W = 2;
   localparam int DECIDE_CYCLES = 53;  // lane's first block pair to its verdict
   localparam int REUSE_CYCLES = 17;  // least spacing of a lane's first pairs
   // A codeword that starts in slot 1 takes its first pair a cycle after its
@@ -29,9 +26,7 @@ module bat_us_fec
   localparam int WORD_W = SLOTS * $bits(us_slot_t);
   localparam int PRIME_W = $clog2(READ_CYCLES + 1);
   localparam int TAG_W = $bits(burst_tag_t);
-  localparam int TAG_DEPTH = 8;  // bursts in flight at the decoded spacing, at most 6
-  localparam int BURST_W = 6;  // burst count, more than the bursts in flight (55)
-  localparam int DROP_W = 4;  // dropped codewords waiting for their event
+  localparam int TAG_DEPTH = 8;  // bursts in flight at the least codeword spacing
 
   // INPUT REGISTER
   us_slot_t [SLOTS-1:0] in_r;
@@ -55,12 +50,10 @@ module bat_us_fec
   logic [SLOTS-1:0] in_start;
   logic [SLOTS-1:0] in_lane;
   logic [SLOTS-1:0][INDEX_W-1:0] in_index;
-  logic [SLOTS-1:0][ID_W-1:0] in_id;
-  logic [SLOTS-1:0] in_mark;
+  logic [SLOTS-1:0][SEQ_W-1:0] in_seq;
   logic [LANES-1:0] in_done;
   logic [LANES-1:0] in_bad;
-  logic [SLOTS-1:0] in_drop;
-  logic [SLOTS-1:0][ID_W-1:0] in_drop_id;
+  logic [LANES-1:0] in_end_parity;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -75,94 +68,76 @@ module bat_us_fec
 
   bat_us_fec_track #(
       .INDEX_W(INDEX_W),
-      .ID_W   (ID_W),
-      .REUSE  (REUSE_CYCLES)
+      .SEQ_W  (SEQ_W)
   ) u_in_track (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (in_valid),
-      .i_kind     (in_kind),
-      .i_cw_start (in_cw_start),
-      .i_burst_end(in_burst_end),
-      .o_member   (in_member),
-      .o_start    (in_start),
-      .o_lane     (in_lane),
-      .o_index    (in_index),
-      .o_id       (in_id),
-      .o_mark     (in_mark),
-      .o_done     (in_done),
-      .o_bad      (in_bad),
-      .o_drop     (in_drop),
-      .o_drop_id  (in_drop_id)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (in_valid),
+      .i_kind      (in_kind),
+      .i_cw_start  (in_cw_start),
+      .i_burst_end (in_burst_end),
+      .o_member    (in_member),
+      .o_start     (in_start),
+      .o_lane      (in_lane),
+      .o_index     (in_index),
+      .o_seq       (in_seq),
+      .o_done      (in_done),
+      .o_bad       (in_bad),
+      .o_end_parity(in_end_parity)
   );
 
   // LANES
   logic [SLOTS-1:0] out_member;
   logic [SLOTS-1:0] out_lane;
   logic [SLOTS-1:0][INDEX_W-1:0] out_index;
-  logic [SLOTS-1:0][ID_W-1:0] out_id;
+  logic [SLOTS-1:0][SEQ_W-1:0] out_seq;
   logic [LANES-1:0][SLOTS-1:0][FEC_BLK_W-1:0] lane_mask;
   logic [LANES-1:0] lane_held;
   logic [LANES-1:0] lane_decided;
   logic [LANES-1:0] lane_pass;
   logic [LANES-1:0][4:0] lane_symbols;
-  logic [LANES-1:0][ID_W-1:0] lane_id;
+  logic [LANES-1:0] lane_end_parity;
+  logic [LANES-1:0][SEQ_W-1:0] lane_seq;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [SLOTS-1:0] member;
     logic [SLOTS-1:0] start;
-    logic [ ID_W-1:0] id;
+    logic [SEQ_W-1:0] seq;
 
     always_comb begin
       for (int s = 0; s < SLOTS; s++) begin
         member[s] = in_member[s] && in_lane[s] == 1'(lane);
         start[s]  = in_start[s] && in_lane[s] == 1'(lane);
       end
-      id = start[1] ? in_id[1] : in_id[0];
+      seq = start[1] ? in_seq[1] : in_seq[0];
     end
 
     bat_us_fec_lane #(
         .INDEX_W      (INDEX_W),
-        .ID_W         (ID_W),
+        .SEQ_W        (SEQ_W),
         .DECIDE_CYCLES(DECIDE_CYCLES),
         .REUSE_CYCLES (REUSE_CYCLES)
     ) u_lane (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_member   (member),
-        .i_code     (in_code),
-        .i_kind     (in_kind),
-        .i_index    (in_index),
-        .i_start    (start),
-        .i_id       (id),
-        .i_done     (in_done[lane]),
-        .i_bad      (in_bad[lane]),
-        .i_rd_index (out_index),
-        .o_rd_mask  (lane_mask[lane]),
-        .o_dec_held (lane_held[lane]),
-        .o_dec_valid(lane_decided[lane]),
-        .o_pass     (lane_pass[lane]),
-        .o_symbols  (lane_symbols[lane]),
-        .o_id       (lane_id[lane])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_member    (member),
+        .i_code      (in_code),
+        .i_kind      (in_kind),
+        .i_index     (in_index),
+        .i_start     (start),
+        .i_seq       (seq),
+        .i_done      (in_done[lane]),
+        .i_bad       (in_bad[lane]),
+        .i_end_parity(in_end_parity[lane]),
+        .i_rd_index  (out_index),
+        .o_rd_mask   (lane_mask[lane]),
+        .o_dec_held  (lane_held[lane]),
+        .o_dec_valid (lane_decided[lane]),
+        .o_pass      (lane_pass[lane]),
+        .o_symbols   (lane_symbols[lane]),
+        .o_end_parity(lane_end_parity[lane]),
+        .o_seq       (lane_seq[lane])
     );
-  end
-
-  // END MARKS
-  // Set when a codeword's burst ends on one of its parity blocks, so that
-  // burst_end can leave with its last data block. Cleared when the number is
-  // given to a new codeword, at least 64 starts later, which is after the
-  // last data block of the old one has been read.
-  logic [IDS-1:0] mark_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_r <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (in_valid[s] && in_start[s]) mark_r[in_id[s]] <= 1'b0;
-        if (in_valid[s] && in_mark[s]) mark_r[in_id[s]] <= 1'b1;
-      end
-    end
   end
 
   // DELAY RAM
@@ -205,8 +180,6 @@ module bat_us_fec
   assign primed = prime_r == PRIME_W'(READ_CYCLES);
 
   // OUTPUT TRACKING
-  // The output tracker sees the same blocks at the same spacing, so it gives
-  // every block the lane and codeword number that the input tracker gave it.
   logic [SLOTS-1:0] out_valid;
   blk_kind_e [SLOTS-1:0] out_kind;
   logic [SLOTS-1:0] out_cw_start;
@@ -214,11 +187,9 @@ module bat_us_fec
   // The output tracker's framing pulses repeat the input tracker's
   /* verilator lint_off UNUSEDSIGNAL */
   logic [SLOTS-1:0] out_start;
-  logic [SLOTS-1:0] out_mark;
   logic [LANES-1:0] out_done;
   logic [LANES-1:0] out_bad;
-  logic [SLOTS-1:0] out_drop;
-  logic [SLOTS-1:0][ID_W-1:0] out_drop_id;
+  logic [LANES-1:0] out_end_parity;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
@@ -232,30 +203,55 @@ module bat_us_fec
 
   bat_us_fec_track #(
       .INDEX_W(INDEX_W),
-      .ID_W   (ID_W),
-      .REUSE  (REUSE_CYCLES)
+      .SEQ_W  (SEQ_W)
   ) u_out_track (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    (out_valid),
-      .i_kind     (out_kind),
-      .i_cw_start (out_cw_start),
-      .i_burst_end(out_burst_end),
-      .o_member   (out_member),
-      .o_start    (out_start),
-      .o_lane     (out_lane),
-      .o_index    (out_index),
-      .o_id       (out_id),
-      .o_mark     (out_mark),
-      .o_done     (out_done),
-      .o_bad      (out_bad),
-      .o_drop     (out_drop),
-      .o_drop_id  (out_drop_id)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (out_valid),
+      .i_kind      (out_kind),
+      .i_cw_start  (out_cw_start),
+      .i_burst_end (out_burst_end),
+      .o_member    (out_member),
+      .o_start     (out_start),
+      .o_lane      (out_lane),
+      .o_index     (out_index),
+      .o_seq       (out_seq),
+      .o_done      (out_done),
+      .o_bad       (out_bad),
+      .o_end_parity(out_end_parity)
   );
 
+  // CORRECTION
+  // A passing codeword gets its corrections and every data block's second
+  // header bit rebuilt from the first. Any other block leaves as received.
+  fec_slot_t [SLOTS-1:0] slot_nxt;
+  logic [SLOTS-1:0] pass;
+  logic [SLOTS-1:0][FEC_BLK_W-1:0] reduced;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      pass[s] = out_member[s] && lane_pass[out_lane[s]];
+      reduced[s] = {rd_slot[s].blk[BLK_W-1:2], rd_slot[s].blk[0]};
+      if (pass[s]) reduced[s] = reduced[s] ^ lane_mask[out_lane[s]][s];
+
+      slot_nxt[s].valid = out_valid[s] && rd_slot[s].kind != BK_PARITY;
+      slot_nxt[s].blk = pass[s] ? {reduced[s][FEC_BLK_W-1:1], !reduced[s][0], reduced[s][0]} :
+          rd_slot[s].blk;
+      slot_nxt[s].bad = !pass[s];
+      slot_nxt[s].burst_start = rd_slot[s].burst_start;
+      slot_nxt[s].burst_end = (rd_slot[s].burst_end && rd_slot[s].kind != BK_PARITY)
+          || (out_member[s] && rd_slot[s].kind == BK_LAST_DATA && lane_end_parity[out_lane[s]]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    o_slot <= slot_nxt;
+    if (!i_rst_n) begin
+      for (int s = 0; s < SLOTS; s++) o_slot[s].valid <= 1'b0;
+    end
+  end
+
   // BURST TAGS
-  // A burst that finds the tag FIFO full takes no entry and is remembered as
-  // tagless, by burst count, until its first block is read.
   logic tag_push;
   logic tag_pop;
   logic tag_ready;
@@ -264,46 +260,9 @@ module bat_us_fec
   /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(TAG_DEPTH+1)-1:0] tag_level;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic in_burst;
-  logic out_burst;
-  logic [BURST_W-1:0] in_bursts_r;
-  logic [BURST_W-1:0] out_bursts_r;
-  logic [(1<<BURST_W)-1:0] tagless_r;
-  logic out_tagless;
-  logic tagless_open_r;
-  logic [SLOTS-1:0] tagless_now;
 
-  assign in_burst = |(in_valid &{in_r[1].burst_start, in_r[0].burst_start});
-  assign out_burst = |(out_valid &{rd_slot[1].burst_start, rd_slot[0].burst_start});
-  assign tag_push = in_burst && tag_ready;
-  assign out_tagless = tagless_r[out_bursts_r];
-  assign tag_pop = out_burst && !out_tagless;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_bursts_r <= '0;
-      out_bursts_r <= '0;
-      tagless_open_r <= 1'b0;
-    end else begin
-      if (in_burst) in_bursts_r <= in_bursts_r + 1'b1;
-      if (out_burst) out_bursts_r <= out_bursts_r + 1'b1;
-      if (out_burst) tagless_open_r <= out_tagless;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (in_burst) tagless_r[in_bursts_r] <= !tag_ready;
-  end
-
-  // Blocks of a tagless burst, from its first block to the next burst's
-  always_comb begin
-    logic open;
-    open = tagless_open_r;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (out_valid[s] && rd_slot[s].burst_start) open = out_tagless;
-      tagless_now[s] = open;
-    end
-  end
+  assign tag_push = |(in_valid &{in_r[1].burst_start, in_r[0].burst_start});
+  assign tag_pop  = |(out_valid &{rd_slot[1].burst_start, rd_slot[0].burst_start});
 
   bat_fifo #(
       .WIDTH(TAG_W),
@@ -324,67 +283,14 @@ module bat_us_fec
     if (tag_pop) o_tag <= tag_head;
   end
 
-  // CORRECTION
-  // A passing codeword gets its corrections and every data block's second
-  // header bit rebuilt from the first. Any other block leaves as received. A
-  // block takes its lane's verdict only when it carries the block's codeword
-  // number: a dropped codeword never reaches a verdict, so its lane still
-  // holds an older one or already a newer one.
-  fec_slot_t [SLOTS-1:0] slot_nxt;
-  logic [SLOTS-1:0] own;
-  logic [SLOTS-1:0] pass;
-  logic [SLOTS-1:0][FEC_BLK_W-1:0] reduced;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      own[s] = out_member[s] && lane_held[out_lane[s]] && lane_id[out_lane[s]] == out_id[s];
-      pass[s] = own[s] && lane_pass[out_lane[s]] && !tagless_now[s];
-      reduced[s] = {rd_slot[s].blk[BLK_W-1:2], rd_slot[s].blk[0]};
-      if (pass[s]) reduced[s] = reduced[s] ^ lane_mask[out_lane[s]][s];
-
-      slot_nxt[s].valid = out_valid[s] && rd_slot[s].kind != BK_PARITY;
-      slot_nxt[s].blk = pass[s] ? {reduced[s][FEC_BLK_W-1:1], !reduced[s][0], reduced[s][0]} :
-          rd_slot[s].blk;
-      slot_nxt[s].bad = !pass[s];
-      slot_nxt[s].burst_start = rd_slot[s].burst_start;
-      slot_nxt[s].burst_end = (rd_slot[s].burst_end && rd_slot[s].kind != BK_PARITY)
-          || (out_member[s] && rd_slot[s].kind == BK_LAST_DATA && mark_r[out_id[s]]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    o_slot <= slot_nxt;
-    if (!i_rst_n) begin
-      for (int s = 0; s < SLOTS; s++) o_slot[s].valid <= 1'b0;
-    end
-  end
-
   // EVENTS
-  // A dropped codeword counts as failed. Its event waits while a lane
-  // verdict takes the cycle's failure pulse.
-  logic [DROP_W-1:0] drops_r;
-  logic [1:0] drops_new;
-  logic lane_fail;
-  logic drop_out;
-
-  always_comb begin
-    lane_fail = 1'b0;
-    for (int lane = 0; lane < LANES; lane++) lane_fail |= lane_decided[lane] && !lane_pass[lane];
-    drops_new = 2'(in_drop[0]) + 2'(in_drop[1]);
-  end
-
-  assign drop_out = drops_r != '0 && !lane_fail;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      drops_r <= '0;
       o_evt <= '0;
       o_sym_corr <= '0;
     end else begin
-      drops_r <= drops_r + DROP_W'(drops_new) - DROP_W'(drop_out);
       o_evt <= '0;
       o_sym_corr <= '0;
-      if (drop_out) o_evt[EV_FEC_CW_FAIL] <= 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_decided[lane]) begin
           if (!lane_pass[lane]) begin
@@ -431,36 +337,20 @@ module bat_us_fec
       !(&(in_valid & {in_r[1].burst_start, in_r[0].burst_start})))
   else $error("bat_us_fec: two burst starts in one cycle");
 
+  a_tag_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_push |-> tag_ready)
+  else $error("bat_us_fec: more bursts in flight than tag entries");
+
   a_tag_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tag_pop |-> tag_avail)
   else $error("bat_us_fec: burst start leaves without its tag");
-
-  a_drops_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      int'(drops_r) + int'(drops_new) < (1 << DROP_W))
-  else $error("bat_us_fec: too many dropped codewords waiting for their event");
-
-  // A codeword that was not dropped finds its own verdict when its blocks
-  // leave, and a dropped one never does
-  logic [IDS-1:0] dropped_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dropped_r <= '0;
-    end else begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (in_valid[s] && in_drop[s]) dropped_r[in_drop_id[s]] <= 1'b1;
-        if (in_valid[s] && in_start[s]) dropped_r[in_id[s]] <= 1'b0;
-      end
-    end
-  end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_verdict_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         out_valid[s] && out_member[s] && rd_slot[s].kind != BK_PARITY
-        |-> own[s] == !dropped_r[out_id[s]])
-    else $error("bat_us_fec: block leaves before its codeword's verdict, or takes another's");
+        |-> lane_held[out_lane[s]] && lane_seq[out_lane[s]] == out_seq[s])
+    else $error("bat_us_fec: block leaves before its codeword's verdict");
 
     logic known;
 

@@ -3,9 +3,9 @@ module bat_us_fec_lane
   import bat_pkg::*;
 #(
     parameter int INDEX_W       = 5,
-    parameter int ID_W          = 6,
+    parameter int SEQ_W         = 2,
     parameter int DECIDE_CYCLES = 53,  // first pair to verdict
-    parameter int REUSE_CYCLES  = 17   // least spacing of first pairs of decoded codewords
+    parameter int REUSE_CYCLES  = 17   // least spacing of first pairs
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,20 +16,22 @@ module bat_us_fec_lane
     input blk_kind_e [SLOTS-1:0]                i_kind,
     input logic      [SLOTS-1:0][  INDEX_W-1:0] i_index,
     input logic      [SLOTS-1:0]                i_start,
-    input logic      [ ID_W-1:0]                i_id,      // of the codeword starting
+    input logic      [SEQ_W-1:0]                i_seq,        // of the codeword starting
     input logic                                 i_done,
     input logic                                 i_bad,
+    input logic                                 i_end_parity,
 
     // Correction mask of a data block, by block index
     input  logic [SLOTS-1:0][  INDEX_W-1:0] i_rd_index,
     output logic [SLOTS-1:0][FEC_BLK_W-1:0] o_rd_mask,
 
-    // Verdict of the latest codeword that reached one
-    output logic            o_dec_held,   // a verdict has been reached since reset
-    output logic            o_dec_valid,  // one cycle, the verdict is new
-    output logic            o_pass,
-    output logic [     4:0] o_symbols,
-    output logic [ID_W-1:0] o_id
+    // Verdict of the latest codeword
+    output logic             o_dec_held,    // a verdict has been reached since reset
+    output logic             o_dec_valid,   // one cycle, the verdict is new
+    output logic             o_pass,
+    output logic [      4:0] o_symbols,
+    output logic             o_end_parity,
+    output logic [SEQ_W-1:0] o_seq
 );
 
   localparam int SYM_W = 8;
@@ -40,7 +42,8 @@ module bat_us_fec_lane
   typedef struct packed {
     logic [INDEX_W-1:0] data_blocks;
     logic               frame_ok;
-    logic [ID_W-1:0]    id;
+    logic               end_parity;
+    logic [SEQ_W-1:0]   seq;
   } info_t;
 
   // SYNDROMES
@@ -71,13 +74,12 @@ module bat_us_fec_lane
 
   // FRAMING OF THE CODEWORD BEING RECEIVED
   // Tracker pulses count only between the start and the last pair, so that a
-  // late pulse never lands on the next codeword. A start while the pairs of
-  // the previous codeword still run drops that codeword: it never reaches its
-  // last pair, and the tracker holds back its pulses of that cycle.
+  // late pulse never lands on the next codeword.
   logic receiving;
   logic done_r;
   logic bad_r;
-  logic [ID_W-1:0] id_r;
+  logic end_parity_r;
+  logic [SEQ_W-1:0] seq_r;
   info_t syn_info_r;
   info_t solve_info_r;
 
@@ -85,16 +87,19 @@ module bat_us_fec_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r <= 1'b0;
-      bad_r  <= 1'b0;
-      id_r   <= '0;
+      done_r       <= 1'b0;
+      bad_r        <= 1'b0;
+      end_parity_r <= 1'b0;
+      seq_r        <= '0;
     end else if (|i_start) begin
-      done_r <= i_done;
-      bad_r  <= i_bad;
-      id_r   <= i_id;
+      done_r       <= i_done;
+      bad_r        <= i_bad;
+      end_parity_r <= i_end_parity;
+      seq_r        <= i_seq;
     end else if (receiving) begin
-      done_r <= done_r || i_done;
-      bad_r  <= bad_r || i_bad;
+      done_r       <= done_r || i_done;
+      bad_r        <= bad_r || i_bad;
+      end_parity_r <= end_parity_r || i_end_parity;
     end
   end
 
@@ -106,7 +111,8 @@ module bat_us_fec_lane
       if (pair_last) begin
         syn_info_r.data_blocks <= data_blocks;
         syn_info_r.frame_ok    <= (done_r || i_done) && !(bad_r || i_bad);
-        syn_info_r.id          <= id_r;
+        syn_info_r.end_parity  <= end_parity_r || i_end_parity;
+        syn_info_r.seq         <= seq_r;
       end
       if (syn_valid) solve_info_r <= syn_info_r;
     end
@@ -136,7 +142,7 @@ module bat_us_fec_lane
 
   bat_us_fec_chien #(
       .INDEX_W(INDEX_W),
-      .ID_W   (ID_W)
+      .SEQ_W  (SEQ_W)
   ) u_chien (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -146,20 +152,22 @@ module bat_us_fec_lane
       .i_order      (order),
       .i_data_blocks(solve_info_r.data_blocks),
       .i_frame_ok   (solve_info_r.frame_ok),
-      .i_id         (solve_info_r.id),
+      .i_end_parity (solve_info_r.end_parity),
+      .i_seq        (solve_info_r.seq),
       .o_err_valid  (err_valid),
       .o_err_group  (err_group),
       .o_err        (err),
       .o_dec_valid  (o_dec_valid),
       .o_pass       (o_pass),
       .o_symbols    (o_symbols),
-      .o_id         (o_id)
+      .o_end_parity (o_end_parity),
+      .o_seq        (o_seq)
   );
 
   // CORRECTION STORE
   // Error values of the data symbols, in transmission order. A group is
-  // rewritten by the next decoded codeword only after the last block that
-  // reads it has left, given REUSE_CYCLES between their first pairs.
+  // rewritten by the next codeword only after the last block that reads it
+  // has left, given REUSE_CYCLES.
   logic [MASK_SYMS-1:0][7:0] mask_r;
   logic [MASK_W-1:0] mask_bits;
 
@@ -192,38 +200,33 @@ module bat_us_fec_lane
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // Timing is checked for the codewords that reach their last pair, which are
-  // the ones decoded. The others were dropped before it.
-  localparam int LAST_TO_VERDICT = DECIDE_CYCLES - 15;
-  logic [$clog2(REUSE_CYCLES+1)-1:0] since_decoded_r;
-  logic [LAST_TO_VERDICT-1:0] last_pipe_r;
+  logic [$clog2(REUSE_CYCLES+1)-1:0] since_first_r;
+  logic [DECIDE_CYCLES-1:0] first_pipe_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      since_decoded_r <= ($bits(since_decoded_r))'(REUSE_CYCLES);
-      last_pipe_r     <= '0;
+      since_first_r <= ($bits(since_first_r))'(REUSE_CYCLES);
+      first_pipe_r  <= '0;
     end else begin
-      last_pipe_r <= {last_pipe_r[LAST_TO_VERDICT-2:0], pair_last};
-      // The first pair of a codeword at its last pair was 15 cycles ago
-      if (pair_last) since_decoded_r <= ($bits(since_decoded_r))'(16);
-      else if (since_decoded_r != ($bits(since_decoded_r))'(REUSE_CYCLES))
-        since_decoded_r <= since_decoded_r + 1'b1;
+      first_pipe_r <= {first_pipe_r[DECIDE_CYCLES-2:0], pair_first};
+      if (pair_first) since_first_r <= ($bits(since_first_r))'(1);
+      else if (since_first_r != ($bits(since_first_r))'(REUSE_CYCLES))
+        since_first_r <= since_first_r + 1'b1;
     end
   end
 
   a_lane_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_first |-> since_decoded_r == ($bits(
-      since_decoded_r
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pair_first |-> since_first_r == ($bits(
+      since_first_r
   ))'(REUSE_CYCLES))
-  else $error("bat_us_fec_lane: codeword starts while the lane is busy with a decoded one");
+  else $error("bat_us_fec_lane: codeword starts while the lane is busy with the previous one");
 
   a_verdict_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_dec_valid == last_pipe_r[LAST_TO_VERDICT-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid == first_pipe_r[DECIDE_CYCLES-1])
   else $error("bat_us_fec_lane: verdict off the fixed schedule");
 
   a_framing_in_reception :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done || i_bad |-> receiving)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done || i_bad || i_end_parity |-> receiving)
   else $error("bat_us_fec_lane: framing pulse outside the codeword's reception");
 `endif
 

@@ -83,10 +83,7 @@ module bat_us_fec_syn
 
   // PAIR SCHEDULE
   // A codeword that starts in slot 1 pairs each slot-1 block with the next
-  // cycle's slot-0 block, so its lane cycles run one cycle later. A start
-  // while the pairs run restarts them, and the codeword they belonged to is
-  // dropped before its last pair. A slot-1 start wins over a slot-0 start in
-  // the same cycle, whose codeword it drops.
+  // cycle's slot-0 block, so its lane cycles run one cycle later.
   logic run_r;
   logic [PAIR_W-1:0] pair_r;
   logic late_r;
@@ -103,14 +100,14 @@ module bat_us_fec_syn
       run_r  <= 1'b0;
       pair_r <= '0;
       late_r <= 1'b0;
-    end else if (i_start[1]) begin
-      run_r  <= 1'b1;
-      pair_r <= '0;
-      late_r <= 1'b1;
     end else if (i_start[0]) begin
       run_r  <= 1'b1;
       pair_r <= PAIR_W'(1);
       late_r <= 1'b0;
+    end else if (i_start[1]) begin
+      run_r  <= 1'b1;
+      pair_r <= '0;
+      late_r <= 1'b1;
     end else if (run_r) begin
       run_r  <= pair_r != PAIR_W'(PAIRS - 1);
       pair_r <= pair_r + 1'b1;
@@ -145,8 +142,7 @@ module bat_us_fec_syn
   assign even_code = late_now ? hold_code_r : i_code[0];
   assign even_kind = late_now ? hold_kind_r : i_kind[0];
   assign even_index = late_now ? hold_index_r : i_index[0];
-  // A slot-1 start's block belongs to the next pair, not to the one it drops
-  assign odd_member = late_now ? i_member[0] : i_member[1] && !i_start[1];
+  assign odd_member = late_now ? i_member[0] : i_member[1];
   assign odd_code = late_now ? i_code[0] : i_code[1];
   assign odd_kind = late_now ? i_kind[0] : i_kind[1];
   assign odd_index = late_now ? i_index[0] : i_index[1];
@@ -244,12 +240,9 @@ module bat_us_fec_syn
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // A slot-1 start in the cycle of the last pair would let the codeword it
-  // drops finish. The tracker never drops one that late.
-  a_restart_before_last :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_start[1] && run_r |-> pair_r != PAIR_W'(PAIRS - 1))
-  else $error("bat_us_fec_syn: codeword start in the last pair of the codeword it drops");
+  a_no_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_start |-> !run_r)
+  else $error("bat_us_fec_syn: codeword start while the lane is still taking blocks");
 
   a_pair_disjoint :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

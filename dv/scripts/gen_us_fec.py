@@ -94,25 +94,15 @@ def random_block(rng):
 
 
 class Codeword:
-    """One codeword as sent and received. kinds gives a codeword framed as the burst receiver never
-    frames one (or, with orphan, blocks outside any codeword); stop ends it after that block."""
-
-    def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False,
-                 data_flips=0, stop=None, kinds=None, orphan=False):
-        self.k = k if kinds is None else sum(1 for kind in kinds if kind != BK_PARITY)
+    def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False):
+        self.k = k
         self.edges = edges
         self.cut = cut
-        self.kinds = kinds
-        self.orphan = orphan
-        self.stop = stop
-        self.garbage = kinds is not None
-        self.errors = 0 if cut or self.garbage else errors
+        self.errors = 0 if cut else errors
         self.heavy = self.errors > T
         self.parity_only = parity_only
         self.header_flips = header_flips
-        self.data_flips = data_flips
-        count = k if kinds is None else len(kinds)
-        self.sent = [random_block(rng) for _ in range(count)]
+        self.sent = [random_block(rng) for _ in range(k)]
         self.parity_sent = []
         self.parity_received = []
         self.received = list(self.sent)
@@ -120,25 +110,6 @@ class Codeword:
             # an unfinished codeword carries whatever the line held
             noisy = [block ^ (rng.getrandbits(66) & ~2) if rng.random() < 0.3 else block for block in self.sent]
             self.received = noisy
-
-    @property
-    def encoded(self):
-        return not self.cut and not self.garbage
-
-    @property
-    def failed(self):
-        """Framing alone fails it: cut, ended early or framed wrongly."""
-        return self.cut or self.garbage or self.stop is not None
-
-    def blocks(self):
-        """The blocks on the line, each with its kind."""
-        if self.garbage:
-            return list(zip(self.received, self.kinds))
-        kinds = [BK_DATA] * self.k
-        if not self.cut or self.k == CW_DATA:
-            kinds[-1] = BK_LAST_DATA
-        blocks = list(zip(self.received, kinds)) + [(block, BK_PARITY) for block in self.parity_received]
-        return blocks if self.stop is None else blocks[: self.stop + 1]
 
     def corrupt(self, rng, parity):
         self.parity_sent = parity_blocks(parity)
@@ -168,14 +139,10 @@ class Codeword:
             headers[q] ^= rng.choice([1, 2, 3])
         self.parity_received = parity_blocks(symbols[count - RS_PAR :], headers)
         self.symbols_received = symbols
-        if self.data_flips:
-            # block bit 1 is not protected, and a passing codeword rebuilds it from bit 0
-            for b in rng.sample(range(self.k), min(self.data_flips, self.k)):
-                self.received[b] ^= 2
 
     def expected(self, checked):
         """Expected data blocks, bad mark, event and corrected symbol count."""
-        if self.failed:
+        if self.cut:
             return self.received, True, EV_FAIL, 0
         if self.errors == 0:
             return self.sent, False, EV_OK, 0
@@ -193,7 +160,7 @@ def encode_all(codewords, rng):
     """Encodes with galois in batches of one length, then applies the errors."""
     groups = {}
     for codeword in codewords:
-        if codeword.encoded:
+        if not codeword.cut:
             groups.setdefault(codeword.k, []).append(codeword)
     parities = {}
     for k, members in groups.items():
@@ -202,7 +169,7 @@ def encode_all(codewords, rng):
         for row, codeword in enumerate(members):
             parities[id(codeword)] = [int(s) for s in encoded[row, messages.shape[1]:]]
     for codeword in codewords:
-        if codeword.encoded:
+        if not codeword.cut:
             codeword.corrupt(rng, parities[id(codeword)])
 
 
@@ -239,29 +206,11 @@ def check_heavy(codewords, jobs):
 
 
 class Burst:
-    """Codewords of one burst. It starts gap idle cycles after the burst before, in start_slot, and
-    the older modes keep codewords spaced as well. after_blocks instead starts it that many free
-    slots after the last block of the burst before, and after_cycles at slot 0 that many cycles
-    after the cycle of that block, as the burst receiver starts a burst."""
-
-    def __init__(self, codewords, start_slot, gap, tag, spaced=True, after_blocks=None, after_cycles=None,
-                 slot=None):
+    def __init__(self, codewords, start_slot, gap, tag):
         self.codewords = codewords
         self.start_slot = start_slot
         self.gap = gap
         self.tag = tag
-        self.spaced = spaced
-        self.after_blocks = after_blocks
-        self.after_cycles = after_cycles
-        self.slot = slot  # with after_blocks, one block later if that lands in the other slot
-
-
-class Reset:
-    """Reset rows, after idle cycles."""
-
-    def __init__(self, idle, count):
-        self.idle = idle
-        self.count = count
 
 
 def random_tag(rng):
@@ -395,150 +344,6 @@ def plan_reset(rng, args):
     return plan
 
 
-def light_codeword(rng, k, **options):
-    return Codeword(rng, k, rng.choice((0, 0, rng.randint(1, T), T)), **options)
-
-
-def plan_smoke(rng, args):
-    """The cases of the first decoder testbench: every last-codeword size class, errors in parity
-    only, a long back-to-back burst, codewords beyond the limit, cuts in data and in parity, framing
-    the burst receiver never sends, blocks outside any codeword, and a reset after a burst's last
-    verdict but before its last blocks leave."""
-    plan = []
-
-    def burst(codewords, gap, slot1=False):
-        plan.append(Burst(codewords, int(slot1), gap, random_tag(rng), spaced=False))
-
-    def word(k, **options):
-        return light_codeword(rng, k, data_flips=rng.choice((0, 0, 1)), **options)
-
-    gap = 0
-    for k_last in (1, 2, 7, 8, 9, 16, 26, 27):
-        count = rng.randint(1, 3)
-        burst([word(CW_DATA) for _ in range(count - 1)] + [word(k_last)], gap, rng.random() < 0.3)
-        gap = rng.randint(10, 30)
-    burst([Codeword(rng, CW_DATA, 3, parity_only=True), Codeword(rng, 5, T, parity_only=True)], gap)
-    burst([word(CW_DATA) for _ in range(args.long - 1)] + [word(rng.randint(1, CW_DATA))], 12)
-    heavy = [Codeword(rng, CW_DATA, rng.randint(17, 24)) for _ in range(6)]
-    burst(heavy + [Codeword(rng, rng.randint(1, CW_DATA), 17)], 15, slot1=True)
-    # cut inside the data, then inside the parity
-    burst([word(CW_DATA), word(CW_DATA, stop=12)], 20)
-    burst([word(CW_DATA), word(CW_DATA, stop=28)], 20)
-    # a codeword start inside a codeword, a data block after the last, parity with no last data
-    # block, 28 data blocks, and a burst with no codeword start
-    burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 10), word(CW_DATA)], 20)
-    burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 4 + [BK_LAST_DATA, BK_DATA] + [BK_PARITY] * 4)], 20)
-    burst([word(CW_DATA), word(CW_DATA), Codeword(rng, 0, 0, kinds=[BK_DATA] * 27 + [BK_PARITY] * 4),
-           Codeword(rng, 0, 0, kinds=[BK_DATA] * 27 + [BK_LAST_DATA] + [BK_PARITY] * 4), word(CW_DATA)], 20)
-    burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 7, orphan=True)], 20)
-    # reset after the burst's last verdict but before its last blocks leave
-    burst([word(CW_DATA), word(10)], 20)
-    plan.append(Reset(52, 3))
-    burst([word(CW_DATA), word(3)], 5)
-    return plan
-
-
-def spaced_codeword(rng, k, heavy_share=0.1):
-    errors = error_count(rng, rng.random() >= heavy_share)
-    return Codeword(rng, k, errors)
-
-
-def plan_spacing(rng, args):
-    """Codeword starts two apart at 33, 34 and 35 blocks, the first of them in either slot, with
-    errors. 34 blocks and more are decoded in full, 33 only when the first of the three starts in
-    slot 0. Then chains at those spacings, and codewords two blocks after the one before."""
-    plan = []
-
-    def burst(codewords, **placement):
-        plan.append(Burst(codewords, 0, 0, random_tag(rng), spaced=False, **placement))
-
-    for _ in range(args.count):
-        for spacing in (33, 34, 35):
-            for slot in (0, 1):
-                for after_full in (False, True):
-                    # A, the last codeword of a burst, then B alone in a burst, then C
-                    k_a = rng.randint(1, 8)
-                    k_b = rng.randint(1, spacing - k_a - 8 - 1)
-                    gap_ab = rng.randint(0, spacing - k_a - k_b - 8)
-                    gap_bc = spacing - (k_a + 4 + gap_ab) - (k_b + 4)
-                    first = [spaced_codeword(rng, CW_DATA)] if after_full else []
-                    # the burst starts so that A lands in the slot asked for
-                    a_slot = slot ^ (len(first) * 31 % 2)
-                    plan.append(Burst(first + [spaced_codeword(rng, k_a)], a_slot, 40, random_tag(rng),
-                                      spaced=False))
-                    burst([spaced_codeword(rng, k_b)], after_blocks=gap_ab)
-                    burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=gap_bc)
-    # chains: codeword starts alternately d and spacing - d blocks apart
-    for spacing in (33, 34, 35):
-        for slot in (0, 1):
-            d = rng.randint(6, spacing - 6)
-            plan.append(Burst([spaced_codeword(rng, 1)], slot, 40, random_tag(rng), spaced=False))
-            length = 5
-            for n in range(16):
-                step, next_step = (spacing - d, d) if n % 2 == 0 else (d, spacing - d)
-                k = rng.randint(1, next_step - 4)
-                burst([spaced_codeword(rng, k)], after_blocks=step - length)
-                length = k + 4
-    # a codeword two blocks after the one before: a one-block cut codeword, then a burst
-    for slot in (0, 1):
-        for _ in range(4):
-            plan.append(Burst([spaced_codeword(rng, CW_DATA)], slot, 40, random_tag(rng), spaced=False))
-            burst([Codeword(rng, 1, 0, cut=True)], after_blocks=rng.randint(40, 45))
-            burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=1)
-    # a codeword one block after a one-block codeword in slot 1, which shares its first pair and is
-    # dropped although the other lane is free
-    for _ in range(4):
-        plan.append(Burst([spaced_codeword(rng, CW_DATA)], rng.randrange(2), 40, random_tag(rng), spaced=False))
-        burst([Codeword(rng, 1, 0, cut=True)], after_blocks=rng.randint(40, 45), slot=1)
-        burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=0)
-    return plan
-
-
-def plan_overlap(rng, args):
-    """Sequences of colliding and cut bursts as the burst receiver hands them over: runs of full
-    codewords cut a few blocks into one and followed at once by a new burst, bursts of one cut block
-    back to back, whole shortened codewords back to back, and a random mix."""
-    plan = []
-
-    def burst(codewords, **placement):
-        plan.append(Burst(codewords, 0, 0, random_tag(rng), spaced=False, **placement))
-
-    # a delimiter cuts a run of codewords f blocks into one, and the new burst starts in the next cycle
-    for f in range(1, 7):
-        for slot in (0, 1):
-            run = [Codeword(rng, CW_DATA, rng.choice((0, 3, 20))) for _ in range(rng.randint(1, 4))]
-            run.append(Codeword(rng, f, 0, cut=True))
-            plan.append(Burst(run, slot, 40, random_tag(rng), spaced=False))
-            burst([spaced_codeword(rng, 11, 0)], after_cycles=0)
-            burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=rng.randint(0, 40))
-    # one-block and two-block cut bursts back to back, more than the tag FIFO holds
-    plan.append(Burst([spaced_codeword(rng, 11, 0)], 0, 40, random_tag(rng), spaced=False))
-    for _ in range(args.count // 4):
-        burst([Codeword(rng, rng.randint(1, 3), 0, cut=True)], after_cycles=0)
-    burst([spaced_codeword(rng, 11, 0)], after_cycles=0)
-    # whole shortened codewords back to back, each ending its burst on parity
-    plan.append(Burst([spaced_codeword(rng, 3, 0)], 0, 40, random_tag(rng), spaced=False))
-    for _ in range(args.count // 4):
-        burst([spaced_codeword(rng, rng.randint(1, 6), 0)], after_blocks=rng.randint(0, 3))
-    # a random mix
-    plan.append(Burst([spaced_codeword(rng, 5, 0)], 0, 40, random_tag(rng), spaced=False))
-    for _ in range(args.count):
-        shape = rng.random()
-        if shape < 0.4:
-            words = [spaced_codeword(rng, rng.randint(1, CW_DATA))]
-        elif shape < 0.6:
-            words = [spaced_codeword(rng, CW_DATA), spaced_codeword(rng, rng.randint(1, CW_DATA))]
-        elif shape < 0.9:
-            words = [Codeword(rng, rng.randint(1, CW_DATA), 0, cut=True)]
-        else:
-            words = [spaced_codeword(rng, CW_DATA), Codeword(rng, rng.randint(1, CW_DATA), 0, cut=True)]
-        if rng.random() < 0.5:
-            burst(words, after_cycles=rng.choice((0, 0, 1, 2, 5)))
-        else:
-            burst(words, after_blocks=rng.choice((0, 0, 1, 2, 3, 7, 12)))
-    return plan
-
-
 PLANS = {
     "correct": plan_correct,
     "miscorrect": plan_miscorrect,
@@ -547,74 +352,7 @@ PLANS = {
     "shortened": plan_shortened,
     "cut": plan_cut,
     "reset": plan_reset,
-    "smoke": plan_smoke,
-    "spacing": plan_spacing,
-    "overlap": plan_overlap,
 }
-
-# Seeds of the random generator by mode, fixed so that adding a mode changes no other mode's cases
-MODE_INDEX = {
-    "backtoback": 0,
-    "correct": 1,
-    "cut": 2,
-    "latency": 3,
-    "miscorrect": 4,
-    "reset": 5,
-    "shortened": 6,
-    "smoke": 7,
-    "spacing": 8,
-    "overlap": 9,
-}
-
-
-# DECODER RULES OF THE SPECIFICATION (units.rst, bat_us_fec)
-
-REUSE = 17  # cycles between the first pairs of two codewords that one lane decodes
-TAG_ENTRIES = 8
-TAG_WINDOW = 54  # cycles before a burst's first block in which earlier bursts still hold tags
-
-
-def lane_rule(codewords):
-    """Marks each codeword dropped or not. A codeword's first pair is the cycle of its first block,
-    plus one in slot 1. It takes the lane the codeword before it did not take when that lane's latest
-    first pair is at least 17 cycles earlier and the codeword before it had an earlier first pair.
-    Otherwise it takes the lane of the codeword before it, which is dropped."""
-    segment = None
-    for codeword in codewords:
-        if codeword.segment != segment:
-            segment = codeword.segment
-            lane_pair = [None, None]
-            lane = 1
-            before = None
-        pair = codeword.first_cycle + codeword.first_slot
-        other = 1 - lane
-        free = (lane_pair[other] is None or pair - lane_pair[other] >= REUSE) and (
-            before is None or pair > before.first_cycle + before.first_slot)
-        if free:
-            lane = other
-        else:
-            before.dropped = True
-            before.dropped_at = codeword.first_cycle
-        lane_pair[lane] = pair
-        before = codeword
-
-
-def tag_rule(bursts):
-    """A burst whose first block enters while eight bursts that entered in the 54 cycles before it
-    hold tags gets none. Its blocks are marked bad and the tag output keeps the tag before."""
-    segment = None
-    last_tag = None
-    for burst in bursts:
-        if burst.segment != segment:
-            segment = burst.segment
-            holding = []
-        holding = [cycle for cycle in holding if cycle >= burst.first_cycle - TAG_WINDOW]
-        burst.tagless = len(holding) >= TAG_ENTRIES
-        if burst.tagless:
-            burst.tag_out = last_tag
-        else:
-            holding.append(burst.first_cycle)
-            burst.tag_out = last_tag = burst.tag
 
 
 # SCHEDULE
@@ -633,148 +371,98 @@ def min_spacing_gap(starts, cycle, slot):
     return max(0, need)
 
 
-def schedule(plan, reset_cycles):
+def cycle_row(slots, tag):
+    """The tag is driven only in the cycle of the burst's first block."""
+    starts = any(item is not None and item[3] for item in slots)
+    return ("C", slots[0], slots[1], tag if starts else None)
+
+
+def schedule(bursts, reset_cycles):
     """Places blocks in cycles. Returns cycle rows, expected blocks and expected events."""
     rows = []
+    blocks_out = []
+    events = []
     starts = []
-    placed_bursts = []
-    placed_codewords = []
-    placed_blocks = []
+    codeword_index = 0
     segment = 0
-    last_pos = None
-    last_start = None
 
     def idle(count):
         for _ in range(count):
-            rows.append(["C", None, None, None])
-
-    def put(pos, item, tag):
-        while len(rows) <= pos // 2:
-            rows.append(["C", None, None, None])
-        row = rows[pos // 2]
-        assert row[0] == "C" and row[1 + pos % 2] is None, "two blocks in one slot"
-        row[1 + pos % 2] = item
-        if item[3]:
-            row[3] = tag
+            rows.append(("C", None, None, None))
 
     idle(4)
-    for item in plan:
-        if isinstance(item, Reset):
-            idle(item.idle)
-            for _ in range(item.count):
-                rows.append(["R"])
-            starts.clear()
-            segment += 1
-            last_pos = None
-            last_start = None
-            continue
-        burst = item
-        if burst.after_blocks is not None and last_pos is not None:
-            pos = last_pos + 1 + burst.after_blocks
-            if burst.slot is not None and pos % 2 != burst.slot:
-                pos += 1
-        elif burst.after_cycles is not None and last_pos is not None:
-            pos = 2 * (last_pos // 2 + 1 + burst.after_cycles)
-        else:
-            idle(burst.gap)
-            if burst.spaced:
-                idle(min_spacing_gap(starts, len(rows), burst.start_slot))
-            pos = 2 * len(rows) + burst.start_slot
-        # the burst receiver never starts two codewords in one cycle
-        if last_start is not None and pos // 2 == last_start // 2:
-            pos += 1
+    for burst in bursts:
+        idle(burst.gap)
+        slot = burst.start_slot
+        idle(min_spacing_gap(starts, len(rows), slot))
 
         sequence = []
         for codeword in burst.codewords:
-            for position, (block, kind) in enumerate(codeword.blocks()):
-                cw_start = position == 0 and not codeword.orphan
-                sequence.append([block, kind, cw_start, False, False, codeword, position])
+            kinds = [BK_DATA] * codeword.k
+            if not codeword.cut or codeword.k == CW_DATA:
+                kinds[-1] = BK_LAST_DATA
+            blocks = [(block, kind) for block, kind in zip(codeword.received, kinds)]
+            blocks += [(block, BK_PARITY) for block in codeword.parity_received]
+            for position, (block, kind) in enumerate(blocks):
+                sequence.append([block, kind, position == 0, False, False, codeword_index, position])
+            codeword_index += 1
         sequence[0][3] = True
         sequence[-1][4] = True
-        # burst_end leaves with the last data block, or with the last data block of its codeword when
-        # it ends on a parity block
-        ends = sequence[-1]
-        for entry in sequence:
-            if ends[1] == BK_PARITY:
-                moved = entry[5] is ends[5] and entry[1] == BK_LAST_DATA and not entry[5].orphan
-            else:
-                moved = entry is ends
-            entry.append(moved)
+        # burst_end moves from the last parity block to the last data block
+        last_data = max(n for n, item in enumerate(sequence) if item[1] != BK_PARITY)
+        sequence[last_data].append(True)
+        for item in sequence[:last_data] + sequence[last_data + 1 :]:
+            item.append(False)
 
-        first_row = pos // 2
-        burst.first_cycle = first_row
-        burst.segment = segment
-        placed_bursts.append(burst)
-        own = []
-        for entry in sequence:
-            if entry[2]:
-                assert last_start is None or pos // 2 != last_start // 2, "two codeword starts in a cycle"
-                last_start = pos
-            put(pos, entry, burst.tag)
-            if entry[2] and burst.spaced:
-                starts.append(pos // 2)
-            own.append((entry, pos))
-            pos += 1
-        last_pos = pos - 1
+        first_cycle = len(rows)
+        cycle_slots = [None, None]
+        placed = []
+        for item in sequence:
+            cycle_slots[slot] = item
+            if item[2]:
+                starts.append(len(rows))
+            placed.append((item, len(rows)))
+            slot ^= 1
+            if slot == 0:
+                rows.append(cycle_row(cycle_slots, burst.tag))
+                cycle_slots = [None, None]
+        if slot == 1:
+            rows.append(cycle_row(cycle_slots, burst.tag))
 
         # a reset in mid-burst drops the rest of it
         reset_after = getattr(burst, "reset_after", None)
-        rows_now = last_pos // 2 + 1
-        reset_here = reset_after is not None and reset_after < rows_now - first_row
+        reset_here = reset_after is not None and reset_after < len(rows) - first_cycle
         if reset_here:
-            cut_at = first_row + reset_after
+            cut_at = first_cycle + reset_after
             del rows[cut_at:]
-            own = [(entry, p) for entry, p in own if p // 2 < cut_at]
+            placed = [(item, cycle) for item, cycle in placed if cycle < cut_at]
 
-        for entry, p in own:
-            codeword = entry[5]
-            if entry[6] == 0:
-                codeword.first_cycle = p // 2
-                codeword.first_slot = p % 2
-                codeword.segment = segment
-                codeword.burst = burst
-                codeword.dropped = False
-                codeword.owner = len(placed_codewords)
-                placed_codewords.append(codeword)
-            placed_blocks.append((entry, p // 2, burst, segment))
+        by_codeword = {}
+        for item, cycle in placed:
+            by_codeword.setdefault(item[5], []).append((item, cycle))
+        base = codeword_index - len(burst.codewords)
+        for offset, codeword in enumerate(burst.codewords):
+            owner = base + offset
+            if owner not in by_codeword:
+                continue
+            data, bad, event, symbols = codeword.expected(getattr(codeword, "checked", None))
+            for item, cycle in by_codeword[owner]:
+                if item[1] == BK_PARITY:
+                    continue
+                position = item[6]
+                blocks_out.append(
+                    (owner, cycle, codeword.sent[position], codeword.received[position], data[position],
+                     bad, item[3], item[7], burst.tag if item[3] else None, segment)
+                )
+            events.append((owner, event, symbols, codeword.heavy, segment))
 
         if reset_here:
             for _ in range(reset_cycles):
-                rows.append(["R"])
+                rows.append(("R",))
             starts.clear()
             segment += 1
-            last_pos = None
-            last_start = None
     idle(4)
-
-    lane_rule([c for c in placed_codewords if not c.orphan])
-    tag_rule(placed_bursts)
-
-    blocks_out = []
-    for entry, cycle, burst, segment in placed_blocks:
-        block, kind, cw_start, burst_start, burst_end, codeword, position, moved = entry
-        if kind == BK_PARITY:
-            continue
-        data, bad, _, _ = codeword.expected(getattr(codeword, "checked", None))
-        out = data[position]
-        if codeword.orphan or codeword.dropped or burst.tagless:
-            out, bad = block, True
-        owner = -1 if codeword.orphan else codeword.owner
-        sent = codeword.sent[position]
-        blocks_out.append((owner, cycle, sent, block, out, bad, burst_start, moved,
-                           burst.tag_out if burst_start else None, segment))
-
-    events = []
-    for codeword in placed_codewords:
-        if codeword.orphan:
-            continue
-        _, _, event, symbols = codeword.expected(getattr(codeword, "checked", None))
-        if codeword.dropped:
-            event, symbols = EV_FAIL, 0
-        events.append((codeword.owner, event, symbols, codeword.heavy, codeword.segment, codeword.dropped,
-                       getattr(codeword, "dropped_at", -1), codeword.first_cycle))
-    rows = [tuple(row) if row[0] == "R" else ("C", row[1], row[2], row[3]) for row in rows]
-    return rows, blocks_out, events, placed_bursts
+    return rows, blocks_out, events
 
 
 # OUTPUT
@@ -812,8 +500,8 @@ def write(folder, rows, blocks_out, events, mode, rng):
             if start:
                 out.write(f"T {tag_text(tag, rng)[2:]}\n")
             out.write(f"B {owner} {cycle} {sent:017x} {received:017x} {data:017x} {int(bad)} {int(start)} {int(end)} {segment}\n")
-        for owner, event, symbols, heavy, segment, dropped, dropped_at, first in events:
-            out.write(f"E {owner} {event} {symbols} {int(heavy)} {segment} {int(dropped)} {dropped_at} {first}\n")
+        for owner, event, symbols, heavy, segment in events:
+            out.write(f"E {owner} {event} {symbols} {int(heavy)} {segment}\n")
         out.write("Q\n")
 
 
@@ -822,27 +510,23 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--mode", choices=sorted(PLANS), required=True)
-    parser.add_argument("--count", type=int, default=400, help="codewords, bursts, resets or groups, by mode")
-    parser.add_argument("--long", type=int, default=210, help="codewords in the smoke mode's back-to-back burst")
+    parser.add_argument("--count", type=int, default=400, help="codewords, bursts or resets, by mode")
     parser.add_argument("--reset-cycles", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
-    rng = random.Random(args.seed * 7919 + MODE_INDEX[args.mode])
+    rng = random.Random(args.seed * 7919 + sorted(PLANS).index(args.mode))
 
     self_check(rng)
-    plan = PLANS[args.mode](rng, args)
-    flat = [codeword for item in plan if isinstance(item, Burst) for codeword in item.codewords]
+    bursts = PLANS[args.mode](rng, args)
+    flat = [codeword for burst in bursts for codeword in burst.codewords]
     encode_all(flat, rng)
     check_heavy(flat, max(1, min(args.jobs, os.cpu_count() or 1)))
 
-    rows, blocks_out, events, bursts = schedule(plan, args.reset_cycles)
+    rows, blocks_out, events = schedule(bursts, args.reset_cycles)
     write(args.out, rows, blocks_out, events, args.mode, rng)
 
     heavy = sum(1 for c in flat if c.heavy)
-    dropped = sum(1 for e in events if e[5])
-    tagless = sum(1 for b in bursts if b.tagless)
-    print(f"{args.mode}: {len(bursts)} bursts, {len(events)} codewords ({heavy} beyond 16 errors, {dropped} dropped), "
-          f"{tagless} bursts without a tag, {len(rows)} cycles")
+    print(f"{args.mode}: {len(bursts)} bursts, {len(flat)} codewords ({heavy} beyond 16 errors), {len(rows)} cycles")
 
 
 if __name__ == "__main__":

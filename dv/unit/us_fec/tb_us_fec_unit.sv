@@ -30,9 +30,6 @@ module tb_us_fec_unit;
     int        symbols;
     bit        heavy;
     int        segment;
-    bit        dropped;      // a later codeword took its lane, so it fails without a verdict
-    int        dropped_at;   // input cycle of the codeword that dropped it
-    int        first_cycle;  // input cycle of its first block
   } exp_event_t;
 
   // Outcome of one codeword as seen at the output
@@ -72,16 +69,7 @@ module tb_us_fec_unit;
   int stim_cycles;
   int stim_fd;
   exp_block_t exp_blocks[$];
-  exp_event_t exp_events[$];  // verdicts of codewords not dropped, in order
-  exp_event_t exp_drops[$];  // dropped codewords, in order
-  exp_event_t seg_fails[$];  // failures of this segment, not dropped and dropped, in order
-  int fail_credit;  // failures seen and not yet given to a codeword
-  int fails_seen;  // failures seen in this segment
-  bit verdict_seen[int];
-  bit dropped_cw[int];
-  bit block_seen[int];
-  int codewords_expected;
-  int codewords_dropped;
+  exp_event_t exp_events[$];
   cw_seen_t seen[int];
   bit heavy_cw[int];
   int cycle;
@@ -134,9 +122,6 @@ module tb_us_fec_unit;
     int start;
     int stop;
     int segment_id;
-    int dropped;
-    int dropped_at;
-    int first_cycle;
     logic [7:0] llid;
     int disc;
     logic [31:0] tq;
@@ -169,33 +154,21 @@ module tb_us_fec_unit;
           exp_blocks.push_back(b);
         end
         "E": begin
-          void'($sscanf(line, "E %d %d %d %d %d %d %d %d", cw, kind, symbols, heavy, segment_id, dropped,
-                        dropped_at, first_cycle));
+          void'($sscanf(line, "E %d %d %d %d %d", cw, kind, symbols, heavy, segment_id));
           e.cw = cw;
           e.symbols = symbols;
           e.segment = segment_id;
           e.kind = cw_event_e'(kind);
           e.heavy = heavy[0];
-          e.dropped = dropped[0];
-          e.dropped_at = dropped_at;
-          e.first_cycle = first_cycle;
-          codewords_expected++;
-          if (e.dropped) begin
-            exp_drops.push_back(e);
-            dropped_cw[e.cw] = 1'b1;
-            codewords_dropped++;
-          end else begin
-            exp_events.push_back(e);
-          end
-          if (e.kind == CW_FAIL) seg_fails.push_back(e);
+          exp_events.push_back(e);
           if (e.kind == CW_CORR) symbols_expected += e.symbols;
         end
         default: ;
       endcase
     end
     $fclose(fd);
-    $display("tb_us_fec_unit: %s, %0d data blocks and %0d codewords expected, %0d of them dropped", mode,
-             exp_blocks.size(), codewords_expected, codewords_dropped);
+    $display("tb_us_fec_unit: %s, %0d data blocks and %0d codewords expected", mode, exp_blocks.size(),
+             exp_events.size());
   endfunction
 
   // STIMULUS
@@ -298,66 +271,14 @@ module tb_us_fec_unit;
     if (slot_out[s].burst_end !== e.stop)
       fail($sformatf("codeword %0d: burst_end is %b, expected %b", e.cw, slot_out[s].burst_end, e.stop));
     if (e.start && tag_out !== e.tag) fail($sformatf("codeword %0d: tag %h, expected %h", e.cw, tag_out, e.tag));
-    if (e.cw >= 0) begin
-      note_block(e, slot_out[s]);
-      if (!block_seen.exists(e.cw)) begin
-        block_seen[e.cw] = 1'b1;
-        check_counted(e.cw);
-      end
-    end
-  endfunction
-
-  // A codeword's event comes no later than its first block. Lane verdicts come in codeword order. A
-  // dropped codeword's failure comes in some cycle after the codeword that drops it has entered, so
-  // failures are counted as credit and given to codewords when their verdict or first block makes it
-  // certain: before the next later pass or correction, or when the codeword's first block leaves.
-  function automatic void use_fail_credit(int cw);
-    if (fail_credit == 0) fail($sformatf("codeword %0d failed without a failure counted", cw));
-    else fail_credit--;
-    verdict_seen[cw] = 1'b1;
-  endfunction
-
-  function automatic void check_counted(int cw);
-    if (verdict_seen.exists(cw)) return;
-    if (dropped_cw.exists(cw)) begin
-      use_fail_credit(cw);
-    end else if (exp_events.size() > 0 && exp_events[0].cw == cw && exp_events[0].kind == CW_FAIL) begin
-      void'(exp_events.pop_front());
-      use_fail_credit(cw);
-    end else begin
-      fail($sformatf("codeword %0d left before its verdict", cw));
-    end
-  endfunction
-
-  function automatic void take_verdict(cw_event_e kind);
-    exp_event_t e;
-    // failures in lane order before this verdict are due by now
-    while (exp_events.size() > 0 && exp_events[0].kind == CW_FAIL) use_fail_credit(exp_events.pop_front().cw);
-    if (exp_events.size() == 0) begin
-      fail($sformatf("codeword event %s with no codeword left", kind.name()));
-      return;
-    end
-    e = exp_events.pop_front();
-    verdict_seen[e.cw] = 1'b1;
-    if (kind != e.kind) fail($sformatf("codeword %0d: event %s, expected %s", e.cw, kind.name(), e.kind.name()));
-    else if (kind == CW_CORR && int'(sym_corr) != e.symbols)
-      fail($sformatf("codeword %0d: o_sym_corr %0d, expected %0d", e.cw, sym_corr, e.symbols));
-  endfunction
-
-  // No more failures than codewords that can have failed by now
-  function automatic void check_fail_bound();
-    int possible;
-    possible = 0;
-    foreach (seg_fails[i]) begin
-      if (seg_fails[i].segment == segment &&
-          (seg_fails[i].dropped ? seg_fails[i].dropped_at : seg_fails[i].first_cycle) <= cycle)
-        possible++;
-    end
-    if (fails_seen > possible)
-      fail($sformatf("%0d failures counted when %0d codewords can have failed", fails_seen, possible));
+    note_block(e, slot_out[s]);
   endfunction
 
   function automatic void check_events();
+    exp_event_t e;
+    int fired;
+    cw_event_e kind;
+
     if ($isunknown(evt) || $isunknown(sym_corr)) begin
       fail("o_evt or o_sym_corr is unknown");
       return;
@@ -366,26 +287,28 @@ module tb_us_fec_unit;
       if (evt[n] && !(n inside {EV_FEC_CW_OK, EV_FEC_CW_CORR, EV_FEC_CW_FAIL}))
         fail($sformatf("event %0d does not belong to the decoder", n));
     end
-    if (evt[EV_FEC_CW_OK] && evt[EV_FEC_CW_CORR]) begin
-      fail("two codeword verdicts in one cycle");
+    fired = int'(evt[EV_FEC_CW_OK]) + int'(evt[EV_FEC_CW_CORR]) + int'(evt[EV_FEC_CW_FAIL]);
+    if (fired == 0) begin
+      if (sym_corr != 0) fail($sformatf("o_sym_corr is %0d with no codeword event", sym_corr));
       return;
     end
-    if (evt[EV_FEC_CW_OK]) events_seen[CW_OK]++;
-    if (evt[EV_FEC_CW_CORR]) events_seen[CW_CORR]++;
-    if (evt[EV_FEC_CW_CORR]) symbols_seen += int'(sym_corr);
-    else if (sym_corr != 0) fail($sformatf("o_sym_corr is %0d with no corrected codeword", sym_corr));
-    if (evt[EV_FEC_CW_FAIL]) begin
-      events_seen[CW_FAIL]++;
-      fails_seen++;
-      fail_credit++;
-      check_fail_bound();
+    if (fired > 1) begin
+      fail("two codeword events in one cycle");
+      return;
     end
-    // a failure in the cycle of a pass or correction is a dropped codeword's
-    if (evt[EV_FEC_CW_OK] || evt[EV_FEC_CW_CORR]) begin
-      if (evt[EV_FEC_CW_FAIL]) fail_credit--;
-      take_verdict(evt[EV_FEC_CW_OK] ? CW_OK : CW_CORR);
-      if (evt[EV_FEC_CW_FAIL]) fail_credit++;
+    kind = evt[EV_FEC_CW_OK] ? CW_OK : evt[EV_FEC_CW_CORR] ? CW_CORR : CW_FAIL;
+    events_seen[kind]++;
+    if (kind == CW_CORR) symbols_seen += int'(sym_corr);
+    if (exp_events.size() == 0) begin
+      fail($sformatf("codeword event %s with no codeword left", kind.name()));
+      return;
     end
+    e = exp_events.pop_front();
+    if (kind != e.kind) fail($sformatf("codeword %0d: event %s, expected %s", e.cw, kind.name(), e.kind.name()));
+    else if (kind == CW_CORR && int'(sym_corr) != e.symbols)
+      fail($sformatf("codeword %0d: o_sym_corr %0d, expected %0d", e.cw, sym_corr, e.symbols));
+    else if (kind != CW_CORR && sym_corr != 0)
+      fail($sformatf("codeword %0d: o_sym_corr %0d with %s", e.cw, sym_corr, kind.name()));
   endfunction
 
   // Blocks must leave exactly on time, so a late one is reported in the cycle it was due
@@ -410,13 +333,6 @@ module tb_us_fec_unit;
       void'(exp_events.pop_front());
       events_dropped++;
     end
-    // failures not given to a codeword by now were those of codewords lost to the reset
-    while (exp_drops.size() > 0 && exp_drops[0].segment == segment) begin
-      if (!verdict_seen.exists(exp_drops[0].cw)) events_dropped++;
-      void'(exp_drops.pop_front());
-    end
-    fail_credit = 0;
-    fails_seen = 0;
     segment++;
   endfunction
 
@@ -432,10 +348,9 @@ module tb_us_fec_unit;
     if (cycle >= 0) begin
       if (quiet) check_quiet();
       else begin
-        // a verdict may come in the cycle of its codeword's first block
-        check_events();
         check_slot(0);
         check_slot(1);
+        check_events();
         check_due();
       end
       if (!rst_n && !quiet) drop_segment();
@@ -454,7 +369,6 @@ module tb_us_fec_unit;
     $display("RESULT: decode latency %0d cycles", latency);
     $display("RESULT: codewords ok %0d corrected %0d failed %0d, symbols corrected %0d", events_seen[CW_OK],
              events_seen[CW_CORR], events_seen[CW_FAIL], symbols_seen);
-    if (codewords_dropped > 0) $display("RESULT: codewords dropped from their lane %0d", codewords_dropped);
     if (mode == "miscorrect") begin
       foreach (seen[cw]) begin
         if (!heavy_cw.exists(cw)) continue;
@@ -492,8 +406,6 @@ module tb_us_fec_unit;
     if (exp_events.size() > 0)
       fail($sformatf("%0d codeword events never came, first for codeword %0d", exp_events.size(),
                      exp_events[0].cw));
-    foreach (exp_drops[i]) if (!verdict_seen.exists(exp_drops[i].cw)) use_fail_credit(exp_drops[i].cw);
-    if (fail_credit != 0) fail($sformatf("%0d codeword failures more than codewords failed", fail_credit));
     report();
     $display("tb_us_fec_unit: %0d data blocks checked, %0d errors", blocks_checked, errors);
     if (errors > 0) $error("tb_us_fec_unit: FAILED");

@@ -63,9 +63,7 @@ file list (`dv/tb/bat_tb.f`, `bat_tb_dba.f`, `bat_tb_stats.f`,
   unexpected, missed, cut, inactive LLID, collisions, receiver reset).
 - Upstream decoder: two lanes with 16-symbol syndromes, riBM at two
   iterations per cycle and Chien/Forney at 16 positions per cycle, fixed
-  latency of 56 cycles, shortened last codewords, corrections only on success,
-  and codewords too close for the lanes (cut or colliding bursts) marked bad
-  and counted.
+  latency of 56 cycles, shortened last codewords, corrections only on success.
 - Upstream MAC: seeded descrambling, 64B/66B decoding, CRC-8, LLID and FCS
   checks with drop counts, MPCP parsing with RTT, and whole-frame drops under
   client backpressure.
@@ -102,6 +100,12 @@ it.
   in this release. Until their top-level tests are in the list, the upstream
   efficiency target and the allocator's review cases (R2, R4, S3, S4 in
   `doc/design_review.rst`) are open.
+- `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
+  discovery burst near a codeword end, or discovery bursts of many ONUs
+  collide, the decoder starts a codeword on a lane that is still busy. The
+  decoder needs codewords at least 35 blocks apart two places back, which
+  colliding discovery bursts do not keep. Codewords of that moment can be
+  decoded wrongly.
 - A burst whose end delimiter is lost and whose window closes two or more
   blocks after its last codeword is cut with a shortened last codeword's
   parity marked as data, so the decoder fails that codeword. Only a cut in or
