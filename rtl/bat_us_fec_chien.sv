@@ -13,7 +13,6 @@ module bat_us_fec_chien
     input logic [        5:0]      i_order,
     input logic [INDEX_W-1:0]      i_data_blocks,
     input logic                    i_frame_ok,
-    input logic                    i_end_parity,
     input logic [  SEQ_W-1:0]      i_seq,
 
     // Error values of transmitted symbols 16g to 16g+15, zero off the roots
@@ -22,10 +21,9 @@ module bat_us_fec_chien
     output logic [15:0][7:0] o_err,
 
     // Verdict, held until the next one
-    output logic             o_dec_valid,   // one cycle, the verdict is new
+    output logic             o_dec_valid,  // one cycle, the verdict is new
     output logic             o_pass,
-    output logic [      4:0] o_symbols,     // locator degree, corrected symbols when passed
-    output logic             o_end_parity,
+    output logic [      4:0] o_symbols,    // locator degree, corrected symbols when passed
     output logic [SEQ_W-1:0] o_seq
 );
 
@@ -128,7 +126,6 @@ module bat_us_fec_chien
     logic [POS_W-1:0] symbols;     // transmitted symbols S + 32
     logic [POS_W-1:0] pad_symbol;  // last data symbol, S - 1
     logic [7:0]       pad_mask;    // its bits that are padding
-    logic             end_parity;
     logic [SEQ_W-1:0] seq;
   } facts_t;
 
@@ -158,7 +155,6 @@ module bat_us_fec_chien
     facts_in.symbols = data_symbols + POS_W'(RS_PAR);
     facts_in.pad_symbol = data_symbols - 1'b1;
     facts_in.pad_mask = ~(8'hFF >> pad_bits);
-    facts_in.end_parity = i_end_parity;
     facts_in.seq = i_seq;
   end
 
@@ -273,7 +269,6 @@ module bat_us_fec_chien
   logic dec_valid_r;
   logic pass_r;
   logic [4:0] symbols_r;
-  logic end_parity_r;
   logic [SEQ_W-1:0] seq_r;
 
   always_comb begin
@@ -293,17 +288,15 @@ module bat_us_fec_chien
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dec_valid_r  <= 1'b0;
-      pass_r       <= 1'b0;
-      symbols_r    <= '0;
-      end_parity_r <= 1'b0;
-      seq_r        <= '0;
+      dec_valid_r <= 1'b0;
+      pass_r      <= 1'b0;
+      symbols_r   <= '0;
+      seq_r       <= '0;
     end else begin
       dec_valid_r <= last_group;
       if (last_group) begin
         pass_r <= inv_r.facts.ok && !pad_error_now && roots_now == POS_W'(inv_r.facts.degree);
         symbols_r <= inv_r.facts.degree;
-        end_parity_r <= inv_r.facts.end_parity;
         seq_r <= inv_r.facts.seq;
       end
     end
@@ -312,7 +305,6 @@ module bat_us_fec_chien
   assign o_dec_valid = dec_valid_r;
   assign o_pass = pass_r;
   assign o_symbols = symbols_r;
-  assign o_end_parity = end_parity_r;
   assign o_seq = seq_r;
 
   // ASSERTIONS

@@ -16,21 +16,18 @@ module bat_us_fec_lane
     input blk_kind_e [SLOTS-1:0]                i_kind,
     input logic      [SLOTS-1:0][  INDEX_W-1:0] i_index,
     input logic      [SLOTS-1:0]                i_start,
-    input logic      [SEQ_W-1:0]                i_seq,        // of the codeword starting
+    input logic      [SEQ_W-1:0]                i_seq,     // of the codeword starting
     input logic                                 i_done,
     input logic                                 i_bad,
-    input logic                                 i_end_parity,
 
     // Correction mask of a data block, by block index
     input  logic [SLOTS-1:0][  INDEX_W-1:0] i_rd_index,
     output logic [SLOTS-1:0][FEC_BLK_W-1:0] o_rd_mask,
 
     // Verdict of the latest codeword
-    output logic             o_dec_held,    // a verdict has been reached since reset
-    output logic             o_dec_valid,   // one cycle, the verdict is new
+    output logic             o_dec_held,  // a verdict has been reached since reset
     output logic             o_pass,
     output logic [      4:0] o_symbols,
-    output logic             o_end_parity,
     output logic [SEQ_W-1:0] o_seq
 );
 
@@ -42,7 +39,6 @@ module bat_us_fec_lane
   typedef struct packed {
     logic [INDEX_W-1:0] data_blocks;
     logic               frame_ok;
-    logic               end_parity;
     logic [SEQ_W-1:0]   seq;
   } info_t;
 
@@ -78,7 +74,6 @@ module bat_us_fec_lane
   logic receiving;
   logic done_r;
   logic bad_r;
-  logic end_parity_r;
   logic [SEQ_W-1:0] seq_r;
   info_t syn_info_r;
   info_t solve_info_r;
@@ -87,19 +82,16 @@ module bat_us_fec_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      done_r       <= 1'b0;
-      bad_r        <= 1'b0;
-      end_parity_r <= 1'b0;
-      seq_r        <= '0;
+      done_r <= 1'b0;
+      bad_r  <= 1'b0;
+      seq_r  <= '0;
     end else if (|i_start) begin
-      done_r       <= i_done;
-      bad_r        <= i_bad;
-      end_parity_r <= i_end_parity;
-      seq_r        <= i_seq;
+      done_r <= i_done;
+      bad_r  <= i_bad;
+      seq_r  <= i_seq;
     end else if (receiving) begin
-      done_r       <= done_r || i_done;
-      bad_r        <= bad_r || i_bad;
-      end_parity_r <= end_parity_r || i_end_parity;
+      done_r <= done_r || i_done;
+      bad_r  <= bad_r || i_bad;
     end
   end
 
@@ -111,7 +103,6 @@ module bat_us_fec_lane
       if (pair_last) begin
         syn_info_r.data_blocks <= data_blocks;
         syn_info_r.frame_ok    <= (done_r || i_done) && !(bad_r || i_bad);
-        syn_info_r.end_parity  <= end_parity_r || i_end_parity;
         syn_info_r.seq         <= seq_r;
       end
       if (syn_valid) solve_info_r <= syn_info_r;
@@ -139,6 +130,7 @@ module bat_us_fec_lane
   logic err_valid;
   logic [3:0] err_group;
   logic [GROUP_SYMS-1:0][7:0] err;
+  logic dec_valid;
 
   bat_us_fec_chien #(
       .INDEX_W(INDEX_W),
@@ -152,15 +144,13 @@ module bat_us_fec_lane
       .i_order      (order),
       .i_data_blocks(solve_info_r.data_blocks),
       .i_frame_ok   (solve_info_r.frame_ok),
-      .i_end_parity (solve_info_r.end_parity),
       .i_seq        (solve_info_r.seq),
       .o_err_valid  (err_valid),
       .o_err_group  (err_group),
       .o_err        (err),
-      .o_dec_valid  (o_dec_valid),
+      .o_dec_valid  (dec_valid),
       .o_pass       (o_pass),
       .o_symbols    (o_symbols),
-      .o_end_parity (o_end_parity),
       .o_seq        (o_seq)
   );
 
@@ -193,10 +183,10 @@ module bat_us_fec_lane
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) dec_held_r <= 1'b0;
-    else if (o_dec_valid) dec_held_r <= 1'b1;
+    else if (dec_valid) dec_held_r <= 1'b1;
   end
 
-  assign o_dec_held = dec_held_r || o_dec_valid;
+  assign o_dec_held = dec_held_r || dec_valid;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -222,11 +212,11 @@ module bat_us_fec_lane
   else $error("bat_us_fec_lane: codeword starts while the lane is busy with the previous one");
 
   a_verdict_on_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec_valid == first_pipe_r[DECIDE_CYCLES-1])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dec_valid == first_pipe_r[DECIDE_CYCLES-1])
   else $error("bat_us_fec_lane: verdict off the fixed schedule");
 
   a_framing_in_reception :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done || i_bad || i_end_parity |-> receiving)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_done || i_bad |-> receiving)
   else $error("bat_us_fec_lane: framing pulse outside the codeword's reception");
 `endif
 
