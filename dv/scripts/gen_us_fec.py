@@ -17,6 +17,13 @@ T = 16
 
 BK_DATA, BK_LAST_DATA, BK_PARITY = 0, 1, 2
 EV_OK, EV_CORR, EV_FAIL = 0, 1, 2
+
+# Decoder figures of the specification
+LATENCY = 56  # cycles from input to output
+REUSE_CYCLES = 17  # least spacing of the first pairs of two codewords in one lane
+TAG_ENTRIES = 8  # bursts that can hold a tag
+TAG_WINDOW = LATENCY - 2  # cycles before a burst's first block in which tagged bursts hold an entry
+SPACING_BLOCKS = 34  # least distance to the codeword two places back that is decoded in full
 PARITY_HEADERS = (0b00, 0b11, 0b11, 0b00)
 MASK65 = (1 << 65) - 1
 
@@ -94,15 +101,28 @@ def random_block(rng):
 
 
 class Codeword:
-    def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False):
-        self.k = k
+    """One codeword as sent on the line.
+
+    cut: the burst ends inside the data, which then carries whatever the line held.
+    kinds: block kinds of a framing that the burst receiver never sends.
+    stop: the burst is cut after this block of an encoded codeword.
+    data_flips: data blocks whose unprotected header bit 1 is flipped on the line.
+    """
+
+    def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False, kinds=None,
+                 stop=None, data_flips=0):
+        self.k = len(kinds) if kinds else k
         self.edges = edges
         self.cut = cut
-        self.errors = 0 if cut else errors
-        self.heavy = self.errors > T
+        self.kinds = kinds
+        self.stop = stop
+        self.broken = cut or kinds is not None or stop is not None
+        self.errors = 0 if (cut or kinds) else errors
+        self.heavy = self.errors > T and not self.broken
         self.parity_only = parity_only
         self.header_flips = header_flips
-        self.sent = [random_block(rng) for _ in range(k)]
+        self.data_flips = data_flips
+        self.sent = [random_block(rng) for _ in range(self.k)]
         self.parity_sent = []
         self.parity_received = []
         self.received = list(self.sent)
@@ -110,6 +130,10 @@ class Codeword:
             # an unfinished codeword carries whatever the line held
             noisy = [block ^ (rng.getrandbits(66) & ~2) if rng.random() < 0.3 else block for block in self.sent]
             self.received = noisy
+
+    @property
+    def encoded(self):
+        return not (self.cut or self.kinds)
 
     def corrupt(self, rng, parity):
         self.parity_sent = parity_blocks(parity)
@@ -134,15 +158,29 @@ class Codeword:
             symbols[position] ^= value
 
         self.received = symbols_to_blocks(symbols[: count - RS_PAR], self.sent)
+        for index in rng.sample(range(self.k), min(self.data_flips, self.k)):
+            self.received[index] ^= 0b10
         headers = list(PARITY_HEADERS)
         for q in rng.sample(range(4), self.header_flips):
             headers[q] ^= rng.choice([1, 2, 3])
         self.parity_received = parity_blocks(symbols[count - RS_PAR :], headers)
         self.symbols_received = symbols
 
+    def line(self):
+        """Blocks and kinds as the burst receiver hands them on."""
+        if self.kinds:
+            return list(zip(self.received, self.kinds))
+        kinds = [BK_DATA] * self.k
+        if not self.cut or self.k == CW_DATA:
+            kinds[-1] = BK_LAST_DATA
+        blocks = list(zip(self.received, kinds)) + [(block, BK_PARITY) for block in self.parity_received]
+        if self.stop is not None:
+            blocks = blocks[: self.stop + 1]
+        return blocks
+
     def expected(self, checked):
         """Expected data blocks, bad mark, event and corrected symbol count."""
-        if self.cut:
+        if self.broken:
             return self.received, True, EV_FAIL, 0
         if self.errors == 0:
             return self.sent, False, EV_OK, 0
@@ -160,7 +198,7 @@ def encode_all(codewords, rng):
     """Encodes with galois in batches of one length, then applies the errors."""
     groups = {}
     for codeword in codewords:
-        if not codeword.cut:
+        if codeword.encoded:
             groups.setdefault(codeword.k, []).append(codeword)
     parities = {}
     for k, members in groups.items():
@@ -169,7 +207,7 @@ def encode_all(codewords, rng):
         for row, codeword in enumerate(members):
             parities[id(codeword)] = [int(s) for s in encoded[row, messages.shape[1]:]]
     for codeword in codewords:
-        if not codeword.cut:
+        if codeword.encoded:
             codeword.corrupt(rng, parities[id(codeword)])
 
 
@@ -206,11 +244,25 @@ def check_heavy(codewords, jobs):
 
 
 class Burst:
-    def __init__(self, codewords, start_slot, gap, tag):
+    """Codewords of one burst. gap counts idle cycles before it, or with offset set, the
+    burst starts exactly that many block slots after the previous one ends. orphans
+    are data blocks of a burst with no codeword start."""
+
+    def __init__(self, codewords, start_slot, gap, tag, offset=None, orphans=()):
         self.codewords = codewords
         self.start_slot = start_slot
         self.gap = gap
         self.tag = tag
+        self.offset = offset
+        self.orphans = orphans
+
+
+class Reset:
+    """Idle cycles, then a reset of the given length."""
+
+    def __init__(self, gap, cycles):
+        self.gap = gap
+        self.cycles = cycles
 
 
 def random_tag(rng):
@@ -344,6 +396,140 @@ def plan_reset(rng, args):
     return plan
 
 
+def smoke_codeword(rng, k, **options):
+    return Codeword(rng, k, rng.choice([0, 0, rng.randint(1, T), T]), data_flips=rng.choice([0, 0, 1]), **options)
+
+
+def plan_smoke(rng, args):
+    plan = []
+    gap = 4
+    # Short bursts, every last-codeword size class, both start slots
+    for k_last in (1, 2, 7, 8, 9, 16, 26, 27):
+        words = [smoke_codeword(rng, CW_DATA) for _ in range(rng.randint(1, 3) - 1)]
+        words.append(smoke_codeword(rng, k_last))
+        plan.append(Burst(words, int(rng.random() < 0.3), gap, random_tag(rng)))
+        gap = rng.randint(10, 30)
+
+    # Errors only in parity, in a shortened last codeword
+    words = [Codeword(rng, CW_DATA, 3, parity_only=True), Codeword(rng, 5, T, parity_only=True)]
+    plan.append(Burst(words, 0, gap, random_tag(rng)))
+
+    # Back-to-back codewords at full rate
+    words = [smoke_codeword(rng, CW_DATA) for _ in range(args.count - 1)]
+    words.append(smoke_codeword(rng, rng.randint(1, CW_DATA)))
+    plan.append(Burst(words, 0, 12, random_tag(rng)))
+
+    # Beyond the correction limit
+    words = [Codeword(rng, CW_DATA, rng.randint(17, 24)) for _ in range(6)]
+    words.append(Codeword(rng, rng.randint(1, CW_DATA), 17))
+    plan.append(Burst(words, 1, 15, random_tag(rng)))
+
+    # Cut inside the data, then inside the parity
+    for stop in (12, 28):
+        words = [smoke_codeword(rng, CW_DATA), smoke_codeword(rng, CW_DATA, stop=stop)]
+        plan.append(Burst(words, 0, 20, random_tag(rng)))
+
+    # Framing the burst receiver never sends: a codeword start inside a codeword,
+    # a data block after the last, 28 data blocks, parity with no last data
+    # block, and a burst with no codeword start
+    plan.append(Burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 10), smoke_codeword(rng, CW_DATA)], 0, 20,
+                      random_tag(rng)))
+    kinds = [BK_DATA] * 4 + [BK_LAST_DATA, BK_DATA] + [BK_PARITY] * 4
+    plan.append(Burst([Codeword(rng, 0, 0, kinds=kinds)], 0, 20, random_tag(rng)))
+    words = [smoke_codeword(rng, CW_DATA), smoke_codeword(rng, CW_DATA),
+             Codeword(rng, 0, 0, kinds=[BK_DATA] * CW_DATA + [BK_PARITY] * 4),
+             Codeword(rng, 0, 0, kinds=[BK_DATA] * CW_DATA + [BK_LAST_DATA] + [BK_PARITY] * 4),
+             smoke_codeword(rng, CW_DATA)]
+    plan.append(Burst(words, 0, 20, random_tag(rng)))
+    plan.append(Burst([], 0, 20, random_tag(rng), orphans=[random_block(rng) for _ in range(7)]))
+
+    # Reset after the burst's last verdict but before its last blocks leave
+    plan.append(Burst([smoke_codeword(rng, CW_DATA), smoke_codeword(rng, 10)], 0, 20, random_tag(rng)))
+    plan.append(Reset(52, 3))
+    plan.append(Burst([smoke_codeword(rng, CW_DATA), smoke_codeword(rng, 3)], 0, 5, random_tag(rng)))
+    return plan
+
+
+def tight_errors(rng):
+    return rng.choice([1, 5, 9, 15, T, T, rng.randrange(0, T + 1)])
+
+
+def single(rng, k, offset):
+    return Burst([Codeword(rng, k, tight_errors(rng))], 0, 0, random_tag(rng), offset=offset)
+
+
+def plan_spacing(rng, args):
+    """Codewords at the least spacing decoded in full, one block closer and one further."""
+    plan = []
+    for _ in range(args.count):
+        for distance in (SPACING_BLOCKS - 1, SPACING_BLOCKS, SPACING_BLOCKS + 1):
+            for slot in (0, 1):
+                # first codeword alone in its burst, or the last of two
+                lead = rng.random() < 0.4
+                first_k = rng.randint(1, 12)
+                second_k = rng.randint(1, min(12, distance - first_k - 8))
+                second_at = rng.randint(first_k + 4, distance - second_k - 4)
+                words = [Codeword(rng, CW_DATA, tight_errors(rng))] if lead else []
+                words.append(Codeword(rng, first_k, tight_errors(rng)))
+                plan.append(Burst(words, slot ^ int(lead), rng.randint(40, 60), random_tag(rng)))
+                plan.append(single(rng, second_k, second_at - first_k - 4))
+                third = Codeword(rng, rng.randint(1, CW_DATA), tight_errors(rng))
+                plan.append(Burst([third], 0, 0, random_tag(rng), offset=distance - second_at - second_k - 4))
+
+        # trains in which every codeword has the same distance to the one two places back
+        for distance in (SPACING_BLOCKS - 1, SPACING_BLOCKS, SPACING_BLOCKS + 1):
+            steps = (distance // 2, distance - distance // 2)
+            plan.append(Burst([Codeword(rng, 1, tight_errors(rng))], rng.randrange(2), 50, random_tag(rng)))
+            length = 5
+            for n in range(24):
+                step = steps[n % 2]
+                k = rng.randint(1, min(steps) - 4)
+                plan.append(single(rng, k, step - length))
+                length = k + 4
+    return plan
+
+
+def cut_word(rng, k):
+    return Codeword(rng, k, 0, cut=True)
+
+
+def plan_overlap(rng, args):
+    """Cut and colliding bursts closer than the decoder can take, which must be marked."""
+    plan = []
+    for _ in range(args.count):
+        # A codeword cut after one to four blocks, then the next burst at once
+        for cut, slot in ((1, 0), (2, 1), (3, 0), (3, 1), (4, 1), (4, 0)):
+            words = [Codeword(rng, CW_DATA, tight_errors(rng)), cut_word(rng, cut)]
+            plan.append(Burst(words, slot, rng.randint(40, 60), random_tag(rng)))
+            count = rng.choice([1, 2])
+            lengths = lengths_for(rng, count)
+            plan.append(Burst([Codeword(rng, k, tight_errors(rng)) for k in lengths], 0, 0, random_tag(rng),
+                              offset=0))
+
+        # Bursts cut after a few blocks each, one after another, then whole ones
+        for blocks in (2, 3, 4):
+            plan.append(Burst([cut_word(rng, blocks)], 0, rng.randint(60, 80), random_tag(rng)))
+            for _ in range(rng.randint(8, 12)):
+                plan.append(Burst([cut_word(rng, blocks)], 0, 0, random_tag(rng), offset=blocks % 2))
+            for _ in range(6):
+                plan.append(single(rng, rng.randint(1, 8), rng.choice([0, 2])))
+            # the tag FIFO drains at a fixed time after the run
+            plan.append(Burst([Codeword(rng, rng.randint(1, CW_DATA), tight_errors(rng))], 0,
+                              rng.randint(20, 40), random_tag(rng)))
+
+        # Shortened codewords back to back at the least line spacing and closer
+        for offset in (2, 0):
+            plan.append(Burst([Codeword(rng, 1, tight_errors(rng))], rng.randrange(2), rng.randint(60, 80),
+                              random_tag(rng)))
+            for _ in range(rng.randint(10, 16)):
+                plan.append(single(rng, rng.choice([1, 1, 2, 3, 5, 9]), offset))
+    return plan
+
+
+# Seeds the random stream of each mode, in the order the modes were added
+MODE_SALT = ["backtoback", "correct", "cut", "latency", "miscorrect", "reset", "shortened", "smoke", "spacing",
+             "overlap"]
+
 PLANS = {
     "correct": plan_correct,
     "miscorrect": plan_miscorrect,
@@ -352,6 +538,9 @@ PLANS = {
     "shortened": plan_shortened,
     "cut": plan_cut,
     "reset": plan_reset,
+    "smoke": plan_smoke,
+    "spacing": plan_spacing,
+    "overlap": plan_overlap,
 }
 
 
@@ -371,98 +560,194 @@ def min_spacing_gap(starts, cycle, slot):
     return max(0, need)
 
 
-def cycle_row(slots, tag):
-    """The tag is driven only in the cycle of the burst's first block."""
-    starts = any(item is not None and item[3] for item in slots)
-    return ("C", slots[0], slots[1], tag if starts else None)
+class Placed:
+    """A block on the input: item fields, its cycle and slot."""
+
+    def __init__(self, block, kind, cw_start, burst_start, owner, position):
+        self.block = block
+        self.kind = kind
+        self.cw_start = cw_start
+        self.burst_start = burst_start
+        self.burst_end = False
+        self.last_data = False
+        self.owner = owner
+        self.position = position
+        self.cycle = None
+        self.slot = None
 
 
-def schedule(bursts, reset_cycles):
-    """Places blocks in cycles. Returns cycle rows, expected blocks and expected events."""
+def place(plan, reset_cycles):
+    """Puts every block in its cycle and slot. Returns rows and the bursts as placed."""
     rows = []
-    blocks_out = []
-    events = []
+    placed_bursts = []
     starts = []
-    codeword_index = 0
     segment = 0
+    cursor = 0  # next free block slot
+    codeword_index = 0
 
-    def idle(count):
-        for _ in range(count):
-            rows.append(("C", None, None, None))
+    def grow(cycle):
+        while len(rows) <= cycle:
+            rows.append(["C", None, None, None])
 
-    idle(4)
-    for burst in bursts:
-        idle(burst.gap)
-        slot = burst.start_slot
-        idle(min_spacing_gap(starts, len(rows), slot))
+    def next_cycle():
+        return (cursor + 1) // 2
 
+    rows_idle = 4
+    grow(rows_idle - 1)
+    cursor = 2 * rows_idle
+    for item in plan:
+        if isinstance(item, Reset):
+            cycle = next_cycle() + item.gap
+            grow(cycle - 1)
+            del rows[cycle:]
+            rows.extend([["R"]] * item.cycles)
+            cursor = 2 * len(rows)
+            starts.clear()
+            segment += 1
+            continue
+
+        burst = item
         sequence = []
         for codeword in burst.codewords:
-            kinds = [BK_DATA] * codeword.k
-            if not codeword.cut or codeword.k == CW_DATA:
-                kinds[-1] = BK_LAST_DATA
-            blocks = [(block, kind) for block, kind in zip(codeword.received, kinds)]
-            blocks += [(block, BK_PARITY) for block in codeword.parity_received]
-            for position, (block, kind) in enumerate(blocks):
-                sequence.append([block, kind, position == 0, False, False, codeword_index, position])
+            for position, (block, kind) in enumerate(codeword.line()):
+                sequence.append(Placed(block, kind, position == 0, False, codeword_index, position))
             codeword_index += 1
-        sequence[0][3] = True
-        sequence[-1][4] = True
-        # burst_end moves from the last parity block to the last data block
-        last_data = max(n for n, item in enumerate(sequence) if item[1] != BK_PARITY)
-        sequence[last_data].append(True)
-        for item in sequence[:last_data] + sequence[last_data + 1 :]:
-            item.append(False)
+        if burst.orphans:
+            burst.owner = -1 - len(placed_bursts)
+            for position, block in enumerate(burst.orphans):
+                sequence.append(Placed(block, BK_DATA, False, False, burst.owner, position))
+        sequence[0].burst_start = True
+        sequence[-1].burst_end = True
+        data = [placed for placed in sequence if placed.kind != BK_PARITY]
+        if data:
+            data[-1].last_data = True
 
-        first_cycle = len(rows)
-        cycle_slots = [None, None]
-        placed = []
-        for item in sequence:
-            cycle_slots[slot] = item
-            if item[2]:
-                starts.append(len(rows))
-            placed.append((item, len(rows)))
-            slot ^= 1
-            if slot == 0:
-                rows.append(cycle_row(cycle_slots, burst.tag))
-                cycle_slots = [None, None]
-        if slot == 1:
-            rows.append(cycle_row(cycle_slots, burst.tag))
+        if burst.offset is None:
+            cycle = next_cycle() + burst.gap
+            cycle += min_spacing_gap(starts, cycle, burst.start_slot)
+            position = 2 * cycle + burst.start_slot
+        else:
+            position = cursor + burst.offset
+        assert position >= cursor, "bursts overlap"
+        for placed in sequence:
+            placed.cycle, placed.slot = divmod(position, 2)
+            grow(placed.cycle)
+            rows[placed.cycle][1 + placed.slot] = placed
+            if placed.cw_start:
+                starts.append(placed.cycle)
+            position += 1
+        cursor = position
+        first_cycle = sequence[0].cycle
+        rows[first_cycle][3] = burst.tag
 
         # a reset in mid-burst drops the rest of it
         reset_after = getattr(burst, "reset_after", None)
-        reset_here = reset_after is not None and reset_after < len(rows) - first_cycle
-        if reset_here:
+        if reset_after is not None and reset_after < len(rows) - first_cycle:
             cut_at = first_cycle + reset_after
             del rows[cut_at:]
-            placed = [(item, cycle) for item, cycle in placed if cycle < cut_at]
-
-        by_codeword = {}
-        for item, cycle in placed:
-            by_codeword.setdefault(item[5], []).append((item, cycle))
-        base = codeword_index - len(burst.codewords)
-        for offset, codeword in enumerate(burst.codewords):
-            owner = base + offset
-            if owner not in by_codeword:
-                continue
-            data, bad, event, symbols = codeword.expected(getattr(codeword, "checked", None))
-            for item, cycle in by_codeword[owner]:
-                if item[1] == BK_PARITY:
-                    continue
-                position = item[6]
-                blocks_out.append(
-                    (owner, cycle, codeword.sent[position], codeword.received[position], data[position],
-                     bad, item[3], item[7], burst.tag if item[3] else None, segment)
-                )
-            events.append((owner, event, symbols, codeword.heavy, segment))
-
-        if reset_here:
-            for _ in range(reset_cycles):
-                rows.append(("R",))
+            sequence = [placed for placed in sequence if placed.cycle < cut_at]
+            rows.extend([["R"]] * reset_cycles)
+            cursor = 2 * len(rows)
+            placed_bursts.append((burst, sequence, segment))
             starts.clear()
             segment += 1
-    idle(4)
-    return rows, blocks_out, events
+            continue
+        placed_bursts.append((burst, sequence, segment))
+    grow(next_cycle() + 3)
+    return rows, placed_bursts
+
+
+def decoder_model(placed_bursts):
+    """Which codewords get a lane and which bursts a tag, as the specification states.
+
+    A burst whose first block enters while TAG_ENTRIES bursts with a tag entered in the
+    TAG_WINDOW cycles before it has no tag, and none of its codewords is decoded. A
+    codeword takes the lane that the latest decoded one did not take, and is decoded
+    when its first pair comes REUSE_CYCLES or more after that lane's latest first pair
+    and it does not end within its first cycle.
+    """
+    decoded = {}
+    tagged = {}
+    segment = None
+    for burst, sequence, burst_segment in placed_bursts:
+        if burst_segment != segment:
+            segment = burst_segment
+            tag_cycles = []
+            last_pair = [None, None]
+            lane = 1
+        first = sequence[0].cycle
+        held = sum(1 for cycle in tag_cycles if first - TAG_WINDOW <= cycle < first)
+        has_tag = held < TAG_ENTRIES
+        tagged[id(burst)] = has_tag
+        if has_tag:
+            tag_cycles.append(first)
+
+        for placed in sequence:
+            if not placed.cw_start:
+                continue
+            same_cycle = [p for p in sequence if p.owner == placed.owner and p.cycle == placed.cycle]
+            ends_first = any(p.burst_end for p in same_cycle)
+            pair = placed.cycle + placed.slot
+            try_lane = 1 - lane
+            free = last_pair[try_lane] is None or pair - last_pair[try_lane] >= REUSE_CYCLES
+            admit = has_tag and free and not ends_first
+            decoded[placed.owner] = admit
+            if admit:
+                lane = try_lane
+                last_pair[lane] = pair
+    return decoded, tagged
+
+
+def schedule(plan, reset_cycles):
+    """Places blocks in cycles. Returns cycle rows, expected blocks and expected events."""
+    rows, placed_bursts = place(plan, reset_cycles)
+    codewords = {}
+    index = 0
+    for item in plan:
+        if isinstance(item, Burst):
+            for codeword in item.codewords:
+                codewords[index] = codeword
+                index += 1
+    decoded, tagged = decoder_model(placed_bursts)
+
+    blocks_out = []
+    events = []
+    last_tag = None
+    for burst, sequence, segment in placed_bursts:
+        tag = burst.tag if tagged[id(burst)] else last_tag
+        if tagged[id(burst)]:
+            last_tag = burst.tag
+        for placed in sequence:
+            if placed.owner < 0:
+                if placed.kind != BK_PARITY:
+                    blocks_out.append((placed.owner, placed.cycle, placed.block, placed.block, placed.block, True,
+                                       placed.burst_start, placed.last_data, tag, segment))
+                continue
+            codeword = codewords[placed.owner]
+            if decoded[placed.owner]:
+                data, bad, event, symbols = codeword.expected(getattr(codeword, "checked", None))
+            else:
+                data, bad, event, symbols = codeword.received, True, EV_FAIL, 0
+            if placed.cw_start:
+                events.append((placed.owner, event, symbols, codeword.heavy and decoded[placed.owner], segment))
+            if placed.kind == BK_PARITY:
+                continue
+            blocks_out.append((placed.owner, placed.cycle, codeword.sent[placed.position],
+                               codeword.received[placed.position], data[placed.position], bad, placed.burst_start,
+                               placed.last_data, tag if placed.burst_start else None, segment))
+    rows = [("R",) if row[0] == "R" else cycle_row(row) for row in rows]
+    return rows, blocks_out, events, decoded
+
+
+def cycle_row(row):
+    """The tag is driven only in the cycle of a burst's first block."""
+    slots = []
+    for placed in row[1:3]:
+        if placed is None:
+            slots.append(None)
+        else:
+            slots.append((placed.block, placed.kind, placed.cw_start, placed.burst_start, placed.burst_end))
+    return ("C", slots[0], slots[1], row[3])
 
 
 # OUTPUT
@@ -514,19 +799,22 @@ def main():
     parser.add_argument("--reset-cycles", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
-    rng = random.Random(args.seed * 7919 + sorted(PLANS).index(args.mode))
+    rng = random.Random(args.seed * 7919 + MODE_SALT.index(args.mode))
 
     self_check(rng)
-    bursts = PLANS[args.mode](rng, args)
+    plan = PLANS[args.mode](rng, args)
+    bursts = [item for item in plan if isinstance(item, Burst)]
     flat = [codeword for burst in bursts for codeword in burst.codewords]
     encode_all(flat, rng)
     check_heavy(flat, max(1, min(args.jobs, os.cpu_count() or 1)))
 
-    rows, blocks_out, events = schedule(bursts, args.reset_cycles)
+    rows, blocks_out, events, decoded = schedule(plan, args.reset_cycles)
     write(args.out, rows, blocks_out, events, args.mode, rng)
 
     heavy = sum(1 for c in flat if c.heavy)
-    print(f"{args.mode}: {len(bursts)} bursts, {len(flat)} codewords ({heavy} beyond 16 errors), {len(rows)} cycles")
+    marked = sum(1 for admitted in decoded.values() if not admitted)
+    print(f"{args.mode}: {len(bursts)} bursts, {len(flat)} codewords ({heavy} beyond 16 errors, "
+          f"{marked} left undecoded), {len(rows)} cycles")
 
 
 if __name__ == "__main__":

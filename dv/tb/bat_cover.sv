@@ -484,6 +484,9 @@ module bat_cover_us_fec
 );
 
   localparam int LANE_STAGE = 16;  // cycles of one lane stage
+  localparam int LANE_REUSE = 17;  // least spacing of first pairs in one lane
+  localparam int TAG_ENTRIES = 8;
+  localparam int TAG_WINDOW = 54;  // cycles a tag entry is held before its burst leaves
   localparam int VERDICT_OK = 0;
   localparam int VERDICT_CORR = 1;
   localparam int VERDICT_FAIL = 2;
@@ -506,6 +509,11 @@ module bat_cover_us_fec
   logic close_pair;
   logic short_parity_only;
   logic single_block;
+  int now;
+  int first_pair[2];  // first pairs of the two latest codewords, newest first
+  int burst_starts[$];
+  logic lane_taken;
+  logic tags_full;
 
   // Bit 1 is rebuilt from bit 0 in a codeword that passes, so it is left out
   function automatic logic [64:0] reduced(input logic [BLK_W-1:0] block);
@@ -523,10 +531,16 @@ module bat_cover_us_fec
     codeword_t word;
     codeword_t head;
     int verdict;
+    int pairs[2];
     close_pair <= 1'b0;
     short_parity_only <= 1'b0;
     single_block <= 1'b0;
+    lane_taken <= 1'b0;
+    tags_full <= 1'b0;
     if (!i_rst_n) begin
+      now <= 0;
+      first_pair <= '{-LANE_STAGE * 2, -LANE_STAGE * 2};
+      burst_starts.delete();
       arrived.delete();
       verdicts.delete();
       pending <= 0;
@@ -581,6 +595,24 @@ module bat_cover_us_fec
       since_start <= started > 0 ? 1 : (since_start < LANE_STAGE ? since_start + 1 : LANE_STAGE);
       pending <= pending + started - decided;
 
+      // A first pair is the first block's cycle, or the next one from slot 1
+      now <= now + 1;
+      pairs = first_pair;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (!i_slot[s].valid) continue;
+        if (i_slot[s].burst_start) begin
+          while (burst_starts.size() > 0 && burst_starts[0] < now - TAG_WINDOW) void'(burst_starts.pop_front());
+          if (burst_starts.size() >= TAG_ENTRIES) tags_full <= 1'b1;
+          burst_starts.push_back(now);
+        end
+        if (i_slot[s].cw_start) begin
+          if (now + s - pairs[1] < LANE_REUSE) lane_taken <= 1'b1;
+          pairs[1] = pairs[0];
+          pairs[0] = now + s;
+        end
+      end
+      first_pair <= pairs;
+
       // The same codewords as they leave, parity removed
       done = out_blocks;
       done_check = out_check;
@@ -615,6 +647,13 @@ module bat_cover_us_fec
 
   c_fec_single_block :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) single_block);
+
+  // The third of three codewords closer than two lanes can take
+  c_fec_lane_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) lane_taken);
+
+  c_fec_tags_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tags_full);
 
   c_fec_sixteen_corrected :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_FEC_CW_CORR] && o_sym_corr == 5'd16);

@@ -8,5 +8,5 @@ rtl/bat_us_fec_chien.sv
 rtl/bat_us_fec_track.sv
 rtl/bat_us_fec_lane.sv
 rtl/bat_us_fec.sv
-dv/unit/us_fec/tb_us_fec_unit.sv
+dv/unit/us_fec/tb_us_fec.sv
 dv/tb/bat_cover.sv

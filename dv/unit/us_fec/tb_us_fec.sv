@@ -1,6 +1,7 @@
-module tb_us_fec_unit;
+module tb_us_fec;
   import bat_pkg::*;
 
+  localparam int LATENCY = 56;  // cycles, as specified
   localparam int LATENCY_MAX = 80;
   localparam int RESET_CYCLES = 5;
   localparam int DRAIN_CYCLES = 300;
@@ -167,7 +168,7 @@ module tb_us_fec_unit;
       endcase
     end
     $fclose(fd);
-    $display("tb_us_fec_unit: %s, %0d data blocks and %0d codewords expected", mode, exp_blocks.size(),
+    $display("tb_us_fec: %s, %0d data blocks and %0d codewords expected", mode, exp_blocks.size(),
              exp_events.size());
   endfunction
 
@@ -256,6 +257,7 @@ module tb_us_fec_unit;
     if (latency < 0) begin
       latency = delay;
       if (latency >= LATENCY_MAX) fail($sformatf("latency %0d is not under %0d cycles", latency, LATENCY_MAX));
+      if (latency != LATENCY) fail($sformatf("latency %0d, the specification states %0d", latency, LATENCY));
     end else if (delay != latency) begin
       fail($sformatf("codeword %0d block left %0d cycles after it entered, the latency is %0d", e.cw, delay,
                      latency));
@@ -381,7 +383,7 @@ module tb_us_fec_unit;
       if (miscorrected != 0) fail($sformatf("%0d codewords left altered and unmarked", miscorrected));
     end
     if (blocks_dropped > 0 || events_dropped > 0)
-      $display("tb_us_fec_unit: %0d blocks and %0d codeword events lost to resets", blocks_dropped, events_dropped);
+      $display("tb_us_fec: %0d blocks and %0d codeword events lost to resets", blocks_dropped, events_dropped);
     if (symbols_seen != symbols_expected)
       fail($sformatf("o_sym_corr adds up to %0d, expected %0d", symbols_seen, symbols_expected));
   endfunction
@@ -407,8 +409,8 @@ module tb_us_fec_unit;
       fail($sformatf("%0d codeword events never came, first for codeword %0d", exp_events.size(),
                      exp_events[0].cw));
     report();
-    $display("tb_us_fec_unit: %0d data blocks checked, %0d errors", blocks_checked, errors);
-    if (errors > 0) $error("tb_us_fec_unit: FAILED");
+    $display("tb_us_fec: %0d data blocks checked, %0d errors", blocks_checked, errors);
+    if (errors > 0) $error("tb_us_fec: FAILED");
     $finish;
   end
 
