@@ -22,9 +22,14 @@ exist yet the row says so.
        codewords arrive every 15.5 cycles, so a long burst falls behind
        without bound.
      - high
-     - Two decoder lanes take codewords in turn, each with 31 cycles.
+     - Two decoder lanes take codewords in turn, each with 31 cycles. A
+       lane is free 17 cycles after a codeword's first pair. Cut or
+       colliding bursts can bring codewords closer, and a codeword whose lane
+       is still taken is marked bad and counted instead of decoded. The unit
+       notes give the spacing that is always decoded in full.
      - ``us_fec_backtoback`` (200 codewords with errors, lane-busy
-       assertion)
+       assertion), ``us_fec_spacing``, ``us_fec_overlap``,
+       ``top_collision_in_burst`` and ``top_deny``
    * - D2
      - Two alternating solvers get 31 cycles each, but 32 Berlekamp-Massey
        iterations at one per cycle take 32.

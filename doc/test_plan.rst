@@ -234,9 +234,32 @@ means that the test is not the main cover for any finding.
      - reset in mid-traffic
      - \-
    * - ``us_fec_smoke``
-     - Decoder against galois files on random bursts.
+     - Every last-codeword size from both start slots, parity-only errors in
+       a shortened codeword, 210 back-to-back codewords, codewords beyond the
+       limit, bursts cut in the data and in the parity, framings the burst
+       receiver never sends (a codeword start inside a codeword, a data
+       block after the last, 28 data blocks, parity with no last data block,
+       a burst without a codeword start), and a reset between a burst's last
+       verdict and its last blocks.
      - \-
      - \-
+   * - ``us_fec_spacing``
+     - Codewords 33, 34 and 35 blocks after the codeword two places back,
+       from both start slots, alone in their burst or behind a full
+       codeword, and trains of one-codeword bursts at those distances, with
+       up to 16 errors each. Which codewords are decoded comes from the
+       generator's model of the lane rule.
+     - spacing decoded in full
+     - D1
+   * - ``us_fec_overlap``
+     - Codewords cut after one to four blocks with the next burst right
+       behind, runs of 8 to 12 bursts cut after two to four blocks followed
+       by whole ones, and one-codeword bursts back to back 0 and 2 blocks
+       apart, all with errors. Codewords without a free lane or a tag entry
+       leave as received, marked, and count as failed, and the others are
+       decoded.
+     - codewords marked bad and counted, never given another's corrections
+     - D1
    * - ``us_sync_delim``
      - Delimiters at every bit offset of the word with 0, 4 and 8 tolerated
        errors, one error more lost, end delimiter at and past the
@@ -470,6 +493,14 @@ that contains the bound unit.
      - ``bat_us_fec``
      - a codeword with 16 symbols corrected
      - ``us_fec_correct``, ``us_fec_miscorrect``
+   * - ``c_fec_lane_taken``
+     - ``bat_us_fec``
+     - a codeword whose first pair is less than 17 cycles after that of the codeword two places back
+     - ``us_fec_spacing``, ``us_fec_overlap`` (see below)
+   * - ``c_fec_tags_full``
+     - ``bat_us_fec``
+     - a burst that starts with 8 others started in the 54 cycles before it
+     - ``us_fec_overlap`` (see below)
    * - ``c_rtt_over_wrap``
      - ``bat_us_mac``
      - an MPCP message whose timestamp lies before the wrap and its arrival after it
@@ -634,6 +665,10 @@ that contains the bound unit.
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every port counter becomes non-zero
      - not hit: ``c_ev_fec_buf_fatal``
+
+The points ``c_fec_lane_taken`` and ``c_fec_tags_full`` were counted in a run
+of the ``us_fec`` tests alone under Verilator. The top-level tests ahead of
+them in the list were not rerun under Verilator for these two points.
 
 The FEC buffer occupancy is rebuilt from the PCS ports as the kept input
 blocks less the data blocks on the line, with the idle deletion mirrored from

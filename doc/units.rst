@@ -180,26 +180,87 @@ symbols per cycle, runs an inversionless Berlekamp-Massey solver at two
 iterations per cycle, and runs Chien search and Forney at 16 positions per
 cycle. Blocks wait in a 64-deep delay RAM. Every block leaves exactly the same
 number of cycles after it entered (the latency, under 80), parity removed.
-Corrections are applied only to a codeword whose root count equals its locator
-degree. Every data block of any other codeword leaves with ``bad`` set.
+Corrections are applied only to a decoded codeword whose root count equals its
+locator degree. Every data block of any other codeword leaves with ``bad`` set.
 ``burst_start`` and the tag travel with the first data block, and
 ``burst_end`` with the last data block of the burst. Each codeword pulses one
-of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` at its verdict,
-before its blocks leave, and ``o_sym_corr`` carries the number of symbols
-corrected (parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
+of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` in the cycle its
+first block leaves, and ``o_sym_corr`` carries the number of symbols corrected
+(parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
 
 The latency is 56 cycles. A codeword passes when the locator degree equals
 the solver's length, every root lies in a transmitted position, and no
 correction sets a pad bit. In a codeword that passes, bit 1 of every data block
 is rebuilt as the inverse of the corrected bit 0. A failed codeword's blocks
 leave exactly as received. Blocks outside any codeword, such as those after a
-reset in mid-burst, leave marked bad. The delay RAM is 64 x 144 because each
-slot's control fields are stored with its block.
+reset in mid-burst, leave marked bad and are not counted.
 
-A lane can take a new codeword 17 cycles after its previous one, and the tag
-FIFO holds 8 bursts. A codeword must therefore start at least 35 blocks after
-the one two places before it. The smallest legal grant and gap
-(``LASER_ON + SYNC_TIME + LASER_OFF + GUARD`` of at least 5 TQ) keep to this.
+Lanes
+~~~~~
+
+A codeword's first pair is the cycle of its first block, or the next cycle
+when that block is in slot 1. A lane works on a codeword for 17 cycles from
+its first pair. Each codeword is offered the lane that the latest decoded
+codeword did not take, and it is decoded when all of these hold:
+
+- its first pair is at least 17 cycles after the first pair of that lane's
+  latest codeword,
+- its burst does not end within the codeword's first cycle (such a codeword
+  holds at most two blocks and cannot pass), and
+- its burst has a tag entry.
+
+Any other codeword takes no lane. Its blocks leave as received with ``bad``
+set, no verdict or correction of another codeword is applied to them, and it
+counts as ``EV_FEC_CW_FAIL``. The lanes and counts of the codewords after it
+are not disturbed. A codeword that starts on a parity block is not counted
+when it takes no lane, which only a framing that ``bat_us_sync`` never sends
+can cause.
+
+The tag FIFO holds 8 bursts. A burst takes an entry when its first block
+enters and frees it as that block leaves, so a burst has no entry when its
+first block enters while 8 bursts with an entry entered in the 54 cycles
+before it. None of its codewords is decoded, and its first block leaves with
+``o_tag`` still holding the tag of the latest burst that had an entry.
+
+Spacing decoded in full
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every codeword gets a lane, and every burst a tag entry, when each codeword
+starts at least 34 blocks after the codeword two places before it. When that
+codeword starts in slot 0, 33 blocks are enough.
+
+Bursts in separate windows keep to this spacing when
+
+    ``LASER_ON + SYNC_TIME + LASER_OFF + GUARD >= WIN_TOL + 4`` TQ.
+
+The tightest case is three bursts of one shortened codeword each. A grant for
+such a burst covers 7 line blocks in 3 TQ, the next delimiter comes the
+overhead sum after that, and each burst may land up to ``WIN_TOL`` from its
+expected time. The first and third delimiters are then at least 14 TQ (17.5
+cycles) apart, and each burst's first block reaches the decoder a fixed time
+after its delimiter. The reset values of the registers give 118 TQ. The
+registers accept smaller values, so placement must enforce the rule: after
+each window ``bat_grant`` should add the shortfall,
+``max(0, WIN_TOL + 4 - LASER_ON - SYNC_TIME - LASER_OFF - GUARD)`` TQ, to
+``next_free``. This release does not, and below the rule the codewords of
+neighbouring bursts can be marked instead of decoded.
+
+Discovery bursts that meet in one window, and bursts cut short by a delimiter
+inside them, can come as close as one cycle. Their codewords are then marked
+as above whenever a lane or a tag entry is missing.
+
+Delay RAM
+~~~~~~~~~
+
+Blocks wait two cycles before they are written to the delay RAM. By then the
+parity blocks after a codeword's last data block have arrived, so when the
+burst ends on one of them, ``burst_end`` moves to that data block before it
+is stored. A RAM entry keeps the slot layout (64 x 144). The first block of a
+codeword that takes no lane is stored with block kind 3, which no input block
+has, and on that block ``cw_start`` then marks a burst without a tag entry. A
+second tracker at the RAM output gives lanes only to the codewords stored with
+``cw_start``, so it hands out the same lanes and block indices as the tracker
+at the input.
 
 bat_us_mac
 ----------

@@ -53,7 +53,8 @@ reduced build only.
   unexpected, missed, cut, inactive LLID, collisions, receiver reset).
 - Upstream decoder: two lanes with 16-symbol syndromes, riBM at two
   iterations per cycle and Chien/Forney at 16 positions per cycle, fixed
-  latency of 56 cycles, shortened last codewords, corrections only on success.
+  latency of 56 cycles, shortened last codewords, corrections only on success,
+  and codewords closer than the lanes can take marked bad and counted.
 - Upstream MAC: seeded descrambling, 64B/66B decoding, CRC-8, LLID and FCS
   checks with drop counts, MPCP parsing with RTT, and whole-frame drops under
   client backpressure.
@@ -91,12 +92,10 @@ it.
   review cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open. Their
   rules are in `doc/units.rst`. Five of the 30 planned mutants belong to them
   and are not drawn yet.
-- `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
-  discovery burst near a codeword end, or discovery bursts of many ONUs
-  collide, the decoder starts a codeword on a lane that is still busy. The
-  decoder needs codewords at least 35 blocks apart two places back, which
-  colliding discovery bursts do not keep. Codewords of that moment can be
-  decoded wrongly.
+- Placement does not keep `LASER_ON + SYNC_TIME + LASER_OFF + GUARD` at
+  `WIN_TOL + 4` TQ or more, which the decoder needs to decode every codeword
+  of neighbouring bursts (`doc/units.rst`, bat_us_fec). Below that, some of
+  their codewords are marked bad instead of decoded.
 - `us_sync_tight` fails: the test times the receiver reset from the end
   delimiter at the pins, while the design and the specification count from its
   detection, 6 or 7 cycles later.
