@@ -63,7 +63,8 @@ file list (`dv/tb/bat_tb.f`, `bat_tb_dba.f`, `bat_tb_stats.f`,
   unexpected, missed, cut, inactive LLID, collisions, receiver reset).
 - Upstream decoder: two lanes with 16-symbol syndromes, riBM at two
   iterations per cycle and Chien/Forney at 16 positions per cycle, fixed
-  latency of 56 cycles, shortened last codewords, corrections only on success.
+  latency of 56 cycles, shortened last codewords, corrections only on success,
+  and codewords closer than the lanes can take marked bad and counted.
 - Upstream MAC: seeded descrambling, 64B/66B decoding, CRC-8, LLID and FCS
   checks with drop counts, MPCP parsing with RTT, and whole-frame drops under
   client backpressure.
@@ -100,12 +101,6 @@ it.
   in this release. Until their top-level tests are in the list, the upstream
   efficiency target and the allocator's review cases (R2, R4, S3, S4 in
   `doc/design_review.rst`) are open.
-- `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
-  discovery burst near a codeword end, or discovery bursts of many ONUs
-  collide, the decoder starts a codeword on a lane that is still busy. The
-  decoder needs codewords at least 35 blocks apart two places back, which
-  colliding discovery bursts do not keep. Codewords of that moment can be
-  decoded wrongly.
 - A burst whose end delimiter is lost and whose window closes two or more
   blocks after its last codeword is cut with a shortened last codeword's
   parity marked as data, so the decoder fails that codeword. Only a cut in or
@@ -117,6 +112,13 @@ it.
   This was seen in a probe run and has no committed test yet.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
+- The decoder decodes every codeword of neighbouring bursts when
+  `LASER_ON + SYNC_TIME + LASER_OFF + GUARD` is at least `WIN_TOL + 4` TQ
+  (`doc/units.rst`, bat_us_fec). The register file keeps `SYNC_TIME` at 5 or
+  more, so this holds whenever `LASER_OFF + GUARD` is at least twice
+  `WIN_TOL`, as the specification requires of the host, but nothing checks
+  the host's setting. Below it, some codewords are marked bad instead of
+  decoded, never decoded wrongly.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
