@@ -123,33 +123,32 @@ module bat_stats
   assign o_status = '{snap_link: snap_link_r, busy: busy};
 
   // HOST READ
-  // Only the group of the counter matters here
+  // Only the group and the bank kind of the counter matter here
   /* verilator lint_off UNUSEDSIGNAL */
   place_t host_place;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic read_hold_r;
   logic read_live;
   logic [GROUPS-1:0] read_done;
   logic read_finish;
   logic ack_r;
   logic [31:0] acc_r;
   logic [31:0] acc;
+  logic [31:0] part;
   logic [31:0] rdata_r;
 
+  // A new request may follow the answer at once, when the window engine
+  // passes on a request that waited for an abandoned one.
   assign host_place  = mib_place(i_host.cnt);
-  assign read_live   = i_host_valid && !read_hold_r && !ack_r;
+  assign read_live   = i_host_valid && !ack_r;
   assign read_finish = read_live && (!host_place.valid || read_done != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      read_hold_r <= 1'b0;
-      ack_r       <= 1'b0;
-      acc_r       <= '0;
-      rdata_r     <= '0;
+      ack_r   <= 1'b0;
+      acc_r   <= '0;
+      rdata_r <= '0;
     end else begin
       ack_r <= read_finish;
-      if (read_finish) read_hold_r <= 1'b1;
-      else if (!i_host_valid) read_hold_r <= 1'b0;
       acc_r <= read_finish ? '0 : acc;
       if (read_finish) rdata_r <= acc;
     end
@@ -161,9 +160,10 @@ module bat_stats
   // GROUPS
   logic [GROUPS-1:0] fast_valid;
   op_t [GROUPS-1:0] fast_op;
-  logic [GROUPS-1:0][BANKS-1:0] cap_valid;
-  op_kind_e [GROUPS-1:0][BANKS-1:0] cap_kind;
-  logic [GROUPS-1:0][BANKS-1:0][WORD_MAX-1:0] cap_word;
+  logic [GROUPS-1:0][BANKS-1:0] read_valid_bank;
+  logic [GROUPS-1:0][BANKS-1:0][CNT_W-1:0] read_count;
+  logic [GROUPS-1:0][BANKS-1:0] snap_valid_bank;
+  logic [GROUPS-1:0][BANKS-1:0][WORD_MAX-1:0] snap_word;
 
   assign fast_valid[G_DS]  = ds_r[DS_LANE_INGRESS].valid;
   assign fast_op[G_DS]     = event_op(ds_r[DS_LANE_INGRESS]);
@@ -216,15 +216,17 @@ module bat_stats
       .i_slow_op    (ds_slow_op),
       .i_read_valid (read_valid[G_DS]),
       .i_read_link  (i_host.link),
+      .i_read_place (host_place),
       .o_read_done  (read_done[G_DS]),
       .i_snap_valid (snap_valid[G_DS]),
       .i_snap_link  (snap_link_r),
       .o_snap_done  (snap_group_done[G_DS]),
       .i_clear_valid(clear_active_r),
       .i_clear_link (clear_ptr_r),
-      .o_cap_valid  (cap_valid[G_DS]),
-      .o_cap_kind   (cap_kind[G_DS]),
-      .o_cap_word   (cap_word[G_DS])
+      .o_read_valid (read_valid_bank[G_DS]),
+      .o_read_count (read_count[G_DS]),
+      .o_snap_valid (snap_valid_bank[G_DS]),
+      .o_snap_word  (snap_word[G_DS])
   );
 
   bat_stats_group #(
@@ -244,15 +246,17 @@ module bat_stats
       .i_slow_op    (us_slow_op),
       .i_read_valid (read_valid[G_US]),
       .i_read_link  (i_host.link),
+      .i_read_place (host_place),
       .o_read_done  (read_done[G_US]),
       .i_snap_valid (snap_valid[G_US]),
       .i_snap_link  (snap_link_r),
       .o_snap_done  (snap_group_done[G_US]),
       .i_clear_valid(clear_active_r),
       .i_clear_link (clear_ptr_r),
-      .o_cap_valid  (cap_valid[G_US]),
-      .o_cap_kind   (cap_kind[G_US]),
-      .o_cap_word   (cap_word[G_US])
+      .o_read_valid (read_valid_bank[G_US]),
+      .o_read_count (read_count[G_US]),
+      .o_snap_valid (snap_valid_bank[G_US]),
+      .o_snap_word  (snap_word[G_US])
   );
 
   bat_stats_group #(
@@ -272,29 +276,34 @@ module bat_stats
       .i_slow_op    (ctl_slow_op),
       .i_read_valid (read_valid[G_CTL]),
       .i_read_link  (i_host.link),
+      .i_read_place (host_place),
       .o_read_done  (read_done[G_CTL]),
       .i_snap_valid (snap_valid[G_CTL]),
       .i_snap_link  (snap_link_r),
       .o_snap_done  (snap_group_done[G_CTL]),
       .i_clear_valid(clear_active_r),
       .i_clear_link (clear_ptr_r),
-      .o_cap_valid  (cap_valid[G_CTL]),
-      .o_cap_kind   (cap_kind[G_CTL]),
-      .o_cap_word   (cap_word[G_CTL])
+      .o_read_valid (read_valid_bank[G_CTL]),
+      .o_read_count (read_count[G_CTL]),
+      .o_snap_valid (snap_valid_bank[G_CTL]),
+      .o_snap_word  (snap_word[G_CTL])
   );
 
-  // CAPTURED WORDS
-  // A count is the sum of its parts in the banks of its group, and the
-  // parts of a fast counter come back in different cycles.
+  // BANK ANSWERS
+  // A count is the sum of its parts in the banks of its group. Only one
+  // part of a counter comes back in a cycle, because the two fast banks of a
+  // group answer in different cycles, so the parts of a cycle are merged by
+  // OR and one adder takes them.
   always_comb begin
-    acc = acc_r;
+    part = '0;
     for (int g = 0; g < GROUPS; g++) begin
       for (int b = 0; b < BANKS; b++) begin
-        if (cap_valid[g][b] && cap_kind[g][b] == OP_READ) begin
-          acc = acc + bank_count(g, b != B_SLOW, cap_word[g][b], i_host.cnt);
+        if (read_valid_bank[g][b] && (b != B_SLOW) == host_place.fast) begin
+          part = part | read_count[g][b];
         end
       end
     end
+    acc = acc_r + part;
   end
 
   logic [MIB_N-1:0][31:0] snap_r;
@@ -305,8 +314,8 @@ module bat_stats
       snap_add[k] = '0;
       for (int g = 0; g < GROUPS; g++) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (cap_valid[g][b] && cap_kind[g][b] == OP_SNAP) begin
-            snap_add[k] = snap_add[k] + bank_count(g, b != B_SLOW, cap_word[g][b], 5'(k));
+          if (snap_valid_bank[g][b]) begin
+            snap_add[k] = snap_add[k] | bank_count(g, b != B_SLOW, snap_word[g][b], 5'(k));
           end
         end
       end
@@ -333,8 +342,8 @@ module bat_stats
 
   a_host_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_host_valid && !read_hold_r && !ack_r |-> ##[0:5] o_host_ack)
-  else $error("bat_stats: MIB read not answered within six cycles");
+      i_host_valid && !ack_r |-> ##[0:4] o_host_ack)
+  else $error("bat_stats: MIB read not answered within four cycles");
 
   a_host_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -354,11 +363,12 @@ module bat_stats
   else $error("bat_stats: snapshot took more than twelve cycles");
 
   // Two parts of one fast counter never come back in the same cycle, so the
-  // snapshot sum sees each once.
+  // merge by OR is a sum.
   for (genvar g = 0; g < GROUPS; g++) begin : g_fast_parts
     a_fast_parts_apart :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        !(cap_valid[g][B_FAST0] && cap_valid[g][B_FAST1]))
+        !(read_valid_bank[g][B_FAST0] && read_valid_bank[g][B_FAST1])
+        && !(snap_valid_bank[g][B_FAST0] && snap_valid_bank[g][B_FAST1]))
     else $error("bat_stats: both fast banks answered in one cycle");
   end
 `endif

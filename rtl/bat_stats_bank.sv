@@ -16,14 +16,20 @@ module bat_stats_bank
     input logic i_op_valid,
     input op_t  i_op,
 
+    // Counter of a host read, held with its operations
+    input place_t i_read_place,
+
     // CLEAR_ALL reaching a link
     input logic  i_clear_valid,
     input llid_t i_clear_link,
 
-    // Word seen by a read or snapshot, two cycles after its operation
-    output logic                 o_cap_valid,
-    output op_kind_e             o_cap_kind,
-    output logic     [WIDTH-1:0] o_cap_word
+    // Count seen by a host read, one cycle after its operation
+    output logic             o_read_valid,
+    output logic [CNT_W-1:0] o_read_count,
+
+    // Word taken by a snapshot, two cycles after its operation
+    output logic             o_snap_valid,
+    output logic [WIDTH-1:0] o_snap_word
 );
 
   typedef logic [WIDTH-1:0] word_t;
@@ -31,9 +37,14 @@ module bat_stats_bank
   // An operation reads in stage 0, takes the forwarded or RAM word in stage 1,
   // adds in stage 2 and writes in stage 3. Writes of the three operations
   // ahead of it are forwarded: the one writing now and the one written last
-  // cycle in stage 1, the one adding now in stage 2.
+  // cycle in stage 1, the one adding now in stage 2. A host read answers from
+  // stage 1 and leaves out the operation adding then.
   logic s1_valid_r;
   op_t s1_op_r;
+  // Only the field and octet bits matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  place_t s1_place_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic s2_valid_r;
   // A bank without octets has no use for the byte count
   /* verilator lint_off UNUSEDSIGNAL */
@@ -41,6 +52,7 @@ module bat_stats_bank
   /* verilator lint_on UNUSEDSIGNAL */
   word_t s2_base_r;
   logic s2_ahead_r;  // the operation ahead writes this link
+  logic s2_stale_r;
   logic s3_valid_r;
   op_kind_e s3_kind_r;
   llid_t s3_link_r;
@@ -85,7 +97,10 @@ module bat_stats_bank
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_op_valid) s1_op_r <= i_op;
+    if (i_op_valid) begin
+      s1_op_r    <= i_op;
+      s1_place_r <= i_read_place;
+    end
   end
 
   // STAGE 1
@@ -109,23 +124,64 @@ module bat_stats_bank
     else s2_valid_r <= s1_valid_r;
   end
 
+  // The cleared flag as stage 2 will see it: a clear now sets it after the
+  // write of the operation ahead has taken it.
+  logic stale1;
+  logic stale2;
+
+  assign stale1 = stale_r[s1_op_r.link];
+  assign stale2 = (i_clear_valid && i_clear_link == s1_op_r.link) || (stale1 && !ahead);
+
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_op_r    <= s1_op_r;
       s2_base_r  <= base1;
       s2_ahead_r <= ahead;
+      s2_stale_r <= stale2;
     end
   end
 
-  // STAGE 2
+  // HOST READ
   localparam int FIELDS_W = FIELDS * CNT_W;
 
+  word_t read_word;
+  logic [CNT_W-1:0] read_count;
+
+  assign read_word = stale1 ? '0 : base1;
+
+  logic [CNT_W-1:0] read_octets;
+
+  if (OCTETS) begin : g_read_octets
+    assign read_octets = s1_place_r.high ? CNT_W'(read_word[WIDTH-1:FIELDS_W+CNT_W])
+        : read_word[FIELDS_W+:CNT_W];
+  end else begin : g_read_no_octets
+    assign read_octets = '0;
+  end
+
+  always_comb begin
+    read_count = '0;
+    for (int f = 0; f < FIELDS; f++) begin
+      if (s1_place_r.field == FIELD_W'(f)) read_count = read_word[f*CNT_W+:CNT_W];
+    end
+    if (s1_place_r.octets) read_count = read_octets;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_read_valid <= 1'b0;
+    else o_read_valid <= s1_valid_r && s1_op_r.kind == OP_READ;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid_r && s1_op_r.kind == OP_READ) o_read_count <= read_count;
+  end
+
+  // STAGE 2
   word_t base;
   word_t sum;
   logic [FIELDS_W-1:0] sum_fields;
 
   always_comb begin
-    if (stale_r[s2_op_r.link]) base = '0;
+    if (s2_stale_r) base = '0;
     else if (s2_ahead_r) base = s3_word_r;
     else base = s2_base_r;
   end
@@ -148,22 +204,24 @@ module bat_stats_bank
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s3_valid_r  <= 1'b0;
-      o_cap_valid <= 1'b0;
+      s3_valid_r   <= 1'b0;
+      o_snap_valid <= 1'b0;
     end else begin
-      s3_valid_r  <= s2_valid_r;
-      o_cap_valid <= s2_valid_r && s2_op_r.kind != OP_EVENT;
+      s3_valid_r   <= s2_valid_r;
+      o_snap_valid <= s2_valid_r && s2_op_r.kind == OP_SNAP;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (s2_valid_r) begin
-      s3_kind_r  <= s2_op_r.kind;
-      s3_link_r  <= s2_op_r.link;
-      s3_word_r  <= s2_op_r.kind == OP_SNAP ? '0 : sum;
-      o_cap_kind <= s2_op_r.kind;
-      o_cap_word <= base;
+      s3_kind_r <= s2_op_r.kind;
+      s3_link_r <= s2_op_r.link;
+      s3_word_r <= s2_op_r.kind == OP_SNAP ? '0 : sum;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid_r && s2_op_r.kind == OP_SNAP) o_snap_word <= base;
   end
 
   // A write consumes the stale mark. A clear in the same cycle comes after
@@ -224,6 +282,11 @@ module bat_stats_bank
         i_op_valid && i_op.kind == OP_EVENT |-> i_op.bytes == '0)
     else $error("bat_stats_bank: octets for a bank without an octet counter");
   end
+
+  a_stale_ahead :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s2_valid_r |-> s2_stale_r == stale_r[s2_op_r.link])
+  else $error("bat_stats_bank: cleared flag of stage 2 differs from the flag table");
 
   // Forwarding reference: the newest write to the link of the operation in
   // stage 2 must be what it adds to, unless CLEAR_ALL reached the link.

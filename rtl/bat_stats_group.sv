@@ -24,19 +24,22 @@ module bat_stats_group
     input op_t  [SLOW_N-1:0] i_slow_op,
 
     // Host read and snapshot, each held until its done pulse
-    input  logic  i_read_valid,
-    input  llid_t i_read_link,
-    output logic  o_read_done,
-    input  logic  i_snap_valid,
-    input  llid_t i_snap_link,
-    output logic  o_snap_done,
+    input  logic   i_read_valid,
+    input  llid_t  i_read_link,
+    input  place_t i_read_place,
+    output logic   o_read_done,
+    input  logic   i_snap_valid,
+    input  llid_t  i_snap_link,
+    output logic   o_snap_done,
 
     input logic  i_clear_valid,
     input llid_t i_clear_link,
 
-    output logic     [BANKS-1:0]               o_cap_valid,
-    output op_kind_e [BANKS-1:0]               o_cap_kind,
-    output logic     [BANKS-1:0][WORD_MAX-1:0] o_cap_word
+    // Answers of the banks to host reads and snapshots
+    output logic [BANKS-1:0]               o_read_valid,
+    output logic [BANKS-1:0][   CNT_W-1:0] o_read_count,
+    output logic [BANKS-1:0]               o_snap_valid,
+    output logic [BANKS-1:0][WORD_MAX-1:0] o_snap_word
 );
 
   // SLOW LANES
@@ -86,10 +89,8 @@ module bat_stats_group
   assign read_go = {BANKS{i_read_valid}} & ~read_issued_r & free;
   assign snap_go = {BANKS{i_snap_valid}} & ~snap_issued_r & free & ~read_go;
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_seen
-    assign read_seen[b] = read_seen_r[b] || (o_cap_valid[b] && o_cap_kind[b] == OP_READ);
-    assign snap_seen[b] = snap_seen_r[b] || (o_cap_valid[b] && o_cap_kind[b] == OP_SNAP);
-  end
+  assign read_seen = read_seen_r | o_read_valid;
+  assign snap_seen = snap_seen_r | o_snap_valid;
 
   assign o_read_done = i_read_valid && read_seen == '1;
   assign o_snap_done = i_snap_valid && snap_seen == '1;
@@ -195,11 +196,13 @@ module bat_stats_group
       .i_sweep_addr (i_sweep_addr),
       .i_op_valid   (op_valid[B_SLOW]),
       .i_op         (op[B_SLOW]),
+      .i_read_place (i_read_place),
       .i_clear_valid(i_clear_valid),
       .i_clear_link (i_clear_link),
-      .o_cap_valid  (o_cap_valid[B_SLOW]),
-      .o_cap_kind   (o_cap_kind[B_SLOW]),
-      .o_cap_word   (slow_word)
+      .o_read_valid (o_read_valid[B_SLOW]),
+      .o_read_count (o_read_count[B_SLOW]),
+      .o_snap_valid (o_snap_valid[B_SLOW]),
+      .o_snap_word  (slow_word)
   );
 
   bat_stats_bank #(
@@ -212,11 +215,13 @@ module bat_stats_group
       .i_sweep_addr (i_sweep_addr),
       .i_op_valid   (op_valid[B_FAST0]),
       .i_op         (op[B_FAST0]),
+      .i_read_place (i_read_place),
       .i_clear_valid(i_clear_valid),
       .i_clear_link (i_clear_link),
-      .o_cap_valid  (o_cap_valid[B_FAST0]),
-      .o_cap_kind   (o_cap_kind[B_FAST0]),
-      .o_cap_word   (fast0_word)
+      .o_read_valid (o_read_valid[B_FAST0]),
+      .o_read_count (o_read_count[B_FAST0]),
+      .o_snap_valid (o_snap_valid[B_FAST0]),
+      .o_snap_word  (fast0_word)
   );
 
   bat_stats_bank #(
@@ -229,18 +234,20 @@ module bat_stats_group
       .i_sweep_addr (i_sweep_addr),
       .i_op_valid   (op_valid[B_FAST1]),
       .i_op         (op[B_FAST1]),
+      .i_read_place (i_read_place),
       .i_clear_valid(i_clear_valid),
       .i_clear_link (i_clear_link),
-      .o_cap_valid  (o_cap_valid[B_FAST1]),
-      .o_cap_kind   (o_cap_kind[B_FAST1]),
-      .o_cap_word   (fast1_word)
+      .o_read_valid (o_read_valid[B_FAST1]),
+      .o_read_count (o_read_count[B_FAST1]),
+      .o_snap_valid (o_snap_valid[B_FAST1]),
+      .o_snap_word  (fast1_word)
   );
 
   always_comb begin
-    o_cap_word = '0;
-    o_cap_word[B_SLOW][SLOW_W-1:0] = slow_word;
-    o_cap_word[B_FAST0][FAST_W-1:0] = fast0_word;
-    o_cap_word[B_FAST1][FAST_W-1:0] = fast1_word;
+    o_snap_word = '0;
+    o_snap_word[B_SLOW][SLOW_W-1:0] = slow_word;
+    o_snap_word[B_FAST0][FAST_W-1:0] = fast0_word;
+    o_snap_word[B_FAST1][FAST_W-1:0] = fast1_word;
   end
 
   // ASSERTIONS
@@ -260,7 +267,7 @@ module bat_stats_group
       i_sweep_busy |-> !i_fast_valid && i_slow_valid == '0)
   else $error("bat_stats_group: event during the sweep");
 
-  // A command finishes within five cycles of reaching the group
+  // A host read finishes within four cycles of reaching the group
   logic [3:0] read_age_r;
 
   always_ff @(posedge i_clk) begin
@@ -269,8 +276,8 @@ module bat_stats_group
   end
 
   a_read_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_age_r <= 4'd4)
-  else $error("bat_stats_group: host read took more than five cycles");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) read_age_r <= 4'd3)
+  else $error("bat_stats_group: host read took more than four cycles");
 `endif
 
 endmodule

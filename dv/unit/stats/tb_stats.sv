@@ -4,7 +4,7 @@ module tb_stats;
 
   // Unit limits the checks rely on
   localparam int SLOW_WAIT = 6;  // longest queue wait of a slow lane
-  localparam int ACK_MAX = 6;  // request to answer of a MIB read
+  localparam int ACK_MAX = 4;  // request to answer of a MIB read
   localparam int SNAP_MAX = 12;  // command to BUSY low of a snapshot
 
   // Lane spacing at the stated worst-case rates, cycles between pulses
@@ -154,9 +154,11 @@ module tb_stats;
   endfunction
 
   // Count range of counter k of a link: events up to each limit that are
-  // not wiped, less what snapshots took. Events that met a clear may add.
+  // not wiped, less what snapshots took. Events up to each late limit and
+  // events that met a clear may add.
   task automatic expect_range(input int link, input int k, input longint fast_until,
-                              input longint slow_until, output longint lo, output longint hi);
+                              input longint slow_until, input longint fast_late,
+                              input longint slow_late, output longint lo, output longint hi);
     int idx;
     idx = key(link, k);
     lo  = 0;
@@ -168,8 +170,7 @@ module tb_stats;
         if (recs[idx][i].at <= (recs[idx][i].fast ? fast_until : slow_until)) begin
           if (recs[idx][i].state == REC_LIVE) lo += recs[idx][i].amount;
           hi += recs[idx][i].amount;
-        end else if (recs[idx][i].at <= fast_until || recs[idx][i].at <= slow_until + SLOW_WAIT + 3)
-        begin
+        end else if (recs[idx][i].at <= (recs[idx][i].fast ? fast_late : slow_late)) begin
           hi += recs[idx][i].amount;
         end
       end
@@ -365,7 +366,9 @@ module tb_stats;
     reads++;
   endtask
 
-  // A read under traffic holds every event well before it and none after it
+  // A read under traffic holds every event well before it and none after it.
+  // A fast event is in it exactly when its operation writes before the read
+  // leaves stage 1, and a slow one may wait in its queue.
   task automatic check_read_bounds(input int link, input int k);
     logic [31:0] value;
     longint asked;
@@ -381,7 +384,7 @@ module tb_stats;
       end
       return;
     end
-    expect_range(link, base_k, asked - 2, asked - 3 - SLOW_WAIT, lo, hi);
+    expect_range(link, base_k, asked - 3, asked - 4 - SLOW_WAIT, asked - 3, asked - 4, lo, hi);
     if (base_k != k) begin
       lo = lo >> 32;
       hi = hi >> 32;
@@ -434,7 +437,7 @@ module tb_stats;
       if (k == MIB_DS_OCTETS_HI || k == MIB_US_OCTETS_HI) continue;
       value = longint'(snap[k]);
       if (is_octets(k)) value = value | (longint'(snap[k+1]) << 32);
-      expect_range(link, k, issued - 1, issued - 2 - SLOW_WAIT, lo, hi);
+      expect_range(link, k, issued - 1, issued - 2 - SLOW_WAIT, issued + 1, issued + 1, lo, hi);
       if (check && !in_range(value, lo, hi, wrap_of(k))) begin
         errors++;
         $display("ERROR tb_stats: snapshot of link %0d counter %0d is %0d, expected %0d to %0d",
