@@ -597,9 +597,10 @@ module bat_regs
   assign o_stats_cmd = stats_cmd_r;
 
   // Link of a window address: one word per link in the 1 KiB tables, 128
-  // bytes per link in the MIB window
+  // bytes per link in the MIB window. The MIB window starts at 0x4000, so its
+  // link is bits [14:7] less 0x80, which flips bit 14.
   function automatic llid_t window_llid(input win_target_e target, input logic [14:2] a);
-    return target == WIN_STATS ? a[14:7] : a[9:2];
+    return target == WIN_STATS ? {~a[14], a[13:7]} : a[9:2];
   endfunction
 
   // ALLOCATOR CONFIGURATION WRITES
