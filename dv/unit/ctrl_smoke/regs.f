@@ -1,9 +1,15 @@
 rtl/bat_pkg.sv
+rtl/bat_stats_pkg.sv
 rtl/bat_ram_1p.sv
+rtl/bat_ram_2p.sv
 rtl/bat_fifo.sv
 rtl/bat_regs_pkg.sv
 rtl/bat_regs_win.sv
 rtl/bat_regs.sv
+rtl/bat_stats_port.sv
+rtl/bat_stats_bank.sv
+rtl/bat_stats_group.sv
+rtl/bat_stats.sv
 dv/unit/ctrl_smoke/tb_host_unit.sv
 dv/unit/ctrl_smoke/tb_regs.sv
 dv/tb/bat_cover.sv

@@ -84,6 +84,13 @@ int hdr_addr(int which) {
     case 29: return BAT_DBA_RPT_DROP;
     case 30: return BAT_DBA_STATUS_BUSY_MASK;
     case 31: return BAT_IRQ_DBA_OVERLOAD_MASK;
+    case 32: return BAT_STATS_CMD;
+    case 33: return BAT_STATS_STATUS;
+    case 34: return BAT_SNAP(0);
+    case 35: return BAT_MIB(0, 0);
+    case 36: return BAT_STATS_CMD_SNAPSHOT_MASK;
+    case 37: return BAT_STATS_CMD_CLEAR_ALL_MASK;
+    case 38: return BAT_MIB_GRANTS;
     default: return -1;
   }
 }

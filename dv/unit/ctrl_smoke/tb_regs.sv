@@ -92,20 +92,32 @@ module tb_regs;
   logic [31:0] dba_rpt_drop;
   logic dba_overload;
 
+  // The APB master reaches this register file, or the one with the
+  // statistics unit while to_stats is set.
+  logic to_stats;
+  logic pready_main, pslverr_main;
+  logic [31:0] prdata_main;
+  logic pready_stats, pslverr_stats;
+  logic [31:0] prdata_stats;
+
+  assign pready  = to_stats ? pready_stats : pready_main;
+  assign pslverr = to_stats ? pslverr_stats : pslverr_main;
+  assign prdata  = to_stats ? prdata_stats : prdata_main;
+
   bat_regs u_dut (
       .i_clk             (clk),
       .i_rst_n           (rst_n),
       .i_presetn         (presetn),
-      .i_psel            (psel),
-      .i_penable         (penable),
+      .i_psel            (psel && !to_stats),
+      .i_penable         (penable && !to_stats),
       .i_pwrite          (pwrite),
       .i_paddr           (paddr),
       .i_pwdata          (pwdata),
       .i_pstrb           (pstrb),
       .i_pprot           (pprot),
-      .o_prdata          (prdata),
-      .o_pready          (pready),
-      .o_pslverr         (pslverr),
+      .o_prdata          (prdata_main),
+      .o_pready          (pready_main),
+      .o_pslverr         (pslverr_main),
       .o_irq             (irq),
       .o_cfg             (cfg),
       .i_now             (now),
@@ -154,6 +166,139 @@ module tb_regs;
       .i_stats_host_rdata('0),
       .o_evt             (evt_out)
   );
+
+  // WITH THE STATISTICS UNIT
+  // A second register file drives a real bat_stats, whose GRANTS counter
+  // answers a MIB read in the most cycles the unit takes.
+  logic presetn_stats;
+  cfg_t cfg_stats;
+  logic irq_stats;
+  evt_vec_t evt_stats;
+  logic stats_hgrant_valid;
+  grant_req_t stats_hgrant;
+  logic stats_hdereg_valid;
+  llid_t stats_hdereg_llid;
+  logic stats_rpt_ready;
+  logic stats_disc_valid;
+  host_req_t stats_disc_req;
+  logic stats_grant_valid;
+  host_req_t stats_grant_req;
+  logic stats_cfg_wr_valid;
+  llid_cfg_wr_t stats_cfg_wr;
+  logic stats_cnt_clear;
+  logic unit_cmd_valid;
+  stats_cmd_t unit_cmd;
+  stats_status_t unit_status;
+  logic [MIB_N-1:0][31:0] unit_snap;
+  logic unit_host_valid;
+  stats_host_t unit_host;
+  logic unit_host_ack;
+  logic [31:0] unit_host_rdata;
+  logic [EV_N-1:0][31:0] unit_counts;
+  logic [31:0] unit_sym_count;
+  link_evt_t unit_grant_link;
+
+  bat_regs #(
+      .STATS_EN(1'b1)
+  ) u_dut_stats (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_presetn         (presetn_stats),
+      .i_psel            (psel && to_stats),
+      .i_penable         (penable && to_stats),
+      .i_pwrite          (pwrite),
+      .i_paddr           (paddr),
+      .i_pwdata          (pwdata),
+      .i_pstrb           (pstrb),
+      .i_pprot           (pprot),
+      .o_prdata          (prdata_stats),
+      .o_pready          (pready_stats),
+      .o_pslverr         (pslverr_stats),
+      .o_irq             (irq_stats),
+      .o_cfg             (cfg_stats),
+      .i_now             (now),
+      .i_sweep_busy      (sweep_busy),
+      .i_sweep_addr      (sweep_addr),
+      .i_evt             ('0),
+      .i_fatal           (1'b0),
+      .i_disc_hold       (1'b0),
+      .i_llid_registered ('0),
+      .i_llid_active     ('0),
+      .i_last_reg        ('0),
+      .i_last_dereg      ('0),
+      .o_hgrant_valid    (stats_hgrant_valid),
+      .o_hgrant          (stats_hgrant),
+      .i_hgrant_ready    (1'b1),
+      .o_hdereg_valid    (stats_hdereg_valid),
+      .o_hdereg_llid     (stats_hdereg_llid),
+      .i_hdereg_ready    (1'b1),
+      .i_rpt_valid       (1'b0),
+      .i_rpt             ('0),
+      .o_rpt_ready       (stats_rpt_ready),
+      .o_disc_host_valid (stats_disc_valid),
+      .o_disc_host       (stats_disc_req),
+      .i_disc_host_ack   (1'b0),
+      .i_disc_host_rdata ('0),
+      .o_grant_host_valid(stats_grant_valid),
+      .o_grant_host      (stats_grant_req),
+      .i_grant_host_ack  (1'b0),
+      .i_grant_host_rdata('0),
+      .o_cfg_wr_valid    (stats_cfg_wr_valid),
+      .o_cfg_wr          (stats_cfg_wr),
+      .i_dba_status      ('0),
+      .i_dba_passes      ('0),
+      .i_dba_rpt_drop    ('0),
+      .i_dba_overload    (1'b0),
+      .o_cnt_clear       (stats_cnt_clear),
+      .i_counts          (unit_counts),
+      .i_sym_count       (unit_sym_count),
+      .o_stats_cmd_valid (unit_cmd_valid),
+      .o_stats_cmd       (unit_cmd),
+      .i_stats_status    (unit_status),
+      .i_stats_snap      (unit_snap),
+      .o_stats_host_valid(unit_host_valid),
+      .o_stats_host      (unit_host),
+      .i_stats_host_ack  (unit_host_ack),
+      .i_stats_host_rdata(unit_host_rdata),
+      .o_evt             (evt_stats)
+  );
+
+  bat_stats u_stats (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_sweep_busy(sweep_busy),
+      .i_sweep_addr(sweep_addr),
+      .i_evt       ('0),
+      .i_sym_corr  ('0),
+      .i_cnt_clear (stats_cnt_clear),
+      .o_counts    (unit_counts),
+      .o_sym_count (unit_sym_count),
+      .i_ds_link   ('0),
+      .i_us_link   ('0),
+      .i_sync_link ('0),
+      .i_grant_link(unit_grant_link),
+      .i_cmd_valid (unit_cmd_valid),
+      .i_cmd       (unit_cmd),
+      .o_status    (unit_status),
+      .o_snap      (unit_snap),
+      .i_host_valid(unit_host_valid),
+      .i_host      (unit_host),
+      .o_host_ack  (unit_host_ack),
+      .o_host_rdata(unit_host_rdata)
+  );
+
+  // Cycles from each request to its answer, a request that follows an
+  // answer at once included, and the commands that reach the unit
+  int unit_age;
+  int unit_age_max;
+  int unit_cmds;
+
+  always @(posedge clk) begin
+    if (!rst_n || !unit_host_valid || unit_host_ack) unit_age <= 0;
+    else unit_age <= unit_age + 1;
+    if (rst_n && unit_host_ack && unit_age > unit_age_max) unit_age_max = unit_age;
+    if (rst_n && unit_cmd_valid) unit_cmds++;
+  end
 
   // REMOTE UNITS
   // Table contents as the stand-in units give them
@@ -943,6 +1088,73 @@ module tb_regs;
     end
   endtask
 
+  task automatic test_stats_window();
+    logic [15:0] grants_addr;
+    logic [31:0] cmd_snapshot;
+    int cmds_before;
+    int grants;
+    $display("tb_regs: statistics commands in the sweep, and a MIB read cut by i_presetn");
+    grants_addr = 16'(hdr_addr(35) + 128 * 5 + 4 * hdr_addr(38));
+    cmd_snapshot = 32'(hdr_addr(36)) | 32'd5;
+    to_stats = 1'b1;
+
+    // Commands in the sweep end in PSLVERR and never reach the unit
+    datapath_reset(1);
+    cmds_before = unit_cmds;
+    wr_check(16'(hdr_addr(32)), cmd_snapshot, 4'hF, 1'b1);
+    wr_check(16'(hdr_addr(32)), 32'(hdr_addr(37)), 4'hF, 1'b1);
+    if (!sweep_busy) fail("statistics commands did not fall in the sweep");
+    tick(2);
+    if (unit_cmds != cmds_before) fail("a statistics command in the sweep reached the unit");
+    rd_check(16'(hdr_addr(33)), '0);
+    wait_sweep();
+
+    // GRANTS of link 5, the slowest counter to read
+    grants = 3 + rnd() % 10;
+    for (int i = 0; i < grants; i++) begin
+      unit_grant_link = '0;
+      unit_grant_link.valid = 1'b1;
+      unit_grant_link.link = 8'd5;
+      unit_grant_link.cnt = MIB_GRANTS;
+      unit_grant_link.inc = 3'd1;
+      tick();
+    end
+    unit_grant_link = '0;
+    tick(20);
+    unit_age_max = 0;
+    rd_check(grants_addr, 32'(grants), 1'b0, ram_wait_max);
+    if (unit_age_max != 4) fail($sformatf("GRANTS answered in %0d cycles, not 4", unit_age_max));
+
+    // A cut in the first access cycle leaves the read out until the unit
+    // answers, and the read that follows at once waits for it.
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b0;
+    paddr   = grants_addr;
+    tick();
+    penable = 1'b1;
+    presetn_stats = 1'b0;
+    tick();
+    presetn_stats = 1'b1;
+    psel    = 1'b0;
+    penable = 1'b0;
+    rd_check(grants_addr, 32'(grants), 1'b0, ram_wait_max);
+    $display("tb_regs: MIB read after a cut MIB read took %0d wait states", waits);
+    if (waits != ram_wait_max) fail($sformatf("MIB read after a cut took %0d wait states, not the worst case %0d", waits, ram_wait_max));
+    if (unit_age_max != 4) fail($sformatf("slowest MIB answer %0d cycles, not 4", unit_age_max));
+
+    // After the sweep a snapshot completes and takes the count
+    wr_check(16'(hdr_addr(32)), cmd_snapshot);
+    for (int poll = 0; poll < 8; poll++) begin
+      apb(1'b0, 16'(hdr_addr(33)), '0, '0, rd, err, waits);
+      if (!rd[0]) break;
+    end
+    if (err || rd != 32'h0000_0500) fail($sformatf("STATS_STATUS 0x%08h after a snapshot of link 5", rd));
+    rd_check(16'(hdr_addr(34) + 4 * hdr_addr(38)), 32'(grants));
+    rd_check(grants_addr, '0, 1'b0, ram_wait_max);
+    to_stats = 1'b0;
+  endtask
+
   task automatic test_back_to_back();
     logic [31:0] value;
     $display("tb_regs: back-to-back mixed accesses");
@@ -1001,11 +1213,17 @@ module tb_regs;
     cfg_wr_pulses = 0;
     hgrant_ready = 1'b1;
     hdereg_ready = 1'b1;
+    to_stats = 1'b0;
+    unit_grant_link = '0;
+    unit_age_max = 0;
+    unit_cmds = 0;
     rst_n = 1'b0;
     presetn = 1'b0;
+    presetn_stats = 1'b0;
     tick(3);
     rst_n   = 1'b1;
     presetn = 1'b1;
+    presetn_stats = 1'b1;
     load_reset_model();
     for (int i = 0; i < LLID_N; i++) lcfg_model[i] = '0;
 
@@ -1024,6 +1242,7 @@ module tb_regs;
     test_back_to_back();
     test_presetn();
     test_datapath_reset();
+    test_stats_window();
     test_rw_registers();
     if (cfg_wr_expect.size() != 0) fail("LLID_CFG writes not passed on");
 
