@@ -631,8 +631,8 @@ while, for example, a client sends one-beat frames to an unregistered link.
      - 1 a cycle
      - one request is taken a cycle, up to the 512 list entries
    * - host
-     - 1 in 8 cycles
-     - a MIB read takes 5 cycles and the window engine 3 more, and a
+     - 1 in 7 cycles
+     - a MIB read takes 4 cycles and the window engine 3 more, and a
        snapshot needs BUSY clear
 
 .. list-table::
@@ -709,12 +709,26 @@ Host read
 
 A MIB read goes to the three RAMs of its counter's group and takes
 precedence over snapshots and slow queues. The slow RAM and the free fast
-RAM read in the cycle of the request, the other fast RAM one cycle later,
-and the answer comes 5 cycles after the request, within the 6 of the common
-rules. Words 26 to 31 answer zero in the next cycle. A read includes every
-event pulsed 8 or more cycles before its setup cycle and none pulsed after
-it (9 cycles for the slow lanes' longest wait and pipeline, less the cycle
-from setup to request).
+RAM read in the cycle of the request, the other fast RAM one cycle later.
+Each RAM answers from stage 1 with the word that stage takes (the RAM word or
+a forwarded write), zero for a cleared link, and leaves out the operation in
+stage 2. The answer comes 4 cycles after the request, as the common rules
+require. Words 26 to 31 answer zero in the next cycle. A new request is taken
+in the cycle after an answer, which happens when the window engine passes on
+a request that waited for an abandoned one.
+
+A read includes every event pulsed 9 or more cycles before its setup cycle
+and none pulsed after the second cycle before it. A fast event is in the read
+exactly when it was pulsed 2 or more cycles before the setup cycle. A slow
+event waits up to 6 cycles in its queue and writes 3 cycles after it leaves
+the queue.
+
+With the orphan rule of ``bat_regs`` the slowest case is an ``i_presetn``
+that cuts a MIB read of a fast counter in its first access cycle, followed at
+once by another such read. The abandoned request, issued in cycle ``r``, is
+answered in ``r + 4``, the new request goes out in ``r + 5`` and is answered
+in ``r + 9``, and PREADY rises in ``r + 10``. The new access started its
+setup in ``r + 1``, so it has exactly 8 wait states.
 
 Snapshot and clear
 ~~~~~~~~~~~~~~~~~~
