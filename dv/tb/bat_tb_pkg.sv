@@ -51,7 +51,6 @@ package bat_tb_pkg;
   localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
   localparam int DBA_STATUS_OVERLOAD = 0;
   localparam int DBA_STATUS_BUSY = 1;
-  localparam int IRQ_DBA_OVERLOAD = 8;
 
   localparam int COUNTERS = 32;
   typedef int unsigned counters_t[COUNTERS];

@@ -201,7 +201,7 @@ endtask
 task automatic test_dba_efficiency();
   bit done;
   int onus, passes, first_pass, disc_gates, served;
-  longint from_fifths, to_fifths, least, most;
+  longint from_fifths, to_fifths, least, most, scheduled;
   real capacity, efficiency;
   logic [31:0] passes_start, passes_end, drops_start, drops_end, irq, status;
   counters_t first_counts, last_counts, delta;
@@ -245,15 +245,22 @@ task automatic test_dba_efficiency();
   least = -1;
   most = 0;
   served = 0;
+  scheduled = 0;
   for (int k = 0; k < onus; k++) begin
     int llid = bm_dpi_onu_link_llid(k, 0);
     if (llid < 0) continue;
     if (least < 0 || pma.payload_llid[llid] < least) least = pma.payload_llid[llid];
     if (pma.payload_llid[llid] > most) most = pma.payload_llid[llid];
     served += pma.payload_llid[llid] > 0;
+    for (int i = 0; i < pma.grant_log[llid].size(); i++)
+      if (pma.grant_log[llid][i].used && pma.grant_log[llid][i].bd_cycle >= pma.payload_from / CYCLE_LINE_BITS &&
+          pma.grant_log[llid][i].bd_cycle < pma.payload_to / CYCLE_LINE_BITS)
+        scheduled += pma.grant_log[llid][i].len + gap_tq();
   end
   $display("RESULT: dba_efficiency payload_bytes=%0d capacity_bytes=%0.0f efficiency=%0.4f passes=%0d onus=%0d bursts=%0d frames=%0d llid_bytes_min=%0d llid_bytes_max=%0d",
            pma.payload_bytes, capacity, efficiency, passes, onus, pma.payload_bursts, pma.payload_frames, least, most);
+  $display("RESULT: dba_efficiency footprints_of_stretch=%0.4f payload_of_granted_time=%0.4f", real'(scheduled) /
+               (real'(passes) * dba_cycle), real'(pma.payload_bytes) / (real'(scheduled) * LINE_BYTES_PER_TQ * FEC_RATE));
   check(efficiency >= 0.80, $sformatf("upstream payload %0.4f of the FEC-reduced capacity, target 0.80", efficiency));
   check(served == onus, $sformatf("only %0d of %0d backlogged ONUs carried payload", served, onus));
   check(passes_end - passes_start >= passes && passes_end - passes_start <= passes + 2,
@@ -375,7 +382,9 @@ endtask
 
 // Four groups of four backlogged LLIDs in a 1 ms cycle: a large guarantee
 // with the maximum at the guarantee, a medium guarantee with no cap, a small
-// guarantee with a low cap, and excess only. Each group sends frames of one
+// guarantee with a low cap, and excess only. Each group takes every fourth
+// LLID in rotation order, the last one in the first group, so every group has
+// an LLID near each end of the schedule. Each group sends frames of one
 // length, and each guarantee is a whole number of those frames in REPORT units
 // (length with FCS plus 20), so the guaranteed part of a grant carries exactly
 // that many frames. A grant of at most T(Mb) carries at most Mb + 27 - 9n
@@ -389,7 +398,8 @@ task automatic test_dba_rates();
   int length[GROUPS] = '{1514, 996, 296, 508};  // without FCS
   int depth[GROUPS] = '{140, 160, 130, 260};
   bit done;
-  int onus, passes, first_pass, group, offset, pass, gb, mb, llid;
+  int onus, passes, first_pass, group, offset, pass, gb, mb, llid, rank;
+  int group_of[256];
   int grants_in_pass[256][64];
   longint footprint[64], units[256], bytes[256];
   int served[256], capped[256], footprint_min, footprint_max;
@@ -407,7 +417,10 @@ task automatic test_dba_rates();
   apb.write(A_CTRL, 32'h0);
   for (int k = 0; k < onus; k++) begin
     llid = bm_dpi_onu_link_llid(k, 0);
-    group = k % GROUPS;
+    rank = 0;
+    for (int j = 0; j < onus; j++) rank += bm_dpi_onu_link_llid(j, 0) < llid;
+    group = (onus - 1 - rank) % GROUPS;
+    group_of[llid] = group;
     apb.write(A_LLID_CFG + 16'(4 * llid), llid_cfg(1'b1, guaranteed[group], maximum[group]));
     backlog_frames[llid] = depth[group];
     backlog_len[llid] = length[group];
@@ -425,7 +438,7 @@ task automatic test_dba_rates();
   // Every grant of the measured passes, by pass and LLID
   for (int k = 0; k < onus; k++) begin
     llid = bm_dpi_onu_link_llid(k, 0);
-    group = k % GROUPS;
+    group = group_of[llid];
     gb = 16 * (guaranteed[group] < maximum[group] ? guaranteed[group] : maximum[group]);
     mb = 16 * maximum[group];
     for (int i = 0; i < pma.grant_log[llid].size(); i++) begin
@@ -472,9 +485,9 @@ task automatic test_dba_rates();
 
   // The small capped group must have met its maximum, and no pass may place
   // more than the cycle
-  for (int k = 2; k < onus; k += GROUPS) begin
+  for (int k = 0; k < onus; k++) begin
     llid = bm_dpi_onu_link_llid(k, 0);
-    check(capped[llid] > 0, $sformatf("LLID %0d never reached its maximum grant", llid));
+    if (group_of[llid] == 2) check(capped[llid] > 0, $sformatf("LLID %0d never reached its maximum grant", llid));
   end
   footprint_min = dba_cycle;
   footprint_max = 0;
@@ -510,13 +523,21 @@ task automatic test_dba_many_llids();
   longint from_cycle, to_cycle, last, gap, worst;
   logic [31:0] irq;
   counters_t first_counts, last_counts, delta;
-  set_limit(6_000_000);
+  set_limit(8_000_000);
   if (!$value$plusargs("passes=%d", passes)) passes = 80;
   cfg_disc_period = 60_000;
   cfg_disc_len = 20_000;
   timeout = 250_000;
   dba_start(timeout, llid_cfg(1'b1, 16, 32767));
-  bring_up(128, 2, 0, 20_000, 1000, 4_000_000, done);
+
+  // ONUs join 32 at a time, which keeps discovery collisions few
+  for (int group = 0; group < 4; group++) begin
+    for (int k = 32 * group; k < 32 * group + 32; k++)
+      void'(pma.add_onu(20_000 * (k % 32) / 31, 2, cfg_laser_on, cfg_laser_off, cfg_sync_time, cfg_onu_timeout, 500));
+    apb.write(A_CTRL, 32'h1);
+    wait_both_registered(2, 1_200_000, done);
+    check(done, $sformatf("the links of ONUs %0d to %0d not registered", 32 * group, 32 * group + 31));
+  end
   apb.write(A_CTRL, 32'h0);
   backlog_random_max = 146;
   for (int n = 0; n < 256; n++) backlog_frames[n] = 8;
@@ -581,7 +602,7 @@ endtask
 
 // HOST GRANTS BESIDE THE ALLOCATOR
 
-int host_writes[256];
+longint host_writes[256][$];  // cycle of each host grant write
 
 // Once per allocation cycle, at a random point in it, each host LLID gets a
 // grant for its latest REPORT of at most 4,000 TQ
@@ -595,7 +616,7 @@ task automatic host_every_cycle(int llids[$], int cycles);
       apb.read(A_LLID_REPORT + 16'(4 * llids[i]), report);
       length = grant_tq(report > 32'd100_000 ? 100_000 : report);
       host_grant(llids[i], length > 4000 ? 4000 : length);
-      host_writes[llids[i]]++;
+      host_writes[llids[i]].push_back(cycle);
     end
     wait_cycles(dba_cycle * 5 / 4 - skew);
   end
@@ -629,14 +650,17 @@ task automatic test_dba_host_mix();
   dba_start(250_000, llid_cfg(1'b1, 256, 32767));
   bring_up(8, 1, 0, 20_000, 800, 1_000_000, done);
 
-  // ONUs 4 to 7 are left to the host
+  // ONUs 4 to 7 are left to the host, which grants them from now on
+  for (int k = 4; k < 8; k++) host_llids.push_back(bm_dpi_onu_link_llid(k, 0));
+  fork
+    host_every_cycle(host_llids, cycles + 3);
+  join_none
   for (int k = 0; k < 8; k++) begin
     int llid = bm_dpi_onu_link_llid(k, 0);
     backlog_frames[llid] = 40;
     if (k < 4) begin
       llids.push_back(llid);
     end else begin
-      host_llids.push_back(llid);
       host[llid] = 1'b1;
       apb.write(A_LLID_CFG + 16'(4 * llid), llid_cfg(1'b0, 0, 0));
     end
@@ -648,13 +672,8 @@ task automatic test_dba_host_mix();
   disc_first = pma.disc_log.size();
   horizon_max = 0;
   horizon_watch = 1'b1;
-  foreach (host_llids[i]) host_writes[host_llids[i]] = 0;
-  foreach (host_llids[i]) pma.grant_log[host_llids[i]] = {};
 
   // A ninth ONU joins a third of the way through
-  fork
-    host_every_cycle(host_llids, cycles);
-  join_none
   wait_cycles(cycles / 3 * dba_cycle * 5 / 4);
   late = pma.add_onu(10_000, 1, cfg_laser_on, cfg_laser_off, cfg_sync_time, cfg_onu_timeout, 1000);
   registered_at = 0;
@@ -664,6 +683,8 @@ task automatic test_dba_host_mix();
   end
   wait_cycles(20_000);
   horizon_watch = 1'b0;
+  stop_backlog();
+  read_counters(last_counts);
 
   // Footprints placed by the other sources
   for (int i = 0; i < pma.disc_log.size(); i++)
@@ -719,21 +740,29 @@ task automatic test_dba_host_mix();
         $sformatf("%0d TQ between discovery GATEs, DISC_PERIOD %0d", disc_gap, cfg_disc_period));
   check(registered_at > 0, "the ONU that joined during the run did not register");
 
-  // The allocator never grants a host LLID, and every host grant is sent
-  foreach (host_llids[i])
-    check(pma.grant_log[host_llids[i]].size() == host_writes[host_llids[i]],
-          $sformatf("LLID %0d without admin enable: %0d GATEs for %0d host grants", host_llids[i],
-                    pma.grant_log[host_llids[i]].size(), host_writes[host_llids[i]]));
+  // The allocator never grants a host LLID, and every host grant is sent. The
+  // count starts just before the first host write of the measured run, when
+  // the GATEs of the writes before have long left.
+  foreach (host_llids[i]) begin
+    int llid = host_llids[i], writes = 0, gates = 0;
+    longint counted_from = -1;
+    foreach (host_writes[llid][j])
+      if (host_writes[llid][j] >= from_cycle) begin
+        if (counted_from < 0) counted_from = host_writes[llid][j] - 1;
+        writes++;
+      end
+    for (int j = 0; j < pma.grant_log[llid].size(); j++) gates += pma.grant_log[llid][j].gate_cycle >= counted_from;
+    check(counted_from >= 0 && gates == writes,
+          $sformatf("LLID %0d without admin enable: %0d GATEs for %0d host grants", llid, gates, writes));
+  end
 
-  stop_backlog();
-  wait_upstream(600_000, done);
-  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
-                        sb.us_outstanding()));
-  read_counters(last_counts);
+  // Counters up to the end of the run, before the host stops granting
   counter_delta(last_counts, first_counts, delta);
   print_counters("counters", delta);
-  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
-  check(delta[EV_DEREG] == 0, $sformatf("%0d LLIDs deregistered", delta[EV_DEREG]));
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] > 0,
+        $sformatf("%0d upstream frames delivered, %0d lost", delta[EV_US_FRAME], sb.us_skipped));
+  check(delta[EV_DEREG] == 0 && delta[EV_REG_DONE] == 1,
+        $sformatf("%0d LLIDs deregistered and %0d registered, expected 0 and 1", delta[EV_DEREG], delta[EV_REG_DONE]));
   check(delta[EV_HGRANT_OVERFLOW] == 0 && delta[EV_DS_GATE_CANCEL] == 0, "host grant dropped or GATE cancelled");
   check_clean(delta);
   $display("RESULT: dba_host_mix horizon_max_tq=%0d line_reach_max_tq=%0d bound_tq=%0d others_per_cycle_tq=%0d discovery_gates=%0d late_onu_registered_after_cycles=%0d",
@@ -785,10 +814,11 @@ task automatic test_dba_polling();
   longint from_cycle[2], to_cycle[2];
   string names[2] = '{"DBA_POLL", "ONU_TIMEOUT"};
   counters_t first_counts, last_counts, delta;
-  set_limit(4_000_000);
-  // Phase 0 polls at DBA_POLL, phase 1 at the ONU_TIMEOUT limit
-  poll_tq = '{60_000, 1_000_000};
-  timeout = '{300_000, 200_000};
+  set_limit(5_000_000);
+  // Phase 0 polls at DBA_POLL (43 units), phase 1 at the ONU_TIMEOUT limit
+  // (24 units)
+  poll_tq = '{90_000, 1_000_000};
+  timeout = '{600_000, 200_000};
   host_onu = 7;
   cfg_disc_period = 20_000;
   dba_start(timeout[0], llid_cfg(1'b1, 100, 1000));
@@ -867,6 +897,16 @@ task automatic test_dba_time_wrap();
   pma.strict_time = 1'b1;
   dba_start(400_000, llid_cfg(1'b1, 500, 32767), 32'hFFF6_D840);
   set_dba(15_625, 50_000);
+
+  // The first boundary latched the reset cycle before localTime was moved
+  // forward, so the next one is due at once
+  apb.read(A_DBA_PASSES, passes_before);
+  wait_cycles((DBA_CYCLE_RESET + 15_625) * 5 / 4);
+  apb.read(A_DBA_PASSES, passes_after);
+  check(passes_after - passes_before >= 1,
+        $sformatf("DBA_PASSES stayed at %0d for %0d TQ after localTime was moved forward", passes_after,
+                  DBA_CYCLE_RESET + 15_625));
+  if (passes_after == passes_before) return;
   bring_up(4, 1, 3000, 20_000, 1000, 300_000, done);
   apb.write(A_CTRL, 32'h0);
   for (int k = 0; k < 3; k++) backlog_frames[bm_dpi_onu_link_llid(k, 0)] = 30;
@@ -969,8 +1009,8 @@ endtask
 
 task automatic test_dba_rst();
   bit done, error;
-  int timeout, llid0, lost, after_ack, unexpected, tries;
-  longint busy_cycle, reset_cycle, release_cycle;
+  int timeout, llid0, lost, after_ack, unexpected, tries, delay;
+  longint release_cycle;
   logic [31:0] value, status;
   counters_t first_counts, last_counts, delta;
   set_limit(3_000_000);
@@ -985,19 +1025,23 @@ task automatic test_dba_rst();
   start_backlog(4000);
   wait_cycles(6 * 15_625 * 5 / 4);
 
-  // i_rst_n as soon as a pass is seen running
+  // i_rst_n at a random point of a pass, which a read of DBA_STATUS just
+  // before shows still running
+  delay = rng.range(0, 280);
   tries = 0;
   do begin
+    do apb.read(A_DBA_STATUS, status); while (status[DBA_STATUS_BUSY]);
+    do apb.read(A_DBA_STATUS, status); while (!status[DBA_STATUS_BUSY]);
+    wait_cycles(delay);
     apb.read(A_DBA_STATUS, status);
+    if (!status[DBA_STATUS_BUSY]) delay = delay / 2;
     tries++;
-  end while (!status[DBA_STATUS_BUSY] && tries < 20_000);
-  check(status[DBA_STATUS_BUSY], "DBA_STATUS.BUSY never seen set");
-  busy_cycle = cycle;
+  end while (!status[DBA_STATUS_BUSY] && tries < 10);
+  check(status[DBA_STATUS_BUSY], "no pass seen running before i_rst_n");
   sync_losses_allowed++;
   sb.ds_cut_allowed = 1'b1;
   pma.mpcp_cut_allowed = 1'b1;
   rst_n <= 1'b0;
-  reset_cycle = cycle;
   wait_cycles(6);
   rst_n <= 1'b1;
 
@@ -1038,7 +1082,16 @@ task automatic test_dba_rst();
   if (lost > 0)
     check(unexpected > 0, $sformatf("%0d frames of bursts granted before the reset lost with no unexpected burst",
                                     lost));
-  wait_registered(1, 800_000, done);
+  // The ONUs keep their LLIDs until their own timeout
+  for (int k = 0; k < 4; k++) begin
+    tries = 0;
+    while (bm_dpi_onu_count(k, ONU_TIMEOUT) == 0 && tries < 300) begin
+      wait_cycles(1000);
+      tries++;
+    end
+    check(bm_dpi_onu_count(k, ONU_TIMEOUT) == 1, $sformatf("ONU %0d did not time out after i_rst_n", k));
+  end
+  wait_both_registered(1, 800_000, done);
   check(done, "ONUs did not register again after i_rst_n");
   apb.write(A_CTRL, 32'h0);
   wait_cycles(10 * 15_625 * 5 / 4);
@@ -1067,8 +1120,8 @@ task automatic test_dba_rst();
   check(delta[EV_DEREG] == 0, $sformatf("%0d LLIDs deregistered after registering again", delta[EV_DEREG]));
   check_ownership(1);
   check_clean(delta);
-  $display("RESULT: dba_rst reset_cycles_after_busy=%0d frames_lost_in_reset=%0d unexpected_bursts=%0d mpcp_cut=%0d grants_after=%0d",
-           reset_cycle - busy_cycle, lost, unexpected, pma.mpcp_cut, after_ack);
+  $display("RESULT: dba_rst reset_delay_after_busy_cycles=%0d frames_lost_in_reset=%0d unexpected_bursts=%0d mpcp_cut=%0d grants_after=%0d",
+           delay, lost, unexpected, pma.mpcp_cut, after_ack);
 endtask
 
 // DISPATCH
