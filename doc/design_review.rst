@@ -47,7 +47,8 @@ exist yet the row says so.
      - high
      - Every grant includes the 84-byte REPORT, and idle LLIDs get a
        polling grant.
-     - allocator not in this release; test planned (``dba_exact_fit``)
+     - ``dba_exact_fit`` (each grant against T(R) from the model, the
+       frame in it) and ``dba_polling`` (T(0) polls of idle LLIDs)
    * - R3
      - RTT without Lds placed every burst Lds late.
      - high
@@ -60,7 +61,8 @@ exist yet the row says so.
        uncharged laser-off and guard made the schedule drift.
      - high
      - One grant per LLID per cycle, charged its whole footprint.
-     - allocator not in this release; test planned (``dba_efficiency``)
+     - ``dba_efficiency`` and ``dba_rates`` (every grant between T(Gb) and
+       T(Mb), footprints of a pass within the cycle)
    * - R5
      - Timestamp rounding lets a burst land 1.3 TQ from its expected time,
        and bursts with no slack lost their last codeword at the window end.
@@ -120,16 +122,16 @@ exist yet the row says so.
      - The allocator serves as many LLIDs as fit, resumes at the first one
        left out, carries its guaranteed credit and bounds the wait below the
        MPCP timeout.
-     - allocator not in this release; rule in the unit note, test planned
-       (``dba_many_llids``)
+     - ``dba_many_llids`` (256 LLIDs in a 250 us cycle, longest wait
+       against half of ``ONU_TIMEOUT``)
    * - S4
      - Windows placed outside the allocator advance the schedule pointer
        without being charged, so it drifts ahead without bound.
      - high
      - Every non-allocator window placed since the last pass is subtracted
        from the next pass's capacity, with any excess carried.
-     - allocator not in this release; rule in the unit note, test planned
-       (``dba_host_mix``)
+     - ``dba_host_mix`` (schedule horizon and window reach against the
+       bound, with host grants every cycle)
    * - S5
      - A schedule pointer left idle for 34 s looks like a future time under
        signed comparison and pushes the next window 28 s out.

@@ -167,7 +167,8 @@ means that the test is not the main cover for any finding.
    * - ``dba_rates``
      - 16 backlogged LLIDs in four groups (large guarantee capped at it,
        medium guarantee uncapped, small guarantee with a low cap, excess
-       only) over 24 passes of 1 ms. Every grant between T(Gb) and T(Mb),
+       only), each group taking every fourth LLID in rotation order, over 24
+       passes of 1 ms. Every grant between T(Gb) and T(Mb),
        one grant per pass, footprints of a pass within the cycle, the
        guaranteed rate met and the maximum never passed.
      - \-
@@ -408,7 +409,7 @@ pass.
 
 A pass offers its last request within 4,096 cycles of its boundary and the
 GATE queue drains in 200 TQ, so the tests take every GATE of a pass to leave
-within 3,577 TQ of the boundary and bin GATEs to passes by their timestamps.
+within 3,576 TQ of the boundary and bin GATEs to passes by their timestamps.
 A poll is due at the first boundary at which the age reaches
 ``P = min(DBA_POLL >> 11, ONU_TIMEOUT >> 13)`` units of 2,048 TQ, so the
 boundaries of two polls are more than ``P - 1`` units and at most ``P`` units

@@ -25,6 +25,8 @@ longint horizon_max;
 longint horizon_max_cycle;
 longint busy_rise[$];  // localTime in fifths, not wrapped
 longint busy_fall[$];
+bit     busy_last;
+longint busy_read_cycle = -100;
 int     cases_running;
 int     exact_fits;
 
@@ -170,19 +172,22 @@ end
 // PASS OBSERVATION
 
 // Reads DBA_STATUS back to back for a number of cycles and records the
-// localTime of each setup cycle at which BUSY was seen to rise or fall
+// localTime of each setup cycle at which BUSY was seen to rise or fall. An
+// edge counts only against a read at most 16 cycles earlier, so calls that
+// follow each other closely lose none.
 task automatic watch_busy(int cycles);
   logic [31:0] status;
-  bit busy, seen;
   longint setup, stop_cycle;
+  bit seen;
   stop_cycle = cycle + cycles;
   while (cycle < stop_cycle) begin
     setup = now_fifths() + CYCLE_TQ_FIFTHS;
+    seen = cycle - busy_read_cycle <= 16;
     apb.read(A_DBA_STATUS, status);
-    if (seen && status[DBA_STATUS_BUSY] && !busy) busy_rise.push_back(setup);
-    if (seen && !status[DBA_STATUS_BUSY] && busy) busy_fall.push_back(setup);
-    busy = status[DBA_STATUS_BUSY];
-    seen = 1'b1;
+    if (seen && status[DBA_STATUS_BUSY] && !busy_last) busy_rise.push_back(setup);
+    if (seen && !status[DBA_STATUS_BUSY] && busy_last) busy_fall.push_back(setup);
+    busy_last = status[DBA_STATUS_BUSY];
+    busy_read_cycle = cycle;
   end
 endtask
 
@@ -921,10 +926,11 @@ task automatic test_dba_time_wrap();
   busy_fall.delete();
   watch_busy(2 * 15_625 * 5 / 4 + 200);
   length_fifths = 0;
-  foreach (busy_fall[i])
-    foreach (busy_rise[j])
-      if (busy_fall[i] > busy_rise[j] && int'(busy_fall[i] - busy_rise[j]) > length_fifths && busy_fall[i] - busy_rise[j] < 15_625 * 5)
-        length_fifths = int'(busy_fall[i] - busy_rise[j]);
+  foreach (busy_rise[i]) begin
+    longint fall = -1;
+    foreach (busy_fall[j]) if (fall < 0 && busy_fall[j] > busy_rise[i]) fall = busy_fall[j];
+    if (fall > 0 && int'(fall - busy_rise[i]) > length_fifths) length_fifths = int'(fall - busy_rise[i]);
+  end
   check(length_fifths > 0, "no allocation pass seen in DBA_STATUS.BUSY");
   margin = length_fifths / 2 > 8 ? length_fifths / 2 : 8;
   check(now_fifths() < WRAP_FIFTHS - 200_000 * 5, "registration took too long to reach the wrap with passes to spare");
@@ -952,12 +958,15 @@ task automatic test_dba_time_wrap();
   watch_busy(5 * 15_625 * 5 / 4);
   apb.read(A_DBA_PASSES, passes_after);
   across = 1'b0;
-  foreach (busy_rise[i])
-    if (busy_rise[i] < WRAP_FIFTHS && i < busy_fall.size() && busy_fall[i] >= WRAP_FIFTHS && busy_fall[i] > busy_rise[i]) begin
+  foreach (busy_rise[i]) begin
+    longint fall = -1;
+    foreach (busy_fall[j]) if (fall < 0 && busy_fall[j] > busy_rise[i]) fall = busy_fall[j];
+    if (busy_rise[i] < WRAP_FIFTHS && fall >= WRAP_FIFTHS) begin
       across = 1'b1;
       wrap_rise = busy_rise[i];
-      wrap_fall = busy_fall[i];
+      wrap_fall = fall;
     end
+  end
   check(across, $sformatf("no pass seen running at the wrap (pass length %0d fifths, boundary aimed %0d fifths before)",
                           length_fifths, margin));
   check(busy_rise.size() >= 4, $sformatf("%0d passes seen in four cycles across the wrap", busy_rise.size()));

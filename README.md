@@ -81,7 +81,7 @@ it.
 | codewords with up to 16 symbol errors | all corrected | all corrected | `make test` (us_fec_correct, us_fec_shortened) |
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
-| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | not measured, the allocator is not built | none |
+| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | 79.5% of the line rate times 27/31 (allocator build), not met | `make test` (dba_efficiency) |
 | setup slack at 12.8 ns, slow corner, synthesis estimate | at least zero | +4.28 ns | `make synth` (outside CI) |
 | line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before) | `make coverage` (outside CI, see known issues) |
 | mutants | every one killed | 24 of 25 killed, 1 proved equivalent | `make mutants` |
@@ -95,6 +95,18 @@ it.
   list yet, so the upstream efficiency target and the allocator's review
   cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open, and its
   mutants are drawn but not run.
+- `dba_efficiency` fails: with 64 backlogged ONUs in a 1 ms cycle the
+  payload is 79.5% of the line rate times 27/31, against 80%. The allocator
+  places footprints over 99.6% of the upstream time, and the burst overheads,
+  64B/66B coding and the whole frames that an ONU packs into each grant take
+  the rest.
+- `dba_rates` fails: a REPORT that reaches the OLT after the next boundary is
+  not fresh for that pass, so the LLID is not served in it. An LLID late in
+  the schedule is skipped in some passes, and one whose maximum equals its
+  guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
+- `dba_time_wrap` fails: after the testbench moves `localTime` forward, the
+  allocator takes no boundary until `localTime` comes round to the old
+  boundary time after the wrap, so the pass over the wrap is not reached.
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
