@@ -283,7 +283,11 @@ the next boundary is the first cycle whose ``localTime`` is at or past the
 latched ``localTime`` plus the latched cycle. A boundary that comes while a
 pass is still running waits for it to end, and the new pass then latches its
 values in the first cycle with no pass running. The pass length bound keeps
-this from happening at any ``DBA_CYCLE`` that the registers accept.
+this from happening at any ``DBA_CYCLE`` that the registers accept. A cycle
+whose ``localTime`` is before the last boundary's is also a boundary. This
+never happens while ``localTime`` runs, but a ``localTime`` that is moved
+(a testbench preset) then starts a pass at once instead of waiting for the
+old boundary time to come round.
 
 Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
 

@@ -49,7 +49,10 @@ module bat_dba
   // keeps that from happening at any DBA_CYCLE the registers accept.
   logic busy_r;
   logic first_due_r;
+  tq_t last_boundary_r;
   tq_t next_boundary_r;
+  logic time_due;
+  logic time_behind;
   logic boundary;
   logic scan_done;
   logic excess_done;
@@ -62,21 +65,26 @@ module bat_dba
   logic overload_r;
   logic [31:0] passes_r;
 
-  assign boundary = i_rst_n && !i_sweep_busy && !busy_r && (first_due_r || tq_diff(
-      i_now.tq, next_boundary_r
-  ) >= 0);
+  // localTime only moves forward, so it is never before the last boundary. A
+  // boundary is taken at once if it is, because the next boundary time would
+  // otherwise look far ahead until localTime came round to it.
+  assign time_due = !tq_before(i_now.tq, next_boundary_r);
+  assign time_behind = tq_before(i_now.tq, last_boundary_r);
+  assign boundary = i_rst_n && !i_sweep_busy && !busy_r && (first_due_r || time_due || time_behind);
   assign pass_end = busy_r && excess_done_r && issue_idle;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       busy_r          <= 1'b0;
       first_due_r     <= 1'b1;
+      last_boundary_r <= '0;
       next_boundary_r <= '0;
       excess_done_r   <= 1'b0;
     end else begin
       if (boundary) begin
         busy_r          <= 1'b1;
         first_due_r     <= 1'b0;
+        last_boundary_r <= i_now.tq;
         next_boundary_r <= i_now.tq + tq_t'(i_cfg.dba_cycle);
       end else if (pass_end) begin
         busy_r <= 1'b0;
