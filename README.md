@@ -102,9 +102,10 @@ it.
   not fresh for that pass, so the LLID is not served in it. An LLID late in
   the schedule is skipped in some passes, and one whose maximum equals its
   guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
-- `dba_time_wrap` fails: after the testbench moves `localTime` forward, the
-  allocator takes no boundary until `localTime` comes round to the old
-  boundary time after the wrap, so the pass over the wrap is not reached.
+- `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
+  empty queue after each data burst, so by the allocation rules they are
+  granted again only at their next poll, and two of the three get no grant
+  from the pass over the wrap. The passes themselves run across the wrap.
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
