@@ -89,7 +89,7 @@ it.
 | codewords with up to 16 symbol errors | all corrected | all corrected | `make test` (us_fec_correct, us_fec_shortened) |
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
-| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | not measured, the allocator is not built | none |
+| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | 79.5% of the line rate times 27/31 (allocator build), not met | `make test` (dba_efficiency) |
 | setup slack at 12.8 ns, slow corner, synthesis estimate | at least zero | +4.28 ns | `make synth` (outside CI) |
 | line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before) | `make coverage` (outside CI, see known issues) |
 | mutants | every one killed | 24 of 25 killed, 1 proved equivalent | `make mutants` |
@@ -119,6 +119,19 @@ it.
   `WIN_TOL`, as the specification requires of the host, but nothing checks
   the host's setting. Below it, some codewords are marked bad instead of
   decoded, never decoded wrongly.
+- `dba_efficiency` fails: with 64 backlogged ONUs in a 1 ms cycle the
+  payload is 79.5% of the line rate times 27/31, against 80%. The allocator
+  places footprints over 99.6% of the upstream time, and the burst overheads,
+  64B/66B coding and the whole frames that an ONU packs into each grant take
+  the rest.
+- `dba_rates` fails: a REPORT that reaches the OLT after the next boundary is
+  not fresh for that pass, so the LLID is not served in it. An LLID late in
+  the schedule is skipped in some passes, and one whose maximum equals its
+  guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
+- `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
+  empty queue after each data burst, so by the allocation rules they are
+  granted again only at their next poll, and two of the three get no grant
+  from the pass over the wrap. The passes themselves run across the wrap.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
