@@ -50,6 +50,12 @@ int bm_dpi_frame_new(int len, long long seed) { return bm_frame_new(len, (uint64
 
 int bm_dpi_frame_len(int id) { return bm_frame_len(id); }
 
+/* Overwrites one byte of a stored frame */
+void bm_dpi_frame_poke(int id, int offset, int value) {
+  uint8_t *bytes = (uint8_t *)bm_frame_data(id);
+  if (bytes && offset >= 0 && offset < bm_frame_len(id)) bytes[offset] = (uint8_t)value;
+}
+
 int bm_dpi_frame_load(const char *path, int max, int *first) {
   static int ids[4096];
   if (max > 4096) max = 4096;
@@ -230,6 +236,7 @@ long long bm_dpi_onu_link_mac(int onu, int link) { return (long long)bm_onu_link
 int bm_dpi_onu_link_queue(int onu, int link) { return bm_onu_link_queue(onu, link); }
 int bm_dpi_onu_count(int onu, int what) { return bm_onu_count(onu, what); }
 void bm_dpi_onu_dereg(int onu, int link) { bm_onu_deregister_request(onu, link); }
+void bm_dpi_onu_wrong_llid(int onu, int link, int count) { bm_onu_wrong_llid(onu, link, count); }
 
 /* ONU clock at ONU line bit t, in line bits past the clock's zero modulo 2^32 TQ */
 int bm_dpi_onu_clock(int onu, long long t, int *tq, int *bits) {
@@ -245,7 +252,7 @@ int bm_dpi_onu_clock(int onu, long long t, int *tq, int *bits) {
 
 /* what: 0 ONU, 1 link, 2 discovery, 3 LLID, 4 timestamp, 5 client frames,
    6 data blocks, 7 MPCP frames, 8 grant TQ, 9 grant start, 10 first MPCP opcode,
-   11 REPORT queued bytes (-1 without a REPORT) */
+   11 REPORT queued bytes (-1 without a REPORT), 12 second MPCP opcode */
 int bm_dpi_burst_info(int id, int what) {
   const bm_burst_t *b = bm_burst(id);
   if (!b) return -1;
@@ -262,6 +269,7 @@ int bm_dpi_burst_info(int id, int what) {
     case 9: return (int)b->grant_start;
     case 10: return b->nmpcp ? b->mpcp_kind[0] : 0;
     case 11: return b->report_bytes > 0x7FFFFFFF ? 0x7FFFFFFF : (int)b->report_bytes;
+    case 12: return b->nmpcp > 1 ? b->mpcp_kind[1] : 0;
     default: return -1;
   }
 }
@@ -283,6 +291,13 @@ int bm_dpi_burst_frame(int id, int index) {
   const bm_burst_t *b = bm_burst(id);
   if (!b || index < 0 || index >= b->nframes) return -1;
   return b->frame_ids[index];
+}
+
+/* 1 when client frame index went out with another link's LLID */
+int bm_dpi_burst_frame_wrong_llid(int id, int index) {
+  const bm_burst_t *b = bm_burst(id);
+  if (!b || index < 0 || index >= b->nframes) return 0;
+  return b->frame_wrong_llid[index];
 }
 
 void bm_dpi_burst_corrupt(int id, long long bit) { bm_burst_corrupt(id, bit); }

@@ -168,6 +168,8 @@ int bm_onu_link_queue(int onu, int link);
 int bm_onu_clock(int onu, int64_t t, uint32_t *tq, int *bits);
 int bm_onu_count(int onu, int what);
 void bm_onu_deregister_request(int onu, int link);
+/* The next count client frames of a link carry another link's LLID */
+void bm_onu_wrong_llid(int onu, int link, int count);
 int bm_report_burst_tq(int onu);
 
 enum {
@@ -198,6 +200,7 @@ typedef struct {
   int data_blocks;
   int nframes;
   int frame_ids[64];      /* client frames carried, in order */
+  uint8_t frame_wrong_llid[64]; /* sent with another LLID in its preamble */
   int mpcp_kind[4];       /* MPCP frames carried, first is first */
   int nmpcp;
   int64_t report_bytes;   /* queued bytes in its REPORT, -1 without one */

@@ -24,6 +24,7 @@ typedef struct {
   int queue[QUEUE_MAX];
   int head, tail;
   int dereg_request;
+  int wrong_llid; /* client frames still to send with another LLID */
 } link_t;
 
 typedef struct {
@@ -390,6 +391,10 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
       int blocks = frame_blocks(bm_frame_len(k->queue[k->head]));
       if (used + blocks > max_blocks) break;
       used += blocks;
+      if (k->wrong_llid > 0) {
+        k->wrong_llid--;
+        b->frame_wrong_llid[b->nframes] = 1;
+      }
       b->frame_ids[b->nframes++] = k->queue[k->head];
       k->head = (k->head + 1) % QUEUE_MAX;
     }
@@ -412,8 +417,10 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   enc.blocks = blocks;
   enc.max = used;
   for (int i = 0; i < nmpcp; i++) enc_frame(&enc, b->llid, mpcp[i], 60);
-  for (int i = 0; i < b->nframes; i++)
-    enc_frame(&enc, b->llid, bm_frame_data(b->frame_ids[i]), bm_frame_len(b->frame_ids[i]));
+  for (int i = 0; i < b->nframes; i++) {
+    uint16_t llid = b->frame_wrong_llid[i] ? (uint16_t)((b->llid + 1) & 0xFF) : b->llid;
+    enc_frame(&enc, llid, bm_frame_data(b->frame_ids[i]), bm_frame_len(b->frame_ids[i]));
+  }
   uint8_t idle_kind[8], idle_byte[8];
   memset(idle_kind, BM_CH_IDLE, 8);
   memset(idle_byte, 0x07, 8);
@@ -551,6 +558,11 @@ int bm_onu_count(int onu, int what) {
 void bm_onu_deregister_request(int onu, int link) {
   link_t *k = link_at(onu, link);
   if (k && k->state == BM_LINK_REGISTERED) k->dereg_request = 1;
+}
+
+void bm_onu_wrong_llid(int onu, int link, int count) {
+  link_t *k = link_at(onu, link);
+  if (k) k->wrong_llid += count;
 }
 
 int bm_report_burst_tq(int onu) {
