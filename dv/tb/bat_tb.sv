@@ -133,6 +133,7 @@ module bat_tb;
   bat_tb_axis_sink sink (
       .i_clk   (clk),
       .i_rst_n (rst_n),
+      .i_cycle (cycle),
       .i_tdata (us_tdata),
       .i_tkeep (us_tkeep),
       .i_tlast (us_tlast),
@@ -217,18 +218,28 @@ module bat_tb;
 
   // The first client frame after a reset is discarded up to its TLAST, because
   // the MAC cannot tell a fresh client from one cut by the reset. A short frame
-  // that nobody expects goes first.
+  // that nobody expects goes first, broadcast unless reset_discard_link names
+  // a link for it.
+  int reset_discard_link = -1;
+
   task automatic reset_all();
     int taken;
     rst_n <= 1'b0;
     presetn <= 1'b0;
+    mib.clear();
+    pma.links_reset();
     wait_cycles(8);
     rst_n <= 1'b1;
     presetn <= 1'b1;
     @(posedge clk);
     wait_sweep();
     taken = src.accepted;
-    src.send(bm_dpi_frame_new(60, 64'h0), 0, 1'b1, 1'b0, -1, 1'b0);
+    if (reset_discard_link < 0) begin
+      src.send(bm_dpi_frame_new(60, 64'h0), 0, 1'b1, 1'b0, -1, 1'b0);
+    end else begin
+      mib.discard_next = 1'b1;
+      src.send(bm_dpi_frame_new(60, 64'h0), reset_discard_link, 1'b0, 1'b0, -1, 1'b0);
+    end
     wait (src.accepted > taken);
     wait_cycles(20);
   endtask
@@ -519,6 +530,7 @@ module bat_tb;
     void'($value$plusargs("max_cycles=%d", max_cycles));
     rng = new(seed);
     sb = new();
+    mib = new();
     bm_dpi_init(longint'(seed));
     src.seed(rng.next());
     sink.seed(rng.next());

@@ -5,6 +5,7 @@ module bat_tb_axis_sink
 (
     input  logic         i_clk,
     input  logic         i_rst_n,
+    input  longint       i_cycle,
     input  logic [127:0] i_tdata,
     input  logic [ 15:0] i_tkeep,
     input  logic         i_tlast,
@@ -59,7 +60,7 @@ module bat_tb_axis_sink
       in_frame <= !i_tlast;
       if (i_tlast) begin
         frames++;
-        sb.us_client(in_frame ? int'(link) : int'(i_tuser[7:0]), i_tuser[9]);
+        sb.us_client(in_frame ? int'(link) : int'(i_tuser[7:0]), i_tuser[9], i_cycle);
       end
     end
     o_tready <= !hold_low && rng.chance(ready_permille);

@@ -60,11 +60,13 @@ module bat_tb_axis_src
   endfunction
 
   task automatic drive_frame(frame_t frame);
-    int beats;
+    int beats, len, mib_index, mib_epoch;
+    longint first_cycle;
     bit [127:0] data;
     bit [15:0] keep;
     bit last;
-    beats = (bm_dpi_frame_len(frame.id) + 15) / 16;
+    len = bm_dpi_frame_len(frame.id);
+    beats = (len + 15) / 16;
     for (int beat = 0; beat < beats; beat++) begin
       if (beat == frame.underrun) begin
         o_tvalid <= 1'b0;
@@ -80,10 +82,15 @@ module bat_tb_axis_src
       in_frame = !last;
       if (beat == 0) begin
         accepted++;
+        first_cycle = i_cycle;
+        mib_epoch = mib.epoch;
+        mib_index = mib.ds_first_beat(frame.link, frame.bcast, len, frame.err, frame.underrun, i_cycle);
         if (frame.expected)
           sb.ds_expect(frame.bcast ? KEY_BCAST : frame.link, frame.id,
-                       frame.err || frame.underrun >= 0 || bm_dpi_frame_len(frame.id) + 4 > 2000, i_cycle);
+                       frame.err || frame.underrun >= 0 || len + 4 > 2000, i_cycle, mib_index, mib_epoch);
       end
+      if (last)
+        mib.ds_last_beat(frame.link, len, frame.err, frame.underrun, first_cycle, i_cycle, mib_index, mib_epoch);
       bytes_accepted += $countones(keep);
     end
   endtask

@@ -28,6 +28,8 @@ package bat_tb_pkg;
   localparam logic [15:0] A_HGRANT = 16'h0070;
   localparam logic [15:0] A_HGRANT_STATUS = 16'h0074;
   localparam logic [15:0] A_DEREG = 16'h0078;
+  localparam logic [15:0] A_STATS_CMD = 16'h0094;
+  localparam logic [15:0] A_STATS_STATUS = 16'h0098;
   localparam logic [15:0] A_COUNT = 16'h0100;
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
   localparam logic [15:0] A_REGISTERED = 16'h0200;
@@ -39,6 +41,8 @@ package bat_tb_pkg;
   localparam logic [15:0] A_ONU_MAC_HI = 16'h2000;
   localparam logic [15:0] A_LAST_SEEN = 16'h2400;
   localparam logic [15:0] A_LLID_STATE = 16'h2800;
+  localparam logic [15:0] A_MIB = 16'h4000;
+  localparam logic [15:0] A_SNAP = 16'h0300;
 
   localparam int STATUS_SWEEP_BUSY = 0;
   localparam int STATUS_FEC_FATAL = 1;
@@ -53,10 +57,42 @@ package bat_tb_pkg;
   localparam int LLID_REGISTERED = 2;
   localparam int LLID_QUARANTINE = 3;
 
+  // PER-LINK COUNTERS
+  // Counter k of a link in the MIB window, the octet counts taking two words
+  localparam int LINK_COUNTERS = 26;
+  localparam int LINK_WORDS = 32;
+  localparam int LINK_DS_FRAMES = 0;
+  localparam int LINK_DS_OCTETS_LO = 1;
+  localparam int LINK_DS_OCTETS_HI = 2;
+  localparam int LINK_DS_UNREG_DROP = 3;
+  localparam int LINK_DS_OVERSIZE = 4;
+  localparam int LINK_DS_CLIENT_ERR = 5;
+  localparam int LINK_DS_UNDERRUN = 6;
+  localparam int LINK_DS_RESET_DISCARD = 7;
+  localparam int LINK_US_FRAMES = 8;
+  localparam int LINK_US_OCTETS_LO = 9;
+  localparam int LINK_US_OCTETS_HI = 10;
+  localparam int LINK_US_CRC8_DROP = 11;
+  localparam int LINK_US_LLID_DROP = 12;
+  localparam int LINK_US_FCS_DROP = 13;
+  localparam int LINK_US_CODE_DROP = 14;
+  localparam int LINK_US_FEC_MARKED = 15;
+  localparam int LINK_US_OVERFLOW_DROP = 16;
+  localparam int LINK_MPCP_REPORT = 17;
+  localparam int LINK_MPCP_REG_REQ = 18;
+  localparam int LINK_MPCP_REG_ACK = 19;
+  localparam int LINK_MPCP_DROP = 20;
+  localparam int LINK_GRANTS = 21;
+  localparam int LINK_BURST_OK = 22;
+  localparam int LINK_BURST_MISSED = 23;
+  localparam int LINK_BURST_CUT = 24;
+  localparam int LINK_BURST_DEREG = 25;
+
   // LINE
   localparam int CYCLE_LINE_BITS = 132;
   localparam int TQ_LINE_BITS = 165;
   localparam int LDS_TQ = 8;
+  localparam int LDS_CYCLES = 10;
   localparam int DISC_SPAN_TQ = 12512;  // discovery window end past its grant
   localparam int ONU_LOOKAHEAD = 4 * CYCLE_LINE_BITS;
   localparam int LLID_BCAST = 16'h7FFF;
@@ -76,6 +112,7 @@ package bat_tb_pkg;
   import "DPI-C" function int bm_dpi_selftest(input string cases_dir, input string generated_dir);
   import "DPI-C" function int bm_dpi_frame_new(input int len, input longint seed);
   import "DPI-C" function int bm_dpi_frame_len(input int id);
+  import "DPI-C" function void bm_dpi_frame_poke(input int id, input int offset, input int value);
   import "DPI-C" function int bm_dpi_frame_load(input string path, input int max, output int first);
   import "DPI-C" function void bm_dpi_frame_beat(
     input int id, input int beat, output bit [127:0] data, output bit [15:0] keep, output bit last);
@@ -109,10 +146,12 @@ package bat_tb_pkg;
   import "DPI-C" function int bm_dpi_onu_link_queue(input int onu, input int link);
   import "DPI-C" function int bm_dpi_onu_count(input int onu, input int what);
   import "DPI-C" function void bm_dpi_onu_dereg(input int onu, input int link);
+  import "DPI-C" function void bm_dpi_onu_wrong_llid(input int onu, input int link, input int count);
   import "DPI-C" function int bm_dpi_onu_clock(input int onu, input longint t, output int tq, output int bits);
   import "DPI-C" function int bm_dpi_burst_info(input int id, input int what);
   import "DPI-C" function longint bm_dpi_burst_long(input int id, input int what);
   import "DPI-C" function int bm_dpi_burst_frame(input int id, input int index);
+  import "DPI-C" function int bm_dpi_burst_frame_wrong_llid(input int id, input int index);
   import "DPI-C" function void bm_dpi_burst_corrupt(input int id, input longint bit_index);
   import "DPI-C" function int bm_dpi_us_place(input int id, input longint t);
   import "DPI-C" function void bm_dpi_us_word(input longint cycle, output bit [131:0] word, output bit sd);
@@ -134,6 +173,20 @@ package bat_tb_pkg;
   localparam int ONU_GATE_RX = 9;
   localparam int ONU_BAD_GATE = 10;
 
+  // Upstream faults the fiber model puts into a burst
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_FEC_FAIL = 1;  // a codeword past correction, errors in its parity
+  localparam int FAULT_CRC8 = 2;  // the same with a frame's CRC-8 byte hit
+  localparam int FAULT_FCS = 3;  // the same with a bit of a frame's data hit
+  localparam int FAULT_CUT = 4;  // end delimiter damaged, so the burst is cut at its window end
+  localparam int FAULT_CORRECTABLE = 5;  // up to 16 symbol errors in one codeword
+  localparam int FAULT_KINDS = 6;
+
+  // MPCP opcodes
+  localparam int OPC_REPORT = 3;
+  localparam int OPC_REG_REQ = 4;
+  localparam int OPC_REG_ACK = 6;
+
   // Burst fields
   localparam int BI_ONU = 0;
   localparam int BI_LINK = 1;
@@ -143,7 +196,10 @@ package bat_tb_pkg;
   localparam int BI_FRAMES = 5;
   localparam int BI_BLOCKS = 6;
   localparam int BI_MPCP = 7;
+  localparam int BI_GRANT_START = 9;
+  localparam int BI_MPCP_FIRST = 10;
   localparam int BI_REPORT = 11;
+  localparam int BI_MPCP_SECOND = 12;
   localparam int BL_ONU_START = 0;
   localparam int BL_BD_OFFSET = 1;
   localparam int BL_BITS = 2;

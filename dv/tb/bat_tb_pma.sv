@@ -88,6 +88,27 @@ module bat_tb_pma
   int        bursts_across_wrap;
   int        rtt_across_wrap;
 
+  // PER-LINK EXPECTATIONS
+  // With the per-link model enabled, every unicast window of a GATE on the line
+  // and every burst that answers one go to it. A window left without a burst
+  // is a missed burst.
+  typedef struct {
+    int unsigned start;      // grant start, ONU time
+    longint      end_cycle;  // window end at the OLT, from the fiber
+  } window_t;
+
+  window_t   windows[256][$];
+  int        open_windows;
+  us_burst_c pending[$];  // bursts on the fiber, counted once their delimiter arrives
+  int        drop_gates[256];  // unicast GATEs of the LLID lost on the fiber
+  int        gates_dropped;
+  int        fault_plan[256][$];  // faults for the LLID's next bursts that can take them
+  int        fault_permille;  // chance of a random fault in any other burst
+  int        fault_kinds[$];
+  int        faults_applied[FAULT_KINDS];
+  int        unmatched_bursts;  // unicast bursts that answer no window
+  int        ambiguous_bursts;  // bursts arriving too close to their LLID's DEREG
+
   // Built here rather than in an initial block, so that the seed that bat_tb
   // sets at time zero cannot be overwritten by it
   rng_c      rng = new(64'h5EED_0003);
@@ -242,8 +263,15 @@ module bat_tb_pma
         end else begin
           onu = -1;
         end
-        if (onu >= 0) deliver(s_bit + ds_delay[onu], onu, llid, frame);
-        else for (int k = 0; k < onus; k++) deliver(s_bit + ds_delay[k], k, llid, frame);
+        if (llid < 256 && mib.enabled) record_windows(s_bit, llid, onu, frame);
+        if (llid < 256 && drop_gates[llid] > 0) begin
+          drop_gates[llid]--;
+          gates_dropped++;
+        end else if (onu >= 0) begin
+          deliver(s_bit + ds_delay[onu], onu, llid, frame);
+        end else begin
+          for (int k = 0; k < onus; k++) deliver(s_bit + ds_delay[k], k, llid, frame);
+        end
       end
     end else if (opcode == 5) begin
       longint mac;
@@ -271,6 +299,22 @@ module bat_tb_pma
     end
   endfunction
 
+  // The statistics count a client frame two cycles before its last block
+  // leaves the MAC. The blocks of a frame leave the MAC back to back and its
+  // /S/ block reaches the line Lds later, so the cycle follows from the data
+  // blocks between /S/ and the last block, parity blocks left out.
+  function automatic longint counted_cycle(longint s_bit, longint end_block, int s_pos);
+    longint s_block = s_bit / 66;
+    longint distance = end_block - s_block;
+    longint data = distance;
+    longint rest;
+    if (distance > 26 - s_pos) begin
+      rest = distance - (26 - s_pos);
+      data = distance - 4 * (rest / 31) - (rest % 31 < 4 ? rest % 31 : 4);
+    end
+    return (s_block - 2 * LDS_CYCLES + data) / 2 - 2;
+  endfunction
+
   function void downstream(longint cycle, bit [131:0] word);
     longint s_bit, end_block;
     int llid, len, flags, place;
@@ -280,7 +324,7 @@ module bat_tb_pma
         mpcp_frame(s_bit, llid, flags, len);
         continue;
       end
-      sb.ds_line(llid, flags, len);
+      sb.ds_line(llid, flags, len, counted_cycle(s_bit, end_block, place[7:0]));
       client_frames++;
       client_bytes += len + 4;
       if (first_start_block < 0) first_start_block = s_bit / 66;
@@ -328,7 +372,275 @@ module bat_tb_pma
       if (llid_bursts[llid].size() > 16) void'(llid_bursts[llid].pop_front());
     end
     frames = bm_dpi_burst_info(id, BI_FRAMES);
-    for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
+    if (mib.enabled) begin
+      if (!disc) plan_burst(id, llid, entry.bd_cycle, entry.end_cycle);
+    end else begin
+      for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
+    end
+  endfunction
+
+  // WINDOWS AND FAULTS
+
+  // Window end at the OLT of a grant starting at ONU time start
+  function automatic longint window_end_cycle(int onu, int unsigned start, int length);
+    longint now_tq, start_tq, fiber, end_bit;
+    now_tq = (i_cycle - i_time_origin) * 4 / 5;
+    start_tq = now_tq + longint'($signed(start - now_tq[31:0]));
+    fiber = onu >= 0 ? ds_delay[onu] + us_delay[onu] : 12_500 * TQ_LINE_BITS;
+    end_bit = i_time_origin * CYCLE_LINE_BITS + (start_tq + LDS_TQ + length) * TQ_LINE_BITS + fiber;
+    return end_bit / CYCLE_LINE_BITS;
+  endfunction
+
+  function automatic void record_windows(longint s_bit, int llid, int onu, bit [479:0] frame);
+    window_t window;
+    longint seen = s_bit / CYCLE_LINE_BITS;
+    for (int g = 0; g < frame[8*20+:3] && g < 4; g++) begin
+      window.start = be32(frame, 21 + 6 * g);
+      window.end_cycle = window_end_cycle(onu, window.start, be16(frame, 25 + 6 * g));
+      windows[llid].push_back(window);
+      open_windows++;
+      // A window is counted when it is placed, before its GATE leaves
+      void'(mib.add(llid, LINK_GRANTS, 1, seen - 1000, seen + 3));
+    end
+  endfunction
+
+  // Windows that closed with no burst
+  function void close_windows();
+    if (open_windows == 0) return;
+    for (int llid = 0; llid < 256; llid++)
+      while (windows[llid].size() > 0 && windows[llid][0].end_cycle + 400 < i_cycle) begin
+        void'(mib.add(llid, LINK_BURST_MISSED, 1, windows[llid][0].end_cycle - 10, windows[llid][0].end_cycle + 80));
+        void'(windows[llid].pop_front());
+        open_windows--;
+      end
+  endfunction
+
+  function int llid_windows(int llid);
+    return windows[llid].size();
+  endfunction
+
+  // A datapath reset forgets every window and every burst on its way
+  function void links_reset();
+    for (int llid = 0; llid < 256; llid++) begin
+      windows[llid].delete();
+      drop_gates[llid] = 0;
+    end
+    open_windows = 0;
+    pending.delete();
+  endfunction
+
+  // Line bit, from laser on, of data block d and of parity block q of codeword c
+  function automatic longint data_bit(int id, int d);
+    return bm_dpi_burst_long(id, BL_BD_OFFSET) + 66 + 66 * (d + 4 * (d / 27));
+  endfunction
+
+  function automatic longint parity_bit(int id, int used, int c, int q);
+    int k = used - 27 * c < 27 ? used - 27 * c : 27;
+    return bm_dpi_burst_long(id, BL_BD_OFFSET) + 66 + 66 * (31 * c + k + q);
+  endfunction
+
+  // Puts a codeword past correction with 17 to 20 symbol errors in its parity
+  function automatic void fail_codeword(int id, int used, int c);
+    int symbols[32];
+    int errors = rng.range(17, 20);
+    for (int i = 0; i < 32; i++) symbols[i] = i;
+    for (int i = 0; i < errors; i++) begin
+      int j = rng.range(i, 31);
+      int chosen = symbols[j];
+      symbols[j] = symbols[i];
+      symbols[i] = chosen;
+      bm_dpi_burst_corrupt(id, parity_bit(id, used, c, chosen / 8) + 2 + 8 * (chosen % 8) + rng.range(0, 7));
+    end
+  endfunction
+
+  function automatic int frame_blocks(int len);
+    return (8 + len + 4 + 1 + 7) / 8;
+  endfunction
+
+  // A client frame that no other fault touches
+  function automatic bit plain_frame(int id, int index, int min_len);
+    int frame = bm_dpi_burst_frame(id, index);
+    int len = bm_dpi_frame_len(frame);
+    return len >= min_len && len <= 1996 && !mib.fake_mpcp.exists(frame) && !bm_dpi_burst_frame_wrong_llid(id, index);
+  endfunction
+
+  // Damages a burst as the LLID's plan or the random rate asks, and hands the
+  // burst to the per-link model with the fate of each of its frames
+  function automatic void plan_burst(int id, int llid, longint bd_cycle, longint end_cycle);
+    us_burst_c burst;
+    int used, codewords, nmpcp, frames, position, fault, planned, target, last_blocks, matched;
+    int starts[$], lengths[$], candidates[$];
+    bit failed[];
+    bit normal;
+
+    // The window it answers
+    matched = -1;
+    for (int w = 0; w < windows[llid].size(); w++)
+      if (matched < 0 && windows[llid][w].start == bm_dpi_burst_info(id, BI_GRANT_START)) matched = w;
+    if (matched < 0) begin
+      unmatched_bursts++;
+      return;
+    end
+    burst = new();
+    burst.llid = llid;
+    burst.timing.bd_cycle = bd_cycle;
+    burst.timing.end_cycle = end_cycle;
+    burst.window_end = windows[llid][matched].end_cycle;
+    windows[llid].delete(matched);
+    open_windows--;
+
+    // MPCP frames of 10 blocks come first, then the client frames
+    used = bm_dpi_burst_info(id, BI_BLOCKS);
+    codewords = (used + 26) / 27;
+    nmpcp = bm_dpi_burst_info(id, BI_MPCP);
+    frames = bm_dpi_burst_info(id, BI_FRAMES);
+    failed = new[codewords];
+    position = 10 * nmpcp;
+    for (int i = 0; i < frames; i++) begin
+      starts.push_back(position);
+      lengths.push_back(bm_dpi_frame_len(bm_dpi_burst_frame(id, i)));
+      position += frame_blocks(lengths[i]);
+    end
+    last_blocks = used - 27 * (codewords - 1);
+
+    // Choose a fault that this burst can take
+    normal = nmpcp == 1 && bm_dpi_burst_info(id, BI_MPCP_FIRST) == OPC_REPORT;
+    for (int i = 0; i < frames; i++) if (plain_frame(id, i, 60)) candidates.push_back(i);
+    fault = FAULT_NONE;
+    if (normal) begin
+      planned = -1;
+      for (int p = 0; p < fault_plan[llid].size(); p++)
+        if (planned < 0 && fits(fault_plan[llid][p], candidates.size(), last_blocks)) planned = p;
+      if (planned >= 0) begin
+        fault = fault_plan[llid][planned];
+        fault_plan[llid].delete(planned);
+      end
+      if (fault == FAULT_NONE && fault_kinds.size() > 0 && rng.chance(fault_permille)) begin
+        fault = fault_kinds[rng.range(0, fault_kinds.size() - 1)];
+        if (!fits(fault, candidates.size(), last_blocks)) fault = FAULT_NONE;
+      end
+    end
+    faults_applied[fault]++;
+
+    // Apply it
+    target = -1;
+    case (fault)
+      FAULT_FEC_FAIL: begin
+        int c = rng.range(0, codewords - 1);
+        fail_codeword(id, used, c);
+        failed[c] = 1'b1;
+      end
+      FAULT_CRC8: begin
+        target = candidates[rng.range(0, candidates.size() - 1)];
+        fail_codeword(id, used, starts[target] / 27);
+        failed[starts[target]/27] = 1'b1;
+        // The CRC-8 byte is the last byte of the start block
+        bm_dpi_burst_corrupt(id, data_bit(id, starts[target]) + 58 + rng.range(0, 7));
+      end
+      FAULT_FCS: begin
+        int block;
+        target = candidates[rng.range(0, candidates.size() - 1)];
+        // A data bit well inside the frame, so that the descrambler's copies
+        // of the error 39 and 58 bits later stay inside it
+        block = starts[target] + 1 + rng.range(0, frame_blocks(lengths[target]) - 4);
+        fail_codeword(id, used, block / 27);
+        failed[block/27] = 1'b1;
+        bm_dpi_burst_corrupt(id, data_bit(id, block) + 2 + rng.range(0, 63));
+      end
+      FAULT_CUT: begin
+        bit flipped[66];
+        int count = 0;
+        longint ebd = bm_dpi_burst_long(id, BL_BD_OFFSET) + 66 + 66 * (used + 4 * codewords);
+        // Twelve errors, far past any delimiter tolerance
+        while (count < 12) begin
+          int flip = rng.range(2, 65);
+          if (flipped[flip]) continue;
+          flipped[flip] = 1'b1;
+          count++;
+          bm_dpi_burst_corrupt(id, ebd + flip);
+        end
+        // The receiver takes parity and delimiter as data, so the last codeword fails
+        failed[codewords-1] = 1'b1;
+        burst.cut = 1'b1;
+      end
+      FAULT_CORRECTABLE: begin
+        int c = rng.range(0, codewords - 1);
+        int k = used - 27 * c < 27 ? used - 27 * c : 27;
+        repeat (rng.range(1, 16)) begin
+          int block = rng.range(0, k + 3);
+          longint at = block < k ? data_bit(id, 27 * c + block) : parity_bit(id, used, c, block - k);
+          bm_dpi_burst_corrupt(id, at + 2 + rng.range(0, 63));
+        end
+      end
+      default: ;
+    endcase
+
+    // MPCP frames
+    for (int j = 0; j < nmpcp; j++) begin
+      int opcode = bm_dpi_burst_info(id, j == 0 ? BI_MPCP_FIRST : BI_MPCP_SECOND);
+      if (touches_failed(failed, 10 * j, 10)) burst.counters.push_back(LINK_US_FEC_MARKED);
+      else if (opcode == OPC_REPORT) burst.counters.push_back(LINK_MPCP_REPORT);
+      else if (opcode == OPC_REG_REQ) burst.counters.push_back(LINK_MPCP_REG_REQ);
+      else if (opcode == OPC_REG_ACK) burst.counters.push_back(LINK_MPCP_REG_ACK);
+      else burst.counters.push_back(LINK_MPCP_DROP);
+    end
+
+    // Client frames, under the first check that fails in the order coding,
+    // CRC-8, LLID, FCS
+    for (int i = 0; i < frames; i++) begin
+      int frame = bm_dpi_burst_frame(id, i);
+      bit marked = touches_failed(failed, starts[i], frame_blocks(lengths[i]));
+      if (lengths[i] + 4 < 64 || lengths[i] + 4 > 2000) burst.counters.push_back(LINK_US_CODE_DROP);
+      else if (fault == FAULT_CRC8 && i == target) burst.counters.push_back(LINK_US_CRC8_DROP);
+      else if (bm_dpi_burst_frame_wrong_llid(id, i)) burst.counters.push_back(LINK_US_LLID_DROP);
+      else if (fault == FAULT_FCS && i == target) burst.counters.push_back(LINK_US_FCS_DROP);
+      else if (mib.fake_mpcp.exists(frame)) burst.counters.push_back(marked ? LINK_US_FEC_MARKED : LINK_MPCP_DROP);
+      else begin
+        burst.frame_ids.push_back(frame);
+        burst.frame_marked.push_back(marked);
+      end
+    end
+    pending.push_back(burst);
+  endfunction
+
+  // A frame fault needs a plain frame, and a cut needs room in the last
+  // codeword for the parity and delimiter that the receiver will take as data
+  function automatic bit fits(int fault, int plain_frames, int last_blocks);
+    if (fault == FAULT_CRC8 || fault == FAULT_FCS) return plain_frames > 0;
+    if (fault == FAULT_CUT) return last_blocks <= 20;
+    return 1'b1;
+  endfunction
+
+  function automatic bit touches_failed(bit failed[], int first, int blocks);
+    for (int c = first / 27; c <= (first + blocks - 1) / 27 && c < failed.size(); c++) if (failed[c]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A burst's delimiter has arrived. Its LLID's state at that moment decides
+  // between an accepted burst and one discarded for an inactive LLID.
+  function automatic void finish_bursts();
+    for (int i = 0; i < pending.size(); i++) begin
+      us_burst_c burst = pending[i];
+      us_entry_t info;
+      longint dereg;
+      if (burst.timing.bd_cycle > i_cycle) continue;
+      pending.delete(i);
+      i--;
+      dereg = mib.dereg_cycle[burst.llid];
+      if (burst.timing.bd_cycle > dereg - 10 && burst.timing.bd_cycle <= dereg + 10) ambiguous_bursts++;
+      if (burst.timing.bd_cycle > dereg) begin
+        void'(mib.add(burst.llid, LINK_BURST_DEREG, 1, burst.timing.bd_cycle - 2, burst.timing.bd_cycle + 60));
+        continue;
+      end
+      void'(mib.add(burst.llid, LINK_BURST_OK, 1, burst.timing.bd_cycle - 2, burst.timing.bd_cycle + 60));
+      if (burst.cut) void'(mib.add(burst.llid, LINK_BURST_CUT, 1, burst.window_end - 10, burst.window_end + 80));
+      foreach (burst.counters[j]) mib.us_event(burst.llid, burst.counters[j], burst.timing);
+      foreach (burst.frame_ids[j]) begin
+        info = burst.timing;
+        info.marked = burst.frame_marked[j];
+        sb.us_expect(burst.llid, burst.frame_ids[j], info);
+      end
+    end
   endfunction
 
   function void run_onus(longint now);
@@ -376,6 +688,10 @@ module bat_tb_pma
     o_rx_sd <= sd;
     if (sd) sd_cycles++;
     if (i_cycle % 512 == 0) bm_dpi_us_retire(i_cycle - 64);
+    if (mib.enabled) begin
+      finish_bursts();
+      if (i_cycle % 16 == 0) close_windows();
+    end
   end
 
 endmodule
