@@ -149,6 +149,43 @@ means that the test is not the main cover for any finding.
        stale schedule pointer.
      - \-
      - S5
+   * - ``top_stats_mib``
+     - Statistics build. Traffic both ways on eight links with every kind
+       of drop: unregistered link, oversize, client error and underrun
+       downstream; runts and giants, another link's LLID, CRC-8 and FCS
+       errors, codewords past correction, cut bursts, lost GATEs, unknown
+       MPCP opcodes and client backpressure upstream; a burst on the fiber
+       at a DEREG and an ONU's own deregister request. Every word of every
+       link is read and checked against the testbench's own count.
+     - every frame counted with a reason, per link
+     - \-
+   * - ``top_stats_snapshot``
+     - Snapshots of random links under full traffic both ways, each
+       checked, and the snapshots plus the final reading exact for every
+       counter. Then CLEAR_ALL under traffic, the BUSY time, commands
+       written while BUSY refused, and a port counter clear.
+     - snapshot and clear meeting events
+     - \-
+   * - ``top_stats_back_to_back``
+     - Short and one-beat downstream frames for one link back to back, and
+       that link's bursts four to a GATE carrying short frames, runts and
+       faults.
+     - events of one link close together at the top level
+     - \-
+   * - ``top_stats_rst``
+     - ``i_rst_n`` inside a unicast frame with bursts on the fiber. A MIB
+       read in the first cycle after it ends with PSLVERR, ``SNAP`` and
+       ``STATS_STATUS`` read zero, and after the sweep every counter reads
+       zero but the discard of the cut frame. Then ``i_presetn`` alone in
+       mid-traffic with a read and a snapshot right after it, and the counts
+       after re-registration exact.
+     - reset alone, in mid-traffic, first-cycle access
+     - \-
+   * - ``top_stats_window_bound``
+     - MIB reads of random words under full traffic both ways, each within
+       the wait bound and between the events counted before and after it.
+     - PREADY bound on the MIB window
+     - R6
    * - ``ds_throughput``
      - Back-to-back random frames through ``bat_ds_mac`` and ``bat_ds_pcs``
        against the model's bound and FEC buffer high-water mark.
@@ -348,6 +385,24 @@ means that the test is not the main cover for any finding.
 
 The upstream efficiency target and findings R2, R4, S3 and S4 belong to the
 allocator, which is not in this release, so no test covers them yet.
+
+The top-level statistics tests keep their own record of each event that a
+link's counters must count, with the first and last cycle in which the
+interface specification lets the design count it. Downstream frames come
+from the client port and the line, upstream frames from the client port,
+windows from the GATEs on the line, and bursts, drops and MPCP frames from
+the ONU model and the faults that the fiber model puts into bursts. A read or
+snapshot must lie between the events certainly and possibly counted since
+the link's last zeroing, so the checks do not depend on the design's own
+timing. The fiber model's faults are:
+
+- a codeword put past correction by 17 to 20 symbol errors in its parity,
+  alone or with a frame's CRC-8 byte or one of its data bits hit,
+- an end delimiter with 12 bit errors, so that the burst is cut at its
+  window end,
+- 1 to 16 correctable symbol errors in one codeword,
+- a unicast GATE lost on the way to its ONU,
+- client frames sent with another link's LLID in their preamble.
 
 Cover points
 ------------

@@ -98,6 +98,11 @@ it.
   decoder needs codewords at least 35 blocks apart two places back, which
   colliding discovery bursts do not keep. Codewords of that moment can be
   decoded wrongly.
+- The five top-level statistics tests (`top_stats_mib`, `top_stats_snapshot`,
+  `top_stats_back_to_back`, `top_stats_rst`, `top_stats_window_bound`) fail:
+  a read of `MIB[n][k]` returns counter `k` of link `n + 128` modulo 256.
+  In a trial run that read link `n` at the address of link `n + 128`, every
+  reading and snapshot agreed with the testbench.
 - `us_sync_tight` fails: the test times the receiver reset from the end
   delimiter at the pins, while the design and the specification count from its
   detection, 6 or 7 cycles later.
