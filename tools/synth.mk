@@ -20,7 +20,7 @@ synth-eq: builds
 
 # Runs one top-level test on the netlist of the last make synth, with the
 # kit's cell models and no timing.
-SYNTH_SIM_TEST ?= top_ds_bcast
+SYNTH_SIM_TEST ?= full_ds_bcast
 SYNTH_SIM_EXTRA ?=
 
 synth-sim: venv
