@@ -49,6 +49,7 @@ mkdir -p "$work"
 gate_list=$work/gate.f
 while read -r line; do
   if [[ $line == "-f "* ]]; then
+    echo "+define+BAT_NETLIST"
     grep '_pkg\.sv$' "$rtl_list"
     echo "$out/$top.v"
     for source in $extra_sources; do
