@@ -67,10 +67,14 @@ module bat_tb;
   localparam bit DBA_EN = `BAT_DBA_EN;
   localparam bit STATS_EN = `BAT_STATS_EN;
 
-  bat_olt #(
-      .DBA_EN  (DBA_EN),
-      .STATS_EN(STATS_EN)
-  ) dut (
+  // A netlist has its build fixed and takes no parameters
+`ifdef BAT_NETLIST
+`define BAT_DUT_PARAMS
+`else
+`define BAT_DUT_PARAMS #(.DBA_EN(DBA_EN), .STATS_EN(STATS_EN))
+`endif
+
+  bat_olt `BAT_DUT_PARAMS dut (
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_presetn        (presetn),
