@@ -246,3 +246,61 @@ to A12 below.
      - Both bounds are stated with their conditions, and ``DISC_PERIOD`` has
        a stated minimum.
      - ``dba_host_mix``
+
+The decoder's lane rule, in an earlier form in which the newest codeword took
+the lane and the previous one was dropped, was reviewed the same way from the
+specification alone. Its findings were checked against the present rule and
+are the rows L1 to L5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - L1
+     - A lane taken again 17 cycles after its previous codeword gets the new
+       verdict and corrections while the previous codeword's data blocks
+       still leave, so a block could take another codeword's results.
+     - high
+     - The unit notes state how long a lane holds each verdict and
+       correction group. The last data block is read 3 cycles before the
+       next verdict, and each group is rewritten one cycle after its last
+       reader. The RTL already kept to this, and nothing was changed.
+     - ``us_fec_spacing`` (lane reused at exactly 17 cycles, errors in the
+       last 8 data blocks, next codeword corrected or failed); a fault that
+       let a block read a group in its rewrite cycle made it fail
+   * - L2
+     - Which blocks of a discovery burst survive a delimiter inside it was
+       not defined for a block that overlaps the new delimiter.
+     - medium
+     - The burst receiver's notes give the rule by the word that carries
+       the delimiter's first bit, read from the RTL.
+     - ``us_sync_windows`` checks the end within a range only; the exact
+       rule has no test yet
+   * - L3
+     - Blocks in the delay RAM at a reset could leave after it, or flags
+       could come from power-up RAM contents.
+     - medium
+     - The output stays empty for 54 cycles after the reset, and an empty
+       slot's flags are forced low.
+     - ``us_fec_reset`` (random initial state of the decoder)
+   * - L4
+     - An unfinished codeword keeps its lane for 17 cycles and can leave a
+       later intact codeword undecoded.
+     - medium
+     - None. Freeing the lane at the burst end would need a second verdict
+       entry and correction store in every lane, because the first block is
+       stored before the cut is known. The cost is stated in the unit notes.
+     - ``us_fec_overlap`` (cut codewords of 3, 4 and 8 blocks followed by
+       intact ones)
+   * - L5
+     - A verifier could not predict from the ports whether a codeword of a
+       cut or colliding burst is decoded or marked.
+     - medium
+     - The interface specification gives the spacing decoded in full in
+       line blocks and refers closer codewords to the lane rule.
+     - ``top_collision_in_burst`` and ``top_deny``

@@ -540,6 +540,16 @@ Two bursts that overlap in a discovery window are counted as a collision when
 they show as a delimiter inside a burst or as signal detect without a
 delimiter.
 
+Every codeword is decoded when its first block arrives at least 34 line
+blocks (17 cycles) after the first block of the codeword two places before it
+and fewer than 8 bursts started in the 54 cycles before its burst. Bursts in
+separate windows keep to this whenever ``LASER_OFF + GUARD`` is at least twice
+``WIN_TOL``. Cut, truncated and colliding bursts can bring codewords closer.
+Whether such a codeword is decoded, or passed on marked and counted in
+``FEC_CW_FAIL``, then follows the decoder's lane rule in the unit notes
+(bat_us_fec, Lanes). The frames of a marked codeword are delivered with TUSER
+error or dropped, exactly as for a codeword that cannot be corrected.
+
 ``o_pma_rx_reset`` gives each window, cancelled ones included, one pulse of 8
 cycles. The pulse rises in the first cycle that meets all of these:
 

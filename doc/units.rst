@@ -171,7 +171,12 @@ Special cases are settled as follows:
   shortened last codeword cut there fails in the decoder.
 - A delimiter inside an active discovery burst truncates the old burst on its
   latest block that is not parity by position, without the header check,
-  counts ``EV_COLLISION`` and starts the new burst.
+  counts ``EV_COLLISION`` and starts the new burst. Let ``W`` be the start of
+  the 132-bit word that carried the new delimiter's first bit. The old burst
+  keeps each pair of its blocks (blocks ``2i`` and ``2i + 1``) whose first
+  block starts before ``W`` plus 66 bits, and drops the rest. Every old block
+  that ends before the delimiter is therefore kept, and a kept block can
+  overlap the delimiter or the new burst's first block.
 - A second delimiter in a unicast window, or one in a cancelled window, is
   unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
   Delimiters during the sweep are ignored.
@@ -233,6 +238,23 @@ are not disturbed. A codeword that starts on a parity block is not counted
 when it takes no lane, which only a framing that ``bat_us_sync`` never sends
 can cause.
 
+Each lane holds one verdict and one correction store. A codeword's verdict
+comes 53 cycles after its first pair and holds until the lane's next verdict,
+70 or more cycles after it, while its data blocks are read out of the delay
+RAM from 53 to 67 cycles after its first pair. The next codeword's search
+rewrites the store 16 symbols a cycle from 38 cycles after its own first pair,
+so every group is rewritten exactly one cycle after the last block that reads
+it was read. A block therefore takes only the verdict and corrections of its
+own codeword, also when its lane is taken again after exactly 17 cycles.
+
+An unfinished codeword keeps its lane for the whole 17 cycles. Its first block
+is stored before the cut is known, and it takes its failed verdict from the
+lane as that block leaves. Freeing the lane at the burst end would let the
+next codeword's verdict replace that one before the cut codeword's blocks
+have left, so every lane would need a second verdict entry and a second
+correction store. We keep one of each, and a codeword offered that lane
+within the 17 cycles is marked and counted as above.
+
 The tag FIFO holds 8 bursts. A burst takes an entry when its first block
 enters and frees it as that block leaves, so a burst has no entry when its
 first block enters while 8 bursts with an entry entered in the 54 cycles
@@ -278,6 +300,11 @@ has, and on that block ``cw_start`` then marks a burst without a tag entry. A
 second tracker at the RAM output gives lanes only to the codewords stored with
 ``cw_start``, so it hands out the same lanes and block indices as the tracker
 at the input.
+
+After ``i_rst_n`` the output stays empty for 54 cycles, until every entry read
+has been written since the reset, so no block from before the reset leaves.
+An empty output slot has ``bad``, ``burst_start`` and ``burst_end`` low, and
+no output depends on the RAM's contents from before the reset or at power-up.
 
 bat_us_mac
 ----------

@@ -319,6 +319,8 @@ module bat_us_fec
   // CORRECTION
   // A passing codeword gets its corrections and every data block's second
   // header bit rebuilt from the first. Any other block leaves as received.
+  // The flags of an empty slot are forced low, so that none of them follows
+  // the delay RAM's contents from before the reset.
   fec_slot_t [SLOTS-1:0] slot_nxt;
   logic [SLOTS-1:0] pass;
   logic [SLOTS-1:0][FEC_BLK_W-1:0] reduced;
@@ -332,9 +334,9 @@ module bat_us_fec
       slot_nxt[s].valid = out_valid[s] && rd_slot[s].kind != KIND_W'(BK_PARITY);
       slot_nxt[s].blk = pass[s] ? {reduced[s][FEC_BLK_W-1:1], !reduced[s][0], reduced[s][0]} :
           rd_slot[s].blk;
-      slot_nxt[s].bad = !pass[s];
-      slot_nxt[s].burst_start = rd_slot[s].burst_start;
-      slot_nxt[s].burst_end = rd_slot[s].burst_end;
+      slot_nxt[s].bad = out_valid[s] && !pass[s];
+      slot_nxt[s].burst_start = out_valid[s] && rd_slot[s].burst_start;
+      slot_nxt[s].burst_end = out_valid[s] && rd_slot[s].burst_end;
     end
   end
 

@@ -11,6 +11,7 @@ GF = galois.GF(2**8, irreducible_poly=0x11D, primitive_element=2)
 RS = galois.ReedSolomon(255, 223, field=GF, c=0)
 
 CW_DATA = 27
+CW_PAR = 4
 RS_K = 223
 RS_PAR = 32
 T = 16
@@ -26,6 +27,7 @@ TAG_WINDOW = LATENCY - 2  # cycles before a burst's first block in which tagged 
 SPACING_BLOCKS = 34  # least distance to the codeword two places back that is decoded in full
 PARITY_HEADERS = (0b00, 0b11, 0b11, 0b00)
 MASK65 = (1 << 65) - 1
+LATE_BLOCKS = 8  # data blocks at the end of a codeword that take its errors with late set
 
 
 # CODEWORD MAPPING
@@ -107,10 +109,11 @@ class Codeword:
     kinds: block kinds of a framing that the burst receiver never sends.
     stop: the burst is cut after this block of an encoded codeword.
     data_flips: data blocks whose unprotected header bit 1 is flipped on the line.
+    late: errors only in the symbols of the last LATE_BLOCKS data blocks.
     """
 
     def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False, kinds=None,
-                 stop=None, data_flips=0):
+                 stop=None, data_flips=0, late=False):
         self.k = len(kinds) if kinds else k
         self.edges = edges
         self.cut = cut
@@ -122,6 +125,7 @@ class Codeword:
         self.parity_only = parity_only
         self.header_flips = header_flips
         self.data_flips = data_flips
+        self.late = late
         self.sent = [random_block(rng) for _ in range(self.k)]
         self.parity_sent = []
         self.parity_received = []
@@ -144,6 +148,9 @@ class Codeword:
 
         first = count - RS_PAR if self.parity_only else 0
         positions = rng.sample(range(first, count), self.errors)
+        if self.late:
+            first = 65 * max(0, self.k - LATE_BLOCKS) // 8
+            positions = rng.sample(range(first, count - RS_PAR), self.errors)
         if self.edges:
             # both ends of the message and of the parity, the rest at random
             chosen = [0, last_message, count - RS_PAR, count - 1]
@@ -486,6 +493,18 @@ def plan_spacing(rng, args):
                 k = rng.randint(1, min(steps) - 4)
                 plan.append(single(rng, k, step - length))
                 length = k + 4
+
+    # A lane taken again at exactly 17 cycles. A cut codeword of two or three
+    # blocks takes the other lane, so the third codeword's search and verdict
+    # come while the last data blocks of the first one still leave. Errors sit
+    # in those blocks, and the third codeword has other corrections or fails.
+    for _ in range(args.count):
+        for slot, distance in ((0, SPACING_BLOCKS - 1), (0, SPACING_BLOCKS), (1, SPACING_BLOCKS)):
+            first = Codeword(rng, CW_DATA, rng.choice([1, 5, T, T]), late=True)
+            plan.append(Burst([first], slot, rng.randint(40, 60), random_tag(rng)))
+            plan.append(Burst([cut_word(rng, distance - CW_DATA - CW_PAR)], 0, 0, random_tag(rng), offset=0))
+            third = Codeword(rng, rng.randint(1, CW_DATA), rng.choice([T, 20]))
+            plan.append(Burst([third], 0, 0, random_tag(rng), offset=0))
     return plan
 
 
@@ -523,6 +542,15 @@ def plan_overlap(rng, args):
                               random_tag(rng)))
             for _ in range(rng.randint(10, 16)):
                 plan.append(single(rng, rng.choice([1, 1, 2, 3, 5, 9]), offset))
+
+    # A cut codeword keeps its lane for 17 cycles, so the intact codewords that
+    # are offered that lane within them are marked and counted as failed.
+    for _ in range(args.count):
+        for blocks in (3, 4, 8):
+            plan.append(Burst([Codeword(rng, CW_DATA, tight_errors(rng))], 0, rng.randint(40, 60), random_tag(rng)))
+            plan.append(Burst([cut_word(rng, blocks)], 0, rng.randint(30, 40), random_tag(rng)))
+            for _ in range(4):
+                plan.append(single(rng, rng.randint(1, 3), 0))
     return plan
 
 
