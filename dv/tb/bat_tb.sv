@@ -320,9 +320,13 @@ module bat_tb;
       preset_value = {value, 3'd0};
       @(negedge clk);
       $assertoff(0, dut);
+`ifdef BAT_NETLIST
+      $fatal(1, "localTime preset needs the RTL of bat_time");
+`else
       force dut.u_time.now_r = preset_value;
       @(negedge clk);
       release dut.u_time.now_r;
+`endif
       // The value shows in this cycle and the one before, then advances
       time_origin = cycle - longint'(value) * 5 / 4;
       wait_cycles(3);

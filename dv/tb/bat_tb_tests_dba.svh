@@ -159,6 +159,7 @@ endtask
 // SCHEDULE HORIZON
 // A read-only probe of bat_grant's o_horizon port (next_free less localTime)
 // at the bat_olt level
+`ifndef BAT_NETLIST
 always @(posedge clk) begin
   if (horizon_watch && rst_n) begin
     horizon_now = longint'(dut.u_grant.o_horizon);
@@ -168,6 +169,7 @@ always @(posedge clk) begin
     end
   end
 end
+`endif
 
 // PASS OBSERVATION
 
