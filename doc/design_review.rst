@@ -219,10 +219,14 @@ to A12 below.
    * - A8
      - The count cycle of a downstream frame was given as 12 cycles before
        its last block at the PMA, which holds only without parity inside the
-       frame.
+       frame, and the count came 2 to 4 cycles before the /T/ block left the
+       MAC because the FCS and /T/ can spill through the lane rotation.
      - medium
-     - Two cycles more for every parity group in the frame.
-     - ``stats_mib``
+     - The frame is counted in the cycle its /T/ or error block leaves the
+       MAC, Lds plus 2 cycles for every parity group in the frame before
+       that block is at ``o_pma_tx_data``.
+     - ``ds_throughput``, ``ds_drops`` (count cycle, link and bytes of every
+       client frame against its terminating block on the line)
    * - A9
      - A snapshot written during the sweep had two contradicting timings.
      - medium

@@ -1053,14 +1053,21 @@ at the line rate). Counters ``k`` of 26 to 31 read zero.
      - bursts discarded because the LLID was not active
 
 Every event is counted, whatever the traffic. An event is counted in the
-cycle of its port counter event, with these exceptions: a downstream frame
-is counted in ``DS_FRAMES`` and ``DS_OCTETS`` two cycles before its last
-block leaves the MAC, which is 12 cycles, plus 2 cycles for every parity
-group sent between its /S/ block and its last block, before that block is
-at ``o_pma_tx_data``, a window in ``GRANTS`` when it is placed, and a coding
-drop in ``US_CODE_DROP`` up to 5 cycles before its port counter event when
-several frames end on coding errors at once. Events in a cycle of
-``i_rst_n`` or of the sweep are not counted.
+cycle of its port counter event, with these exceptions:
+
+- A downstream frame is counted in ``DS_FRAMES`` and ``DS_OCTETS`` exactly
+  Lds + 2g cycles before its terminating block is at ``o_pma_tx_data``. The
+  terminating block holds the frame's /T/, or is the error block of a frame
+  ended with an error, and ``g`` is the number of parity groups (4 parity
+  blocks each) sent after the frame's /S/ block and before its terminating
+  block. This is the cycle in which the terminating block leaves the MAC,
+  because blocks are deleted only between frames and every /S/ block has
+  the latency Lds (Downstream codeword stream).
+- A window is counted in ``GRANTS`` when it is placed.
+- A coding drop is counted in ``US_CODE_DROP`` up to 5 cycles before its
+  port counter event when several frames end on coding errors at once.
+
+Events in a cycle of ``i_rst_n`` or of the sweep are not counted.
 
 The octet counters count bytes from DA to FCS: a padded frame counts its
 padded length, and a downstream frame ended with an error block counts the

@@ -577,8 +577,10 @@ Each lane carries at most one event a cycle.
        discarded beat.
    * - ``bat_ds_mac`` 1, sent
      - ``DS_FRAMES``, ``DS_OCTETS``
-     - one cycle after the frame's last beat or error block is scheduled,
-       two cycles before that block leaves on ``o_xgmii``
+     - in the cycle in which the frame's /T/ or error block is on
+       ``o_xgmii``. The /T/ follows the last beat through the lane rotation,
+       so it leaves one to three cycles after that beat reaches the last
+       transmit stage.
    * - ``bat_us_mac`` 0, coding
      - ``US_CODE_DROP``, 1 to 4 at once
      - one cycle after the frames end in the receive stage. The port event
@@ -629,7 +631,8 @@ while, for example, a client sends one-beat frames to an unregistered link.
      - one client beat a cycle, and a one-beat frame is a whole frame
    * - sent
      - 1 in 2 cycles
-     - every frame has a beat before its last one or its error block
+     - the next terminating block is at least 32 bytes on, because a gap of
+       9 bytes, a preamble and one beat come first
    * - coding
      - 1 a cycle
      - drops of one cycle are one event, and a burst can hold any blocks

@@ -131,6 +131,7 @@ module bat_ds_mac
   logic sent_client;
   logic sent_gate;
   logic sent_reg;
+  logic client_end;
 
   bat_ds_mac_sched u_sched (
       .i_clk        (i_clk),
@@ -160,7 +161,8 @@ module bat_ds_mac
       .o_side       (o_side),
       .o_sent_client(sent_client),
       .o_sent_gate  (sent_gate),
-      .o_sent_reg   (sent_reg)
+      .o_sent_reg   (sent_reg),
+      .o_client_end (client_end)
   );
 
   // EVENTS
@@ -174,8 +176,8 @@ module bat_ds_mac
   assign o_reg_sent_valid = sent_reg;
 
   // FRAMES SENT PER LINK
-  // A client frame is counted when its last beat or its error block is
-  // scheduled, with its bytes from DA to FCS. An errored frame counts the
+  // A client frame is counted in the cycle its /T/ or error block is on
+  // o_xgmii, with its bytes from DA to FCS. An errored frame counts the
   // beats placed before its error block and no FCS.
   localparam logic [FRAME_BYTES_W-1:0] FCS_BYTES = FRAME_BYTES_W'(4);
 
@@ -186,7 +188,14 @@ module bat_ds_mac
   llid_t sent_link_r;
   logic sent_bcast_r;
   logic [FRAME_BYTES_W-1:0] sent_bytes_r;
-  link_evt_t link_evt_sent_r;
+  link_evt_t ended2_r;  // frame ends, aligned with the transmit stages
+  link_evt_t ended3_r;
+  logic ended2_bcast_r;
+  logic ended3_bcast_r;
+  link_evt_t held_r;  // waits for the terminating block
+  logic held_bcast_r;
+  logic held_valid_r;
+  link_evt_t link_evt_sent;
 
   assign client_beat = cyc.beat && !cyc.mpcp;
   assign sent_link   = cyc.first ? cyc.llid[LLID_W-1:0] : sent_link_r;
@@ -200,29 +209,56 @@ module bat_ds_mac
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      sent_link_r     <= '0;
-      sent_bcast_r    <= 1'b0;
-      sent_bytes_r    <= '0;
-      link_evt_sent_r <= '0;
+      sent_link_r    <= '0;
+      sent_bcast_r   <= 1'b0;
+      sent_bytes_r   <= '0;
+      ended2_r       <= '0;
+      ended3_r       <= '0;
+      ended2_bcast_r <= 1'b0;
+      ended3_bcast_r <= 1'b0;
     end else begin
       if (client_beat) begin
         sent_link_r  <= sent_link;
         sent_bcast_r <= sent_bcast;
         sent_bytes_r <= sent_bytes;
       end
-      link_evt_sent_r.valid  <= client_beat && (cyc.last || cyc.err) && !sent_bcast;
-      link_evt_sent_r.link   <= sent_link;
-      link_evt_sent_r.cnt    <= MIB_DS_FRAMES;
-      link_evt_sent_r.inc    <= 3'd1;
-      link_evt_sent_r.bytes  <= sent_bytes;
-      link_evt_sent_r.marked <= 1'b0;
+      ended2_r.valid  <= client_beat && (cyc.last || cyc.err);
+      ended2_r.link   <= sent_link;
+      ended2_r.cnt    <= MIB_DS_FRAMES;
+      ended2_r.inc    <= 3'd1;
+      ended2_r.bytes  <= sent_bytes;
+      ended2_r.marked <= 1'b0;
+      ended2_bcast_r  <= sent_bcast;
+      ended3_r        <= ended2_r;
+      ended3_bcast_r  <= ended2_bcast_r;
     end
+  end
+
+  // The terminating block leaves one to three cycles after the frame end
+  // reaches the last transmit stage, and the next frame end comes later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r       <= '0;
+      held_bcast_r <= 1'b0;
+      held_valid_r <= 1'b0;
+    end else begin
+      if (ended3_r.valid) begin
+        held_r       <= ended3_r;
+        held_bcast_r <= ended3_bcast_r;
+      end
+      held_valid_r <= ended3_r.valid || held_valid_r && !client_end;
+    end
+  end
+
+  always_comb begin
+    link_evt_sent       = held_r;
+    link_evt_sent.valid = client_end && held_valid_r && !held_bcast_r;
   end
 
   always_comb begin
     o_link_evt                  = '0;
     o_link_evt[DS_LANE_INGRESS] = link_evt_ingress;
-    o_link_evt[DS_LANE_SENT]    = link_evt_sent_r;
+    o_link_evt[DS_LANE_SENT]    = link_evt_sent;
   end
 
   // ASSERTIONS
@@ -253,6 +289,20 @@ module bat_ds_mac
       i_now
   ))
   else $error("bat_ds_mac: MPCP timestamp is not localTime of its /S/ block");
+
+  a_end_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) client_end |-> held_valid_r)
+  else $error("bat_ds_mac: client /T/ or /E/ block without a frame end");
+
+  a_end_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ended3_r.valid && held_valid_r |-> client_end)
+  else $error("bat_ds_mac: frame end overwrites one still waiting for its block");
+
+  a_sent_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_link_evt[DS_LANE_SENT].valid |=> !o_link_evt[DS_LANE_SENT].valid)
+  else $error("bat_ds_mac: frame events in two cycles running");
 
   a_mpcp_slot0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -19,7 +19,8 @@ module bat_ds_mac_tx
     output ds_side_t   [SLOTS-1:0] o_side,
     output logic                   o_sent_client,
     output logic                   o_sent_gate,
-    output logic                   o_sent_reg
+    output logic                   o_sent_reg,
+    output logic                   o_client_end
 );
 
   localparam int LANES = BEAT_BYTES;
@@ -177,6 +178,11 @@ module bat_ds_mac_tx
   line_t ext;
   line_t prev_r;
   line_t lane;
+  logic [LANES-1:0] ext_end;  // client /T/ lanes, rotated with the characters
+  logic [LANES-1:0] prev_end_r;
+  logic [LANES-1:0] lane_end;
+  logic last_mpcp_r;
+  logic client_end;
   logic [7:0] crc8;
   logic [7:0][7:0] preamble;
 
@@ -196,9 +202,23 @@ module bat_ds_mac_tx
     end
   end
 
+  // A tail cycle belongs to the frame of the last beat before it.
+  always_comb begin
+    for (int i = 0; i < LANES; i++) begin
+      ext_end[i] = ext[i] == CH_TERM && (cyc3_r.tail ? !last_mpcp_r : !cyc3_r.mpcp);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) prev_r <= {LANES{CH_IDLE}};
-    else prev_r <= ext;
+    if (!i_rst_n) begin
+      prev_r      <= {LANES{CH_IDLE}};
+      prev_end_r  <= '0;
+      last_mpcp_r <= 1'b0;
+    end else begin
+      prev_r     <= ext;
+      prev_end_r <= ext_end;
+      if (cyc3_r.last) last_mpcp_r <= cyc3_r.mpcp;
+    end
   end
 
   always_comb begin
@@ -215,12 +235,19 @@ module bat_ds_mac_tx
 
   line_t low;
   logic [2*LANES-1:0][8:0] joined;
+  logic [LANES-1:0] low_end;
+  logic [2*LANES-1:0] joined_end;
 
   always_comb begin
     logic [4:0] offset;
     low = cyc3_r.first ? {LANES{CH_IDLE}} : prev_r;
     joined = {ext, low};
-    for (int i = 0; i < LANES; i++) lane[i] = joined[5'(LANES+i)-{1'b0, cyc3_r.rot, 2'b00}];
+    low_end = cyc3_r.first ? '0 : prev_end_r;
+    joined_end = {ext_end, low_end};
+    for (int i = 0; i < LANES; i++) begin
+      lane[i]     = joined[5'(LANES+i)-{1'b0, cyc3_r.rot, 2'b00}];
+      lane_end[i] = joined_end[5'(LANES+i)-{1'b0, cyc3_r.rot, 2'b00}];
+    end
 
     if (cyc3_r.pre_hi) begin
       for (int j = 0; j < 4; j++) lane[j] = {1'b0, preamble[4+j]};
@@ -238,12 +265,15 @@ module bat_ds_mac_tx
     end
   end
 
+  assign client_end = |lane_end || cyc3_r.err && !cyc3_r.mpcp;
+
   // OUTPUT
   xgmii_blk_t [SLOTS-1:0] xgmii_r;
   ds_side_t [SLOTS-1:0] side_r;
   logic sent_client_r;
   logic sent_gate_r;
   logic sent_reg_r;
+  logic client_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -255,6 +285,7 @@ module bat_ds_mac_tx
       sent_client_r <= 1'b0;
       sent_gate_r <= 1'b0;
       sent_reg_r <= 1'b0;
+      client_end_r <= 1'b0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
         for (int j = 0; j < 8; j++) begin
@@ -266,6 +297,7 @@ module bat_ds_mac_tx
       sent_client_r <= cyc3_r.sop && !cyc3_r.sop_mpcp;
       sent_gate_r <= cyc3_r.sop && cyc3_r.sop_mpcp && !cyc3_r.sop_reg;
       sent_reg_r <= cyc3_r.sop && cyc3_r.sop_reg;
+      client_end_r <= client_end;
     end
   end
 
@@ -274,12 +306,23 @@ module bat_ds_mac_tx
   assign o_sent_client = sent_client_r;
   assign o_sent_gate = sent_gate_r;
   assign o_sent_reg = sent_reg_r;
+  assign o_client_end = client_end_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_tail_after_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cyc3_r.tail |-> $past(cyc3_r.last))
   else $error("bat_ds_mac_tx: tail without a last beat");
+
+  logic [LANES-1:0] term_lanes;
+
+  always_comb begin
+    for (int i = 0; i < LANES; i++) term_lanes[i] = lane[i] == CH_TERM;
+  end
+
+  a_end_is_term :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lane_end & ~term_lanes) == '0)
+  else $error("bat_ds_mac_tx: a client /T/ lane overwritten");
 
   a_start_lane :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
