@@ -215,6 +215,18 @@ module tb_ds;
   longint measure_frames = 0;
   int measure_prev_bytes;
 
+  // PER-LINK FRAME EVENTS
+  // Read-only probe of the sent lane of the MAC's o_link_evt, which this pair
+  // leaves unconnected.
+  typedef struct {
+    longint    cycle;
+    link_evt_t evt;
+  } sent_evt_t;
+
+  sent_evt_t sent_events[$];
+  longint count_checked = 0;
+  longint count_parity = 0;  // of those, frames with parity inside
+
   // EVENTS
   int evt_seen[EV_N];
   int evt_expect[EV_N];
@@ -258,6 +270,7 @@ module tb_ds;
     lost_at_reset += regs.size() - reg_line_ptr;
     client_expect.delete();
     mac_starts.delete();
+    sent_events.delete();
     gates.delete();
     regs.delete();
     gate_done_ptr = 0;
@@ -325,6 +338,51 @@ module tb_ds;
       fatal_seen = 1'b1;
       fail("FEC buffer fatal status raised");
     end
+  endfunction
+
+  function automatic void monitor_link_events();
+    link_evt_t sent = u_ds_mac.o_link_evt[DS_LANE_SENT];
+    if (!sent.valid) return;
+    if (sent.cnt != MIB_DS_FRAMES || sent.inc != 3'd1 || sent.marked)
+      fail($sformatf("sent frame event counter %0d inc %0d marked %b", sent.cnt, sent.inc, sent.marked));
+    sent_events.push_back('{cycle, sent});
+  endfunction
+
+  // Parity groups that start after line block first and before line block last
+  function automatic longint parity_groups_between(longint first, longint last);
+    longint before_last = last - 1 < FIRST_CW_BLOCK + CW_DATA ? 0 :
+        (last - 1 - FIRST_CW_BLOCK - CW_DATA) / CW_BLKS + 1;
+    longint up_to_first = first < FIRST_CW_BLOCK + CW_DATA ? 0 :
+        (first - FIRST_CW_BLOCK - CW_DATA) / CW_BLKS + 1;
+    return before_last - up_to_first;
+  endfunction
+
+  // A client frame is counted Lds cycles, plus 2 for every parity group
+  // between its /S/ block and its terminating block, before that block is on
+  // the line. bytes is the expected count, or -1 for an errored frame.
+  function automatic void check_count_cycle(int p, longint s_bit, longint end_block, int bytes);
+    sent_evt_t got;
+    longint groups;
+    longint want_cycle;
+    if (plans[p].bcast) return;
+    if (sent_events.size() == 0) begin
+      fail($sformatf("frame %0d on the line without a per-link frame event", p));
+      return;
+    end
+    got = sent_events.pop_front();
+    groups = parity_groups_between(s_bit / BLK_W, end_block);
+    want_cycle = end_block / SLOTS - L_DS_CYCLES - 2 * groups;
+    if (got.cycle != want_cycle)
+      fail($sformatf("frame %0d counted at cycle %0d, %0d cycles before its terminating block, expected %0d (%0d parity groups)",
+                     p, got.cycle, end_block / SLOTS - got.cycle, L_DS_CYCLES + 2 * groups, groups));
+    if (int'(got.evt.link) != int'(plans[p].link))
+      fail($sformatf("frame %0d counted for link %0d, expected %0d", p, got.evt.link, plans[p].link));
+    if (bytes >= 0 && int'(got.evt.bytes) != bytes)
+      fail($sformatf("frame %0d counted with %0d bytes, expected %0d", p, got.evt.bytes, bytes));
+    if (bytes < 0 && got.evt.bytes % 16 != 0)
+      fail($sformatf("errored frame %0d counted with %0d bytes, not whole beats", p, got.evt.bytes));
+    count_checked++;
+    if (groups > 0) count_parity++;
   endfunction
 
   // MAC OUTPUT
@@ -677,11 +735,12 @@ module tb_ds;
     while (ds_model_line_pop(
         s_bit, end_block, llid, len, flags, place
     ) != 0)
-    check_line_frame(s_bit, llid, len, flags, place);
+    check_line_frame(s_bit, end_block, llid, len, flags, place);
   endfunction
 
   // LINE FRAMES
-  function automatic void check_line_frame(longint s_bit, int llid, int len, int flags, int place);
+  function automatic void check_line_frame(longint s_bit, longint end_block, int llid, int len,
+                                           int flags, int place);
     int s_pos = place & 255;
     int lane = (place >> 24) & 255;
     int slot = (flags >> LF_SLOT) & 1;
@@ -709,17 +768,17 @@ module tb_ds;
     end
     // An errored frame may be cut inside its preamble
     if (flags[LF_ERROR] && len == 0 && !flags[LF_MPCP]) begin
-      check_cut_frame();
+      check_cut_frame(s_bit, end_block);
       return;
     end
     if (!flags[LF_PREAMBLE] || !flags[LF_CRC8])
       fail($sformatf("preamble or CRC-8 wrong (flags %b)", flags[5:0]));
 
     if (flags[LF_MPCP]) check_mpcp(s_cycle, llid, len, flags, slot, lane);
-    else check_client(s_bit, llid, len, flags, place);
+    else check_client(s_bit, end_block, llid, len, flags, place);
   endfunction
 
-  function automatic void check_cut_frame();
+  function automatic void check_cut_frame(longint s_bit, longint end_block);
     int p;
     last_line_kind = LINE_CLIENT;
     if (client_expect.size() == 0) begin
@@ -730,9 +789,11 @@ module tb_ds;
     last_line_index = p;
     if (plans[p].outcome == EXPECT_PASS)
       fail($sformatf("frame %0d was cut with an error in its preamble", p));
+    check_count_cycle(p, s_bit, end_block, 0);
   endfunction
 
-  function automatic void check_client(longint s_bit, int llid, int len, int flags, int place);
+  function automatic void check_client(longint s_bit, longint end_block, int llid, int len,
+                                       int flags, int place);
     int p;
     client_plan_t plan;
     int want_llid;
@@ -780,6 +841,7 @@ module tb_ds;
         end
         measure_prev_bytes = bytes;
       end
+      check_count_cycle(p, s_bit, end_block, bytes);
     end else begin
       if (!flags[LF_ERROR])
         fail($sformatf("frame %0d (%s) was not ended with an error", p, plan.outcome.name()));
@@ -787,6 +849,7 @@ module tb_ds;
         fail($sformatf("frame %0d differs before its error", p));
       if (plan.outcome == EXPECT_OVERSIZE && (len + 4 < FRAME_MAX - 48 || len + 4 > FRAME_MAX + 8))
         fail($sformatf("oversize frame %0d cut after %0d bytes", p, len + 4));
+      check_count_cycle(p, s_bit, end_block, -1);
     end
   endfunction
 
@@ -891,6 +954,7 @@ module tb_ds;
       cycle++;
       check_time();
       monitor_events();
+      monitor_link_events();
       monitor_mac();
       monitor_descriptors();
       monitor_client();

@@ -231,6 +231,8 @@
                      ds_model_line_stat(LS_CORRECTED), ds_model_line_stat(LS_FAILED)));
     if (ds_model_line_stat(LS_SYNC_LOSSES) != 0)
       fail($sformatf("the receiver lost codeword sync %0d times", ds_model_line_stat(LS_SYNC_LOSSES)));
+    if (sent_events.size() != 0)
+      fail($sformatf("%0d per-link frame events without a frame on the line", sent_events.size()));
   endfunction
 
   task automatic finish_test();
@@ -243,6 +245,8 @@
              evt_seen[EV_DS_GATE_SENT], evt_seen[EV_DS_GATE_CANCEL], evt_seen[EV_DS_REG_SENT]);
     $display("RESULT: %s: %0d frames decoded, %0d codewords, %0d GATEs and %0d REGISTERs taken since the last reset, %0d frames cut by resets",
              test_name, line_frames, ds_model_line_stat(LS_CODEWORDS), gates.size(), regs.size(), lost_at_reset);
+    $display("RESULT: %s: count cycle checked for %0d frames, %0d of them with parity inside",
+             test_name, count_checked, count_parity);
     $display("tb_ds: %s finished with %0d errors", test_name, errors);
     $finish;
   endtask
