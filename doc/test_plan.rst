@@ -227,9 +227,12 @@ means that the test is not the main cover for any finding.
      - \-
    * - ``ds_throughput``
      - Back-to-back random frames through ``bat_ds_mac`` and ``bat_ds_pcs``
-       against the model's bound and FEC buffer high-water mark.
-     - throughput, high-water mark at most 48
-     - R1
+       against the model's bound and FEC buffer high-water mark. As in every
+       test of this testbench, a probe of the MAC's sent-frame event checks
+       the count cycle, link and bytes of each client frame against its
+       terminating block on the line.
+     - throughput, high-water mark at most 48, per-LLID count cycle
+     - R1, A8
    * - ``ds_cw_boundary``
      - Frames ending one byte before, exactly at and one byte past a
        codeword end, /S/ in lane 0 and lane 4.
@@ -249,8 +252,8 @@ means that the test is not the main cover for any finding.
    * - ``ds_drops``
      - Short frames (14 to 60 bytes), unregistered LLID, TUSER error,
        oversize and underrun at the MAC.
-     - frames counted with a reason
-     - \-
+     - frames counted with a reason, count cycle of errored frames
+     - A8
    * - ``ds_reset``
      - Reset in mid-frame with the frame continued from the first cycle
        after the sweep, a frame, GATE and REGISTER offered in that cycle,
