@@ -1,11 +1,0 @@
-+define+BAT_STATS_EN=1
--f rtl/bat_olt_stats.f
-+incdir+dv/tb
-dv/tb/bat_tb_pkg.sv
-dv/tb/bat_tb_sb.sv
-dv/tb/bat_tb_apb.sv
-dv/tb/bat_tb_axis_src.sv
-dv/tb/bat_tb_axis_sink.sv
-dv/tb/bat_tb_pma.sv
-dv/tb/bat_tb.sv
-dv/tb/bat_cover.sv

@@ -1,46 +1,0 @@
-rtl/bat_pkg.sv
-rtl/bat_ds_mac_pkg.sv
-rtl/bat_us_mac_pkg.sv
-rtl/bat_stats_pkg.sv
-rtl/bat_ram_1p.sv
-rtl/bat_ram_2p.sv
-rtl/bat_fifo.sv
-rtl/bat_sync.sv
-rtl/bat_time.sv
-rtl/bat_ds_mac_crc.sv
-rtl/bat_ds_mac_ingress.sv
-rtl/bat_ds_mac_mpcp.sv
-rtl/bat_ds_mac_sched.sv
-rtl/bat_ds_mac_tx.sv
-rtl/bat_ds_mac.sv
-rtl/bat_rs_enc.sv
-rtl/bat_ds_pcs_enc.sv
-rtl/bat_ds_pcs.sv
-rtl/bat_us_sync_search.sv
-rtl/bat_us_sync_win.sv
-rtl/bat_us_sync_align.sv
-rtl/bat_us_sync.sv
-rtl/bat_us_fec_syn.sv
-rtl/bat_us_fec_ribm.sv
-rtl/bat_us_fec_chien.sv
-rtl/bat_us_fec_track.sv
-rtl/bat_us_fec_lane.sv
-rtl/bat_us_fec.sv
-rtl/bat_us_mac_rx.sv
-rtl/bat_us_mac_frame.sv
-rtl/bat_us_mac_buf.sv
-rtl/bat_us_mac.sv
-rtl/bat_disc_req.sv
-rtl/bat_disc_quar.sv
-rtl/bat_disc.sv
-rtl/bat_regs_pkg.sv
-rtl/bat_grant_rtt.sv
-rtl/bat_grant_list.sv
-rtl/bat_grant.sv
-rtl/bat_regs_win.sv
-rtl/bat_regs.sv
-rtl/bat_stats_port.sv
-rtl/bat_stats_bank.sv
-rtl/bat_stats_group.sv
-rtl/bat_stats.sv
-rtl/bat_olt.sv

@@ -27,23 +27,22 @@ units), `mpcp_model.rst` (the registration protocol models),
 
 ## Builds
 
-The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`,
-each with its own file list:
+The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`.
+Three are shipped, each with its own file list and top-level bench list:
 
-| file list | `DBA_EN` | `STATS_EN` | contents |
-| --- | --- | --- | --- |
-| `rtl/bat_olt.f` | 1 | 1 | the full build, and the default of `bat_olt` |
-| `rtl/bat_olt_dba.f` | 1 | 0 | the allocator, with the port counters only |
-| `rtl/bat_olt_stats.f` | 0 | 1 | the per-LLID counters, with host grants only |
-| `rtl/bat_olt_min.f` | 0 | 0 | the reduced build |
+| build | file list | `DBA_EN` | `STATS_EN` | bench list | top-level tests |
+| --- | --- | --- | --- | --- | --- |
+| full, the default of `bat_olt` | `rtl/bat_olt.f` | 1 | 1 | `dv/tb/bat_tb_full.f` | `top_stats_*`, and `full_*`, which repeat a set of the reduced build's tests |
+| allocator | `rtl/bat_olt_dba.f` | 1 | 0 | `dv/tb/bat_tb_dba.f` | `dba_*` top-level tests |
+| reduced | `rtl/bat_olt_min.f` | 0 | 0 | `dv/tb/bat_tb.f` | `top_*` with host grants |
 
 Without the allocator the host grant FIFO is the only source of unicast
 grants. With it, `bat_dba` grants every LLID that has admin enable set in
-`LLID_CFG` from its REPORTs, and the host can still grant any LLID. Without
-`bat_stats`, `bat_stats_port` keeps the port counters. CI lints and
-elaborates every build. The top-level testbench picks its build from its
-file list (`dv/tb/bat_tb.f`, `bat_tb_dba.f`, `bat_tb_stats.f`,
-`bat_tb_full.f`), and `dv/tests/tests.txt` names the list of every test.
+`LLID_CFG` from its REPORTs, and the host can still grant any LLID through the
+FIFO, so the tests with host grants also run on the full build. Without
+`bat_stats`, `bat_stats_port` keeps the port counters. CI lints, elaborates
+and tests the three builds. The combination `DBA_EN = 0`, `STATS_EN = 1` is
+not shipped or tested. The unit testbenches read the units' own file lists.
 
 ## Features
 
