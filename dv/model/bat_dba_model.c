@@ -41,7 +41,7 @@ void bm_dba_cfg_write(bm_dba_state_t *s, int llid, uint32_t data) {
 
 void bm_dba_report_write(bm_dba_state_t *s, int llid, uint32_t bytes) {
   s->report[llid & 0xFF] = bytes;
-  s->fresh[llid & 0xFF] = 1;
+  s->report_used[llid & 0xFF] = 0;
 }
 
 void bm_dba_set_registered(bm_dba_state_t *s, int llid, int value) { s->registered[llid & 0xFF] = value != 0; }
@@ -66,7 +66,7 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
 
   /* Capacity */
   uint32_t overhead = p->laser_off + p->guard;
-  int64_t h0 = (int64_t)p->gate_lead + BM_DBA_DRAIN_TQ + BM_DBA_RTT_MAX_TQ;
+  int64_t h0 = (int64_t)p->gate_lead + BM_DBA_DRAIN_TQ + BM_DBA_RTT_MAX_TQ + BM_DBA_PASS_TQ;
   int64_t beyond = (int64_t)p->horizon - h0;
   if (beyond < 0) beyond = 0;
   int64_t capacity = (int64_t)p->cycle - beyond;
@@ -75,7 +75,8 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
   int64_t f0 = bm_dba_footprint(0, p);
 
   /* Demand and poll */
-  uint32_t poll_units = min_u32(p->poll >> 11, p->onu_timeout >> 13);
+  uint32_t poll_units = min_u32(p->poll >> 11, min_u32(p->onu_timeout, BM_DBA_TIMEOUT_MAX) >> 13);
+  r->poll_units = poll_units;
   uint16_t unit = (uint16_t)(p->now >> 11);
   for (int i = 0; i < BM_DBA_LLIDS; i++) {
     dba_detail_t *d = &detail[i];
@@ -85,9 +86,9 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     r->eligible++;
     uint32_t g = cfg & 0x7FFF;
     uint32_t m = (cfg >> 16) & 0x7FFF;
-    d->gbytes = 16 * min_u32(g, m);
-    d->mbytes = 16 * m;
-    d->q = s->fresh[i] ? min_u32(s->report[i], d->mbytes) : 0;
+    d->gbytes = BM_DBA_RATE_UNIT * min_u32(g, m);
+    d->mbytes = BM_DBA_RATE_UNIT * m;
+    d->q = min_u32(s->report[i], d->mbytes);
     d->entitled = d->gbytes + s->credit[i];
     d->gb = min_u32(d->q, d->entitled);
     d->age = (uint16_t)(unit - s->stamp[i]);
@@ -162,6 +163,8 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     if (!d->served) continue;
     r->served++;
     if (d->q == 0) r->polled++;
+    if (d->q == 0 && s->prev_elig[i]) r->aged++;
+    if (d->q > 0 && s->report_used[i]) r->reused++;
     int64_t len = d->footprint - overhead;
     if (len > BM_DBA_LEN_MAX) {
       int64_t both = len - overhead;
@@ -173,13 +176,17 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     }
   }
 
-  /* Credit, stamps, freshness */
+  /* Credit, stamps, REPORTs */
   for (int i = 0; i < BM_DBA_LLIDS; i++) {
     dba_detail_t *d = &detail[i];
+    if (!s->registered[i]) {
+      r->cleared += s->report[i] != 0;
+      s->report[i] = 0;
+    }
+    if (d->served && d->q > 0) s->report_used[i] = 1;
     if (d->served) {
       s->credit[i] = 0;
       s->stamp[i] = unit;
-      s->fresh[i] = 0;
     } else if (d->left_out) {
       r->left_out++;
       s->credit[i] = min_u32(s->credit[i] + d->gbytes, 3 * d->gbytes);
@@ -188,7 +195,7 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     }
     s->prev_elig[i] = d->eligible;
   }
-  r->overload = r->left_out > 0;
+  r->overload = r->left_out > 0 || r->capped;
   r->next_start = next_start >= 0 ? next_start : (start + 1) & 0xFF;
   s->start = (uint32_t)r->next_start;
 }
@@ -217,7 +224,7 @@ static struct {
   bm_dba_params_t params;
   bm_dba_req_t observed[BM_DBA_OBSERVED_MAX];
   int nobserved;
-  int64_t passes, rpt_drop, mismatches, rpt_late, rpt_waits;
+  int64_t passes, rpt_drop, mismatches, rpt_late, rpt_waits, rpt_cleared;
   int overload;
   int started;
   bm_dba_result_t last;
@@ -335,9 +342,10 @@ static void report_mismatch(const bm_dba_result_t *r, int overload_pulses, int p
   printf("  boundary: now %u cycle %u horizon %u lead %u laser %u/%u sync %u guard %u poll %u timeout %u\n",
          p->now, p->cycle, p->horizon, p->gate_lead, p->laser_on, p->laser_off, p->sync_time, p->guard, p->poll,
          p->onu_timeout);
-  printf("  model: K %lld start %d eligible %d wanted %d served %d left out %d X %lld unused %lld\n",
-         (long long)r->capacity, r->start, r->eligible, r->wanted, r->served, r->left_out, (long long)r->excess,
-         (long long)r->unused);
+  printf("  model: K %lld start %d eligible %d wanted %d served %d left out %d capped %d X %lld unused %lld "
+         "poll threshold %u\n",
+         (long long)r->capacity, r->start, r->eligible, r->wanted, r->served, r->left_out, r->capped,
+         (long long)r->excess, (long long)r->unused, r->poll_units);
   int from = diff > 4 ? diff - 4 : 0;
   print_requests("expected", r->req, r->nreq, from);
   print_requests("seen    ", trk.observed, seen, from);
@@ -419,6 +427,7 @@ int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial) {
   }
   trk.last = result;
   trk.overload = result.overload;
+  trk.rpt_cleared += result.cleared;
   if (!partial) trk.passes++;
   trk.open = 0;
   trk.nobserved = 0;
@@ -484,6 +493,10 @@ int64_t bm_dba_track_stat(int which) {
     case BM_DBA_STAT_RPT_LATE: return trk.rpt_late;
     case BM_DBA_STAT_MISMATCHES: return trk.mismatches;
     case BM_DBA_STAT_RPT_WAITS: return trk.rpt_waits;
+    case BM_DBA_STAT_AGED: return trk.last.aged;
+    case BM_DBA_STAT_REUSED: return trk.last.reused;
+    case BM_DBA_STAT_POLL_UNITS: return trk.last.poll_units;
+    case BM_DBA_STAT_RPT_CLEARED: return trk.rpt_cleared;
     default: return -1;
   }
 }
@@ -520,6 +533,9 @@ static int grants_are(const bm_dba_result_t *r, int n, const int *expect) {
   return 1;
 }
 
+/* H0 with the default GATE_LEAD of 625 TQ */
+#define ST_H0 (625 + 200 + 12509 + 3277)
+
 static void selftest_arithmetic(void) {
   /* T(0): D 11, C 1, 17 blocks, ceil(34/5) = 7 */
   DBA_CHECK(bm_dba_grant_tq(0, 32, 50) == 89, "T(0) is %u", bm_dba_grant_tq(0, 32, 50));
@@ -528,8 +544,11 @@ static void selftest_arithmetic(void) {
   DBA_CHECK(bm_dba_grant_tq(133, 32, 50) == 98, "T(133) is %u", bm_dba_grant_tq(133, 32, 50));
   /* D 136, C 6, 162 blocks, ceil(324/5) = 65 */
   DBA_CHECK(bm_dba_grant_tq(1000, 32, 50) == 147, "T(1000) is %u", bm_dba_grant_tq(1000, 32, 50));
-  /* Largest Mb: D 65545, C 2428, 75259 blocks, ceil(150518/5) = 30104 */
+  /* D 65545, C 2428, 75259 blocks, ceil(150518/5) = 30104 */
   DBA_CHECK(bm_dba_grant_tq(524272, 32, 50) == 30186, "T(524272) is %u", bm_dba_grant_tq(524272, 32, 50));
+  /* Largest Mb, 128 x 32767: D 524283, C 19418, 601957 blocks,
+     ceil(1203914/5) = 240783 */
+  DBA_CHECK(bm_dba_grant_tq(4194176, 32, 50) == 240865, "T(4194176) is %u", bm_dba_grant_tq(4194176, 32, 50));
   DBA_CHECK(bm_dba_grant_tq(0, 0, 0) == 7 && bm_dba_grant_tq(0, 100, 7) == 114, "T(0) follows LASER_ON and SYNC_TIME");
   bm_dba_params_t p = default_params();
   DBA_CHECK(bm_dba_footprint(0, &p) == 125, "F(0) is %u", bm_dba_footprint(0, &p));
@@ -541,44 +560,72 @@ static void selftest_passes(void) {
   bm_dba_params_t p = default_params();
   p.cycle = 15625;
 
-  /* LLID 0: Gb 160, Mb 1600, REPORT 1000. LLID 1: polled. LLID 2: Gb = Mb = 80,
-     REPORT 5000. Every LLID is new, so each is polled. */
+  /* LLID 0: Gb 128, Mb 1280, REPORT 1000. LLID 1: nothing queued. LLID 2:
+     Gb = Mb = 128, REPORT 5000. Every LLID is new, so each is polled. */
   bm_dba_clear(&s);
   for (int i = 0; i < 3; i++) bm_dba_set_registered(&s, i, 1);
-  bm_dba_cfg_write(&s, 0, rates(1, 100, 10));
+  bm_dba_cfg_write(&s, 0, rates(1, 10, 1));
   bm_dba_cfg_write(&s, 1, rates(1, 0, 0));
-  bm_dba_cfg_write(&s, 2, rates(1, 5, 5));
+  bm_dba_cfg_write(&s, 2, rates(1, 1, 1));
   bm_dba_report_write(&s, 0, 1000);
   bm_dba_report_write(&s, 2, 5000);
   p.now = 4096;
   bm_dba_pass(&s, &p, &r);
   {
-    /* F(160) 135, F(0) 125, F(80) 129; LLID 0 takes its 48 TQ of excess */
-    const int expect[] = {0, 147, 1, 1, 89, 1, 2, 93, 1};
-    DBA_CHECK(grants_are(&r, 3, expect) && !r.overload && s.start == 1, "first pass");
-    DBA_CHECK(r.capacity == 15625 && r.excess == 15236 && r.unused == 15188, "first pass capacity");
+    /* F(128) 132, F(0) 125, F(128) 132; LLID 0 takes 51 TQ of excess up to F(1000) 183 */
+    const int expect[] = {0, 147, 1, 1, 89, 1, 2, 96, 1};
+    DBA_CHECK(grants_are(&r, 3, expect) && !r.overload && s.start == 1 && r.rounds == 1, "first pass");
+    DBA_CHECK(r.capacity == 15625 && r.excess == 15236 && r.unused == 15185, "first pass capacity");
   }
 
-  /* K = 250 from the horizon. From LLID 1: 1 has nothing and no poll due, 2
-     takes 129, 0 needs 135 of the 121 left and is left out. */
-  bm_dba_report_write(&s, 0, 1000);
-  bm_dba_report_write(&s, 2, 5000);
-  p.horizon = 625 + 200 + 12509 + 15625 - 250;
+  /* No new REPORT, and K = 250 from the horizon. From LLID 1: 1 has nothing
+     and no poll due, 2 takes 132 on its old REPORT, 0 needs 132 of the 118
+     left and is left out. */
+  p.horizon = ST_H0 + 15625 - 250;
   p.now = 4096 + 15625;
   bm_dba_pass(&s, &p, &r);
   {
-    const int expect[] = {2, 93, 1};
-    DBA_CHECK(grants_are(&r, 1, expect) && r.overload && s.start == 0 && s.credit[0] == 160, "overload pass");
+    const int expect[] = {2, 96, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && r.overload && !r.capped && r.reused == 1 && s.start == 0 &&
+                  s.credit[0] == 128,
+              "REPORT used again, overload pass");
   }
 
-  /* Full capacity: LLID 0 first with E = 320, F(320) = 143, then excess to 183 */
+  /* Full capacity: LLID 0 first with E = 256, F(256) = 140, then excess to 183 */
   p.horizon = 0;
   p.now = 4096 + 2 * 15625;
   bm_dba_pass(&s, &p, &r);
   {
-    const int expect[] = {0, 147, 1};
-    DBA_CHECK(grants_are(&r, 1, expect) && !r.overload && s.start == 1 && s.credit[0] == 0, "credit pass");
+    const int expect[] = {0, 147, 1, 2, 96, 1};
+    DBA_CHECK(grants_are(&r, 2, expect) && !r.overload && s.start == 1 && s.credit[0] == 0, "credit pass");
   }
+
+  /* LLID 2 is not REGISTERED at this boundary: no grant and its REPORT is
+     gone. Registered again, it is polled with nothing queued. */
+  bm_dba_set_registered(&s, 2, 0);
+  p.now = 4096 + 3 * 15625;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {0, 147, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && s.report[2] == 0 && r.cleared == 1 && s.start == 2,
+              "REPORT of an LLID not registered");
+  }
+  bm_dba_set_registered(&s, 2, 1);
+  p.now = 4096 + 4 * 15625;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {2, 89, 1, 0, 147, 1};
+    DBA_CHECK(grants_are(&r, 2, expect) && r.polled == 1 && r.aged == 0, "registered again with no REPORT");
+  }
+
+  /* H0 is 16,611 TQ: a horizon one past it takes 1 TQ */
+  p.horizon = ST_H0;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.capacity == 15625, "horizon at H0");
+  p.horizon = ST_H0 + 1;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.capacity == 15624, "horizon 1 TQ past H0");
+  p.horizon = 0;
 
   /* Poll: 4096 TQ is 2 units. Stamps are unit 2; unit 3 is not due, unit 4 is. */
   p.poll = 4096;
@@ -593,7 +640,7 @@ static void selftest_passes(void) {
   DBA_CHECK(r.nreq == 0, "poll one unit after the stamp");
   p.now = 8192;
   bm_dba_pass(&s, &p, &r);
-  DBA_CHECK(r.nreq == 1 && r.req[0].len == 89, "poll two units after the stamp");
+  DBA_CHECK(r.nreq == 1 && r.req[0].len == 89 && r.aged == 1, "poll two units after the stamp");
   /* Across the wrap: unit 0xFFFF to unit 1 is 2 units */
   p.now = 0xFFFFF800u;
   bm_dba_pass(&s, &p, &r);
@@ -611,12 +658,47 @@ static void selftest_passes(void) {
   bm_dba_pass(&s, &p, &r);
   DBA_CHECK(r.nreq == 1, "poll after eligibility returns");
 
+  /* Clamped threshold. DBA_POLL and ONU_TIMEOUT at their largest give
+     (2^27 - 2^14) >> 13 = 16382 units, DBA_POLL = 2^27 (65536 units) gives
+     the same, and ONU_TIMEOUT one below the clamp gives 16381. */
+  bm_dba_clear(&s);
+  p = default_params();
+  p.cycle = 15625;
+  p.poll = 0xFFFFFFFFu;
+  p.onu_timeout = 0xFFFFFFFFu;
+  bm_dba_set_registered(&s, 7, 1);
+  bm_dba_cfg_write(&s, 7, rates(1, 10, 0));
+  p.now = 2 * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1 && r.poll_units == 16382, "threshold of the largest DBA_POLL and ONU_TIMEOUT");
+  p.now = (2 + 16381) * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0, "age 16381 of 16382");
+  p.now = (2 + 16382) * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1 && r.aged == 1, "age 16382 of 16382");
+  p.poll = 1u << 27;
+  p.now = (16384 + 16381) * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0 && r.poll_units == 16382, "DBA_POLL of 2^27, age 16381");
+  p.now = (16384 + 16382) * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1, "DBA_POLL of 2^27, age 16382");
+  p.poll = 0xFFFFFFFFu;
+  p.onu_timeout = BM_DBA_TIMEOUT_MAX - 1;
+  p.now = (32766 + 16380) * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0 && r.poll_units == 16381, "ONU_TIMEOUT below the clamp, age 16380");
+  p.now = (32766 + 16381) * 2048;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1, "ONU_TIMEOUT below the clamp, age 16381");
+
   /* Excess rounds. K 2000, three LLIDs with Gb 0 and REPORT 100000, F(100000)
      5866. Shares 406, 101, 26, 6 to each, then 8 to LLID 0. */
   bm_dba_clear(&s);
   p = default_params();
   p.cycle = 15625;
-  p.horizon = 625 + 200 + 12509 + 15625 - 2000;
+  p.horizon = ST_H0 + 15625 - 2000;
   for (int i = 0; i < 3; i++) {
     bm_dba_set_registered(&s, i, 1);
     bm_dba_cfg_write(&s, i, rates(1, 32767, 0));
@@ -628,9 +710,10 @@ static void selftest_passes(void) {
     DBA_CHECK(grants_are(&r, 3, expect) && r.rounds == 4 && r.unused == 0, "excess rounds");
   }
 
-  /* First LLID capped at K = 1000, the next one left out and first next time */
+  /* First LLID capped at K = 1000 (F(600000) is 34570), the next one left
+     out and first next time with credit Gb = 4194176 */
   bm_dba_clear(&s);
-  p.horizon = 625 + 200 + 12509 + 15625 - 1000;
+  p.horizon = ST_H0 + 15625 - 1000;
   for (int i = 10; i < 12; i++) {
     bm_dba_set_registered(&s, i, 1);
     bm_dba_cfg_write(&s, i, rates(1, 32767, 32767));
@@ -639,33 +722,72 @@ static void selftest_passes(void) {
   bm_dba_pass(&s, &p, &r);
   {
     const int expect[] = {10, 964, 1};
-    DBA_CHECK(grants_are(&r, 1, expect) && r.capped && r.overload && s.start == 11 && s.credit[11] == 524272,
+    DBA_CHECK(grants_are(&r, 1, expect) && r.capped && r.overload && s.start == 11 && s.credit[11] == 4194176,
               "first LLID capped");
   }
 
-  /* Split: LASER_ON and SYNC_TIME 30000, T = 90104, pieces of 45034 */
+  /* A lone LLID capped leaves nothing out and is still an overload */
+  bm_dba_clear(&s);
+  bm_dba_set_registered(&s, 10, 1);
+  bm_dba_cfg_write(&s, 10, rates(1, 32767, 32767));
+  bm_dba_report_write(&s, 10, 600000);
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {10, 964, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && r.capped && r.left_out == 0 && r.overload && s.start == 1,
+              "lone LLID capped");
+  }
+
+  /* Split. One LLID at the largest rates and REPORT, F(gb) 240901, capped at
+     K: 124964 TQ is sent as two of 62464. */
   bm_dba_clear(&s);
   p = default_params();
   p.cycle = 125000;
-  p.laser_on = 30000;
-  p.sync_time = 30000;
   bm_dba_set_registered(&s, 5, 1);
   bm_dba_cfg_write(&s, 5, rates(1, 32767, 32767));
-  bm_dba_report_write(&s, 5, 524272);
+  bm_dba_report_write(&s, 5, 0xFFFFFFFFu);
   bm_dba_pass(&s, &p, &r);
   {
-    const int expect[] = {5, 45034, 0, 5, 45034, 1};
-    DBA_CHECK(grants_are(&r, 2, expect) && r.splits == 1, "split grant");
+    const int expect[] = {5, 62464, 0, 5, 62464, 1};
+    DBA_CHECK(grants_are(&r, 2, expect) && r.splits == 1 && r.capped && r.overload, "split of a capped grant");
+  }
+  /* Gb 1280 (F 199) and the excess of K = 124999: 124963 TQ, pieces
+     ceil(124927 / 2) and floor(124927 / 2) */
+  bm_dba_cfg_write(&s, 5, rates(1, 32767, 10));
+  p.cycle = 124999;
+  p.now = 65536;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {5, 62464, 0, 5, 62463, 1};
+    DBA_CHECK(grants_are(&r, 2, expect) && r.splits == 1 && !r.capped && !r.overload && r.rounds == 1,
+              "split of a grant with excess");
+  }
+  /* Grants of 65535, 65536 and 65537 TQ */
+  bm_dba_cfg_write(&s, 5, rates(1, 32767, 32767));
+  p.cycle = 65535 + 36;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 1 && r.req[0].len == 65535 && r.req[0].last, "grant of 65535 TQ");
+  p.cycle = 65536 + 36;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {5, 32750, 0, 5, 32750, 1};
+    DBA_CHECK(grants_are(&r, 2, expect), "grant of 65536 TQ");
+  }
+  p.cycle = 65537 + 36;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {5, 32751, 0, 5, 32750, 1};
+    DBA_CHECK(grants_are(&r, 2, expect), "grant of 65537 TQ");
   }
 
   /* Zero capacity leaves every LLID out */
   bm_dba_clear(&s);
   p = default_params();
-  p.horizon = 625 + 200 + 12509 + 62500;
+  p.horizon = ST_H0 + 62500;
   bm_dba_set_registered(&s, 3, 1);
   bm_dba_cfg_write(&s, 3, rates(1, 10, 10));
   bm_dba_pass(&s, &p, &r);
-  DBA_CHECK(r.nreq == 0 && r.overload && s.start == 3, "zero capacity");
+  DBA_CHECK(r.nreq == 0 && r.overload && !r.capped && s.start == 3, "zero capacity");
 }
 
 static void selftest_tracker(void) {
@@ -686,8 +808,8 @@ static void selftest_tracker(void) {
   DBA_CHECK(bm_dba_track_report(1700, 9, 100) == 0 && bm_dba_track_stat(BM_DBA_STAT_RPT_DROP) == 1,
             "REPORT of an LLID not registered");
 
-  /* From LLID 1, LLID 4 is read in 20004. The 500 bytes are fresh, and a
-     REPORT of 1000 taken in 20002 is written in 20003, in time: T(1000) = 147. */
+  /* From LLID 1, LLID 4 is read in 20004. A REPORT of 1000 taken in 20002
+     is written in 20003, in time: T(1000) = 147. */
   p.now = 15625;
   bm_dba_track_boundary(20000, &p);
   bm_dba_track_report(20002, 4, 1000);
@@ -727,6 +849,7 @@ int bm_dba_selftest(void) {
   trk.mismatches = 0;
   trk.rpt_late = 0;
   trk.rpt_waits = 0;
+  trk.rpt_cleared = 0;
   printf("allocation model self-test: %d checks passed, %d failed\n", st_checks - st_failures, st_failures);
   return st_failures;
 }

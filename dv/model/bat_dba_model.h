@@ -11,6 +11,9 @@ extern "C" {
 #define BM_DBA_REQ_MAX (2 * BM_DBA_LLIDS)
 #define BM_DBA_DRAIN_TQ 200
 #define BM_DBA_RTT_MAX_TQ 12509
+#define BM_DBA_PASS_TQ 3277 /* 4,096 cycles to offer a pass's requests */
+#define BM_DBA_TIMEOUT_MAX ((1u << 27) - (1u << 14))
+#define BM_DBA_RATE_UNIT 128
 #define BM_DBA_LEN_MAX 65535
 #define BM_DBA_ROUNDS 4
 
@@ -40,7 +43,7 @@ typedef struct {
   uint32_t pend[BM_DBA_LLIDS];    /* pending host write */
   uint8_t pend_valid[BM_DBA_LLIDS];
   uint32_t report[BM_DBA_LLIDS];
-  uint8_t fresh[BM_DBA_LLIDS];
+  uint8_t report_used[BM_DBA_LLIDS]; /* a pass has granted on this REPORT */
   uint32_t credit[BM_DBA_LLIDS];  /* bytes */
   uint16_t stamp[BM_DBA_LLIDS];   /* localTime[26:11] of the last grant */
   uint8_t prev_elig[BM_DBA_LLIDS];
@@ -61,10 +64,14 @@ typedef struct {
   int wanted;
   int served;
   int left_out;
-  int polled;         /* served with nothing fresh to report */
+  int polled;         /* served with nothing to report */
+  int aged;           /* polled as its age reached the threshold */
+  int reused;         /* served on a REPORT that an earlier pass granted on */
+  int cleared;        /* REPORTs zeroed as their LLID was not REGISTERED */
   int splits;
   int rounds;         /* excess rounds that gave out capacity */
   int capped;         /* first LLID served with footprint K */
+  uint32_t poll_units;
 } bm_dba_result_t;
 
 /* ARITHMETIC */
@@ -126,9 +133,14 @@ enum {
   BM_DBA_STAT_RPT_LATE,
   BM_DBA_STAT_MISMATCHES,
   BM_DBA_STAT_RPT_WAITS,
+  BM_DBA_STAT_AGED,
+  BM_DBA_STAT_REUSED,
+  BM_DBA_STAT_POLL_UNITS,
+  BM_DBA_STAT_RPT_CLEARED,
   BM_DBA_STAT_N
 };
-/* Figures of the last closed pass and running counts */
+/* Figures of the last closed pass; RPT_DROP, RPT_LATE, RPT_WAITS, RPT_CLEARED
+   and MISMATCHES are running counts */
 int64_t bm_dba_track_stat(int which);
 
 int bm_dba_selftest(void);
