@@ -7,6 +7,8 @@ module tb_dba;
   localparam int ERRORS_MAX = 30;
   localparam int DRAIN_TQ = 200;
   localparam int RTT_MAX = 12509;
+  localparam int PASS_TQ = 3277;  // 4,096 cycles to offer a pass's requests
+  localparam longint TIMEOUT_CLAMP = (64'd1 << 27) - (64'd1 << 14);
   localparam int CYCLE_MIN = 15625;
   localparam int CYCLE_MAX = 125000;
   localparam int RATE_MAX = 32767;
@@ -88,12 +90,14 @@ module tb_dba;
   bit horizon_moving;
   int horizon_bump;  // chances in 10,000 cycles
   bit cfg_in_pass_only;
-  bit big_overheads;
+  bit big_rates;
+  bit active_only;  // every random input names an LLID in use
   int overload_pct;  // passes whose horizon takes capacity away
   int poll_short_pct;
   int big_report_pct;
   int split_edges;
   int exact_pct;  // passes whose capacity meets one of the pass's comparisons exactly
+  bit cfg_fixed;  // latched values change only where a test sets them
 
   // PASS STATE
   bit pass_open;
@@ -125,6 +129,10 @@ module tb_dba;
   tq_t next_free;
   bit exact_next;
   bit exact_set;
+  int pass_len[LLID_N];  // TQ taken for each LLID in the open pass
+  int pass_count[LLID_N];
+  bit split_open;
+  grant_req_t split_first;
 
   // INPUT HISTORY
   logic [LLID_N-1:0] reg_seen;
@@ -137,6 +145,17 @@ module tb_dba;
   int cfg_last_llid;
   int rtt[LLID_N];
   int init_writes[$];
+  logic [LLID_N-1:0] reg_next;  // registrations that a test sequence sets
+
+  // DIRECTED INPUTS
+  typedef struct {
+    llid_t llid;
+    logic [31:0] value;
+  } input_t;
+  input_t cfg_queue[$];
+  input_t rpt_queue[$];
+  bit jump_pending;  // moves localTime forward in one step
+  tq_t jump_to;
   bit force_rpt;
   bit force_live;
   llid_t force_llid;
@@ -169,6 +188,11 @@ module tb_dba;
   int exact_seen[EDGE_N];
   longint length_max;
   longint rpt_wait_max;
+  int split_pairs;
+  int reused_seen;
+  int aged_seen;
+  int trimmed_alone;  // overloaded passes whose only cause was a capped first LLID
+  int directed_checks;
 
   // PRNG
   function automatic int unsigned rnd();
@@ -211,7 +235,12 @@ module tb_dba;
       sweep_busy <= 1'b1;
       sweep_addr <= '0;
     end else begin
-      now <= time_next(now);
+      if (jump_pending) begin
+        now.tq <= jump_to;
+        now.fifth <= '0;
+      end else begin
+        now <= time_next(now);
+      end
       if (sweep_busy) begin
         sweep_addr <= sweep_addr + 1'b1;
         if (sweep_addr == 8'hFF) sweep_busy <= 1'b0;
@@ -237,7 +266,7 @@ module tb_dba;
       7: guaranteed = (max_rate + rnd_range(1, 100)) % (RATE_MAX + 1);
       default: guaranteed = rnd() % (RATE_MAX + 1);
     endcase
-    if (big_overheads) begin
+    if (big_rates) begin
       max_rate   = RATE_MAX - rnd() % 64;
       guaranteed = (rnd() % 2 == 0) ? max_rate : rnd() % (RATE_MAX + 1);
     end
@@ -245,19 +274,20 @@ module tb_dba;
   endfunction
 
   function automatic logic [31:0] random_bytes();
-    if (int'(rnd() % 100) < big_report_pct) return rnd_range(400_000, 700_000);
+    if (int'(rnd() % 100) < big_report_pct) return rnd_range(1_000_000, 4_500_000);
     case (rnd() % 20)
       0: return 0;
       1, 2, 3, 4, 5, 6, 7, 8: return rnd_range(64, 2000);
       9, 10, 11, 12, 13, 14: return rnd_range(2001, 30_000);
-      15, 16, 17: return rnd_range(30_001, 600_000);
+      15, 16: return rnd_range(30_001, 600_000);
+      17: return rnd_range(600_001, 4_500_000);
       18: return rnd();
       default: return 32'(16 * rnd_range(0, 40)) + 32'(rnd() % 3) - 32'd1;
     endcase
   endfunction
 
   function automatic llid_t pick_llid();
-    if (rnd() % 10 == 0) return llid_t'(rnd());
+    if (!active_only && rnd() % 10 == 0) return llid_t'(rnd());
     return active[rnd()%active_n];
   endfunction
 
@@ -289,11 +319,16 @@ module tb_dba;
     c.dba_cycle = 17'(rnd_range(cycle_lo, cycle_hi));
     c.dba_poll = (int'(rnd() % 100) < poll_short_pct) ? rnd_range(0, 8 * 2048) : rnd_range(20_000, 400_000);
     c.onu_timeout = (rnd() % 4 == 0) ? rnd_range(8192, 100_000) : 32'd3_125_000;
+    // Thresholds past the 16-bit stamp and around the timeout clamp
+    case (rnd() % 16)
+      0: c.dba_poll = rnd();
+      1: c.dba_poll = 32'd1 << 27;
+      2: c.onu_timeout = rnd();
+      3: c.onu_timeout = 32'(TIMEOUT_CLAMP) + rnd_range(0, 16_384) - 32'd8192;
+      default: ;
+    endcase
     c.gate_lead = 16'(rnd_range(300, 3000));
-    if (big_overheads) begin
-      c.laser_on  = 16'(rnd_range(15_000, 33_000));
-      c.sync_time = 16'(rnd_range(15_000, 32_000));
-    end else if (rnd() % 3 == 0) begin
+    if (rnd() % 3 == 0) begin
       c.laser_on  = 16'(rnd_range(0, 200));
       c.sync_time = 16'(rnd_range(0, 200));
     end else begin
@@ -305,14 +340,18 @@ module tb_dba;
     return c;
   endfunction
 
+  function automatic int unsigned h0_of(input cfg_t c);
+    return int'(c.gate_lead) + DRAIN_TQ + RTT_MAX + PASS_TQ;
+  endfunction
+
   function automatic tq_t random_horizon(input cfg_t c);
     int unsigned h0;
     int unsigned want;
-    h0 = int'(c.gate_lead) + DRAIN_TQ + RTT_MAX;
+    h0 = h0_of(c);
     if (int'(rnd() % 100) >= overload_pct) return (rnd() % 2 == 0) ? 0 : rnd_range(0, h0);
-    // With large overheads, a capacity that caps the first grant at either
-    // side of the split threshold
-    if (big_overheads && rnd() % 2 == 0) begin
+    // With large rates, a capacity that caps the first grant at either side
+    // of the split threshold
+    if (big_rates && rnd() % 2 == 0) begin
       split_edges++;
       want = 32'(LEN_MAX) + int'(c.laser_off) + int'(c.guard) + ((split_edges % 4 == 3) ? 2 : split_edges % 2);
       return tq_t'(h0 + int'(c.dba_cycle) - want);
@@ -345,6 +384,11 @@ module tb_dba;
     pass_withdrawn = 0;
     last_take = -1;
     reg_in_pass = '0;
+    split_open = 1'b0;
+    for (int i = 0; i < LLID_N; i++) begin
+      pass_len[i]   = 0;
+      pass_count[i] = 0;
+    end
     edge_pass = int'(rnd() % 100) < edge_pct;
     edge_offset = int'(rnd() % 3) - 1;
     if (status.busy) fail("DBA_STATUS.BUSY set in a boundary cycle");
@@ -375,7 +419,7 @@ module tb_dba;
     target = target + longint'(rnd() % 3) - 1;
     if (target < 0 || target > longint'(cfg.dba_cycle)) return;
     over = longint'(cfg.dba_cycle) - target;
-    h = tq_t'(longint'(cfg.gate_lead) + DRAIN_TQ + RTT_MAX + over);
+    h = tq_t'(longint'(h0_of(cfg)) + over);
     if (horizon_moving) next_free = next_target + h;
     else horizon <= h;
     exact_seen[which]++;
@@ -388,6 +432,7 @@ module tb_dba;
     bit partial;
     bit matched;
     bit left;
+    string outcome;
     int served;
     int rounds;
     partial = cut && !pass_ended;
@@ -398,9 +443,11 @@ module tb_dba;
     if (!partial) begin
       passes_checked++;
       left = bm_dpi_dba_stat(STAT_OVERLOAD) != 0;
+      outcome = left ? "overloaded" : "did not overload";
       if (end_overload !== left)
-        fail($sformatf("DBA_STATUS.OVERLOAD %0b at the end of a pass that %s an LLID out", end_overload,
-                       left ? "left" : "left no"));
+        fail($sformatf("DBA_STATUS.OVERLOAD %0b at the end of a pass that the model %s", end_overload, outcome));
+      if (split_open && !reg_in_pass[split_first.llid])
+        fail($sformatf("first half of a split grant for LLID %0d with no second half", split_first.llid));
       if (pulses == 1 && pulse_cycle != pass_end)
         fail($sformatf("overload pulse in cycle %0d, the pass ended in %0d", pulse_cycle, pass_end - 1));
       if (end_passes != before_end_passes + 1 || end_passes != 32'(boundaries))
@@ -417,6 +464,9 @@ module tb_dba;
       passes_empty += int'(served == 0);
       splits_seen += int'(bm_dpi_dba_stat(STAT_SPLITS));
       capped_seen += int'(bm_dpi_dba_stat(STAT_CAPPED));
+      trimmed_alone += int'(bm_dpi_dba_stat(STAT_CAPPED) != 0 && bm_dpi_dba_stat(STAT_LEFT_OUT) == 0);
+      reused_seen += int'(bm_dpi_dba_stat(STAT_REUSED));
+      aged_seen += int'(bm_dpi_dba_stat(STAT_AGED));
       polled_seen += int'(bm_dpi_dba_stat(STAT_POLLED));
       left_out_total += int'(bm_dpi_dba_stat(STAT_LEFT_OUT));
       rounds_seen[rounds]++;
@@ -430,6 +480,7 @@ module tb_dba;
     pass_ended = 1'b0;
     first_pending = 1'b0;
     offer_held = 1'b0;
+    split_open = 1'b0;
     boundaries = 0;
     reg_seen = '0;
     reg_in_pass = '0;
@@ -453,6 +504,24 @@ module tb_dba;
     earliest = now.tq + tq_t'(cfg.gate_lead) + tq_t'(rtt[r.llid]) + tq_t'(DRAIN_TQ);
     if (tq_diff(earliest, next_free) > 0) next_free = earliest;
     next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
+  endtask
+
+  // A split grant is two requests back to back, the first with last clear
+  // and at most 1 TQ longer. The second may be dropped only when the LLID's
+  // registration changed in the pass.
+  task automatic check_split(input grant_req_t r);
+    if (split_open) begin
+      if (r.llid == split_first.llid && r.last && (int'(split_first.len) - int'(r.len)) inside {0, 1})
+        split_pairs++;
+      else if (!reg_in_pass[split_first.llid])
+        fail($sformatf("split grant for LLID %0d of %0d TQ followed by LLID %0d, %0d TQ, last %0b",
+                       split_first.llid, split_first.len, r.llid, r.len, r.last));
+      split_open = 1'b0;
+    end
+    if (!r.last) begin
+      split_open  = 1'b1;
+      split_first = r;
+    end
   endtask
 
   // MONITOR
@@ -540,6 +609,9 @@ module tb_dba;
         end
         if (req_ready) begin
           bm_dpi_dba_observe(cycle, int'(req.llid), int'(req.len), int'(req.last));
+          check_split(req);
+          pass_len[req.llid] += int'(req.len);
+          pass_count[req.llid]++;
           pass_requests++;
           last_take  = cycle;
           offer_held = 1'b0;
@@ -628,7 +700,7 @@ module tb_dba;
     req_ready <= int'(rnd() % 100) < ready_pct;
 
     // Configuration and horizon, once per pass
-    if (!sweep_busy && pass_open && cycle == cfg_change_at && tq_diff(next_target, now_next.tq) > 8) begin
+    if (!cfg_fixed && !sweep_busy && pass_open && cycle == cfg_change_at && tq_diff(next_target, now_next.tq) > 8) begin
       cfg_new = random_config(cfg);
       cfg <= cfg_new;
       if (!horizon_moving) horizon <= random_horizon(cfg_new);
@@ -672,6 +744,12 @@ module tb_dba;
       force_live = 1'b0;
       force_rpt  = 1'b0;
       rpt_valid <= 1'b0;
+    end else if (rpt_queue.size() != 0 && !sweep_busy) begin
+      rpt_valid <= 1'b1;
+      rpt.llid  <= rpt_queue[0].llid;
+      rpt.bytes <= rpt_queue[0].value;
+      void'(rpt_queue.pop_front());
+      rpt_offered = cycle + 1;
     end else if (stim_on && !sweep_busy && !frozen && (chance_pm(rpt_pm) || (running && chance_pm(rpt_read_pm)))) begin
       llid = pick_llid();
       read_offset = int'(cycle + 1 - pass_start);
@@ -697,6 +775,12 @@ module tb_dba;
         cfg_wr.llid  <= llid_t'(init_writes[0]);
         cfg_wr.data  <= random_rates();
         void'(init_writes.pop_front());
+        cfg_last = cycle + 1;
+      end else if (cfg_queue.size() != 0) begin
+        cfg_wr_valid <= 1'b1;
+        cfg_wr.llid  <= cfg_queue[0].llid;
+        cfg_wr.data  <= cfg_queue[0].value;
+        void'(cfg_queue.pop_front());
         cfg_last = cycle + 1;
       end else if (stim_on && ((chance_pm(cfg_pm) && (!cfg_in_pass_only || running && !edge_now)) || edge_write)) begin
         edge_writes += int'(edge_write);
@@ -725,12 +809,13 @@ module tb_dba;
     force_rpt  = first_report;
     repeat (cycles) @(posedge clk);
     // New registrations and rates for the LLIDs in use
-    for (int i = 0; i < LLID_N; i++) registered[i] <= 1'b0;
+    reg_next = '0;
     for (int i = 0; i < active_n; i++) begin
-      registered[active[i]] <= rnd() % 10 != 0;
+      reg_next[active[i]] = rnd() % 10 != 0;
       init_writes.push_back(int'(active[i]));
     end
-    if (first_report) registered[force_llid] <= 1'b0;
+    if (first_report) reg_next[force_llid] = 1'b0;
+    registered <= reg_next;
     next_free = time_start;
     rst_n <= 1'b1;
     @(posedge clk);
@@ -796,6 +881,129 @@ module tb_dba;
     if (!met) fail($sformatf("test %s did not reach its case: %s", test_name, what));
   endtask
 
+  // DIRECTED STEPS
+  // Each step gives its inputs after a pass has ended, lets them settle and
+  // then checks the next pass once it has ended. The pass is compared with
+  // the model when the boundary after it closes it.
+  function automatic logic [31:0] rates(input int max_rate, input int guaranteed);
+    return {1'b1, 15'(max_rate), 1'b0, 15'(guaranteed)};
+  endfunction
+
+  function automatic int grant_tq(input int bytes);
+    return bm_dpi_dba_grant_tq(bytes, int'(cfg.laser_on), int'(cfg.sync_time));
+  endfunction
+
+  function automatic int overhead_tq();
+    return int'(cfg.laser_off) + int'(cfg.guard);
+  endfunction
+
+  function automatic int poll_threshold(input cfg_t c);
+    longint poll_units;
+    longint timeout_units;
+    poll_units = longint'(c.dba_poll) >> 11;
+    timeout_units = (longint'(c.onu_timeout) < TIMEOUT_CLAMP ? longint'(c.onu_timeout) : TIMEOUT_CLAMP) >> 13;
+    return int'(poll_units < timeout_units ? poll_units : timeout_units);
+  endfunction
+
+  // The whole vector is written each time because Verilator keeps only the
+  // last of several nonblocking writes to elements of it in one time step
+  task automatic set_registered(input llid_t llid, input bit value);
+    reg_next[llid] = value;
+    registered <= reg_next;
+  endtask
+
+  // Horizon that leaves the next pass a capacity of k TQ
+  task automatic set_capacity(input int k);
+    horizon <= tq_t'(int'(h0_of(cfg)) + int'(cfg.dba_cycle) - k);
+  endtask
+
+  task automatic wait_boundary();
+    int seen;
+    longint started;
+    seen = boundaries;
+    started = cycle;
+    while (boundaries == seen) begin
+      @(posedge clk);
+      if (cycle - started > WATCHDOG_CYCLES) $fatal(1, "tb_dba: watchdog, no boundary after %0d cycles", cycle - started);
+    end
+  endtask
+
+  task automatic wait_pass_end();
+    while (!(pass_open && pass_ended)) @(posedge clk);
+  endtask
+
+  // Directed inputs are written and every REPORT taken before the boundary
+  task automatic settle();
+    int seen;
+    seen = boundaries;
+    @(posedge clk);
+    while (cfg_queue.size() != 0 || rpt_queue.size() != 0 || rpt_valid || cfg_wr_valid) @(posedge clk);
+    repeat (RPT_QUIET + 2) @(posedge clk);
+    if (boundaries != seen) fail("directed inputs of a step crossed a boundary");
+  endtask
+
+  task automatic next_pass();
+    settle();
+    wait_boundary();
+    wait_pass_end();
+  endtask
+
+  // Moves localTime to offset 1000 TQ of stamp unit u, at or past the next
+  // target, so that the boundary comes in the cycle it lands
+  task automatic jump_to_unit(input logic [15:0] u);
+    logic [15:0] ahead;
+    tq_t target;
+    settle();
+    ahead  = u - now.tq[26:11];
+    target = {now.tq[31:11], 11'd0} + (tq_t'(ahead) << 11) + tq_t'(1000);
+    if (tq_diff(target, next_target) < 0 || tq_diff(target, now.tq) < 16) begin
+      fail($sformatf("unit %0d is not reachable by a jump from cycle boundary %0d", u, next_target));
+      return;
+    end
+    jump_to <= target;
+    jump_pending <= 1'b1;
+    @(posedge clk);
+    jump_pending <= 1'b0;
+    wait_boundary();
+    wait_pass_end();
+  endtask
+
+  task automatic expect_grant(input llid_t llid, input int least, input int most, input string what);
+    directed_checks++;
+    if (pass_count[llid] != 1 || pass_len[llid] < least || pass_len[llid] > most)
+      fail($sformatf("%s: LLID %0d got %0d requests, %0d TQ, expected one of %0d to %0d TQ", what, llid,
+                     pass_count[llid], pass_len[llid], least, most));
+  endtask
+
+  task automatic expect_none(input llid_t llid, input string what);
+    directed_checks++;
+    if (pass_count[llid] != 0)
+      fail($sformatf("%s: LLID %0d got %0d requests, %0d TQ, expected none", what, llid, pass_count[llid],
+                     pass_len[llid]));
+  endtask
+
+  task automatic expect_overload(input bit want, input string what);
+    directed_checks++;
+    if (end_overload !== want || pulses != int'(want))
+      fail($sformatf("%s: DBA_STATUS.OVERLOAD %0b and %0d overload pulses, expected %0b", what, end_overload, pulses,
+                     want));
+  endtask
+
+  // Reset, then no LLID registered and the latched values fixed
+  task automatic directed_start(input int cycle_tq);
+    cfg_fixed = 1'b1;
+    edge_pct = 0;
+    exact_pct = 0;
+    cfg.dba_cycle = 17'(cycle_tq);
+    horizon <= '0;
+    apply_reset(3, 1'b0);
+    init_writes.delete();
+    reg_next = '0;
+    registered <= reg_next;
+    wait_boundary();
+    wait_pass_end();
+  endtask
+
   initial begin
     int seed;
     bit tests_known;
@@ -825,6 +1033,9 @@ module tb_dba;
     clear_bench();
     for (int i = 0; i < LLID_N; i++) rtt[i] = int'(rnd_range(8, RTT_MAX));
     for (int i = 0; i < ROUNDS_N; i++) rounds_seen[i] = 0;
+    jump_pending = 1'b0;
+    jump_to = '0;
+    cfg_fixed = 1'b0;
 
     // Common settings, then each test's own
     cycle_lo = CYCLE_MIN;
@@ -839,7 +1050,8 @@ module tb_dba;
     horizon_moving = 1'b0;
     horizon_bump = 0;
     cfg_in_pass_only = 1'b0;
-    big_overheads = 1'b0;
+    big_rates = 1'b0;
+    active_only = 1'b0;
     overload_pct = 25;
     poll_short_pct = 40;
     big_report_pct = 0;
@@ -873,6 +1085,7 @@ module tb_dba;
         require(exact_seen[EDGE_FIRST] + exact_seen[EDGE_GUARANTEED] + exact_seen[EDGE_WANTED] > 2,
                 "capacities that the pass meets exactly");
         require(rpt_dropped > 0 && reg_toggles > 0, "dropped REPORTs and registration changes");
+        require(reused_seen > 0, "grants on a REPORT that an earlier pass granted on");
       end
       "midpass": begin
         choose_active(24);
@@ -895,6 +1108,7 @@ module tb_dba;
                 "registration changes during passes, around boundaries and of held requests");
         require(bm_dpi_dba_stat(STAT_RPT_WAITS) > 10 && bm_dpi_dba_stat(STAT_RPT_LATE) > 10,
                 "REPORTs meeting the scan's read and written after it");
+        require(bm_dpi_dba_stat(STAT_RPT_CLEARED) > 0, "REPORTs cleared at a boundary that found their LLID not REGISTERED");
       end
       "reset": begin
         choose_active(int'(rnd_range(16, 64)));
@@ -943,8 +1157,12 @@ module tb_dba;
         require(polled_seen > 0 && wraps_in_pass >= 2, "passes and polls across the wrap");
       end
       "split": begin
-        choose_active(4);
-        big_overheads = 1'b1;
+        // Few LLIDs with large rates and REPORTs, so that one grant can take
+        // most of a long cycle
+        choose_active(3);
+        active_only = 1'b1;
+        poll_short_pct = 0;
+        big_rates = 1'b1;
         big_report_pct = 80;
         overload_pct = 80;
         rpt_pm = 5;
@@ -953,9 +1171,10 @@ module tb_dba;
         apply_reset(3, 1'b0);
         stim_on = 1'b1;
         cfg <= random_config(cfg);
-        run_passes(10);
+        run_passes(16);
         finish_run();
-        require(splits_seen > 0 && capped_seen > 0, "a grant above 65,535 TQ and a first grant capped");
+        require(splits_seen > 0 && split_pairs > 0 && capped_seen > 0,
+                "grants above 65,535 TQ sent as two requests and a first grant capped");
       end
       "overload": begin
         choose_active(LLID_N);
@@ -964,13 +1183,177 @@ module tb_dba;
         overload_pct = 40;
         cycle_hi = 22_000;
         apply_reset(3, 1'b0);
-        for (int i = 0; i < LLID_N; i++) registered[i] <= 1'b1;
+        reg_next = '1;
+        registered <= reg_next;
         stim_on = 1'b1;
         cfg <= random_config(cfg);
         run_passes(20);
         finish_run();
         require(passes_overload >= 10, "overloaded passes");
         require(left_out_total > 100, "LLIDs left out");
+      end
+      "latest": begin
+        // Sixteen LLIDs report once and are granted on that REPORT in every
+        // pass, each at least T(gb) and at most T(q)
+        int guaranteed[LLID_N];
+        int wanted[LLID_N];
+        int gb;
+        int served[LLID_N];
+        int total;
+        llid_t x;
+        choose_active(16);
+        directed_start(CYCLE_MIN);
+        for (int i = 0; i < active_n; i++) begin
+          guaranteed[i] = int'(rnd_range(1, 40));
+          wanted[i] = int'(rnd_range(128, 8 * 128 * guaranteed[i]));
+          set_registered(active[i], 1'b1);
+          cfg_queue.push_back('{active[i], rates(4 * guaranteed[i], guaranteed[i])});
+          rpt_queue.push_back('{active[i], 32'(wanted[i])});
+          wanted[i] = wanted[i] < 512 * guaranteed[i] ? wanted[i] : 512 * guaranteed[i];
+        end
+        next_pass();
+        for (int k = 0; k < 6; k++) begin
+          next_pass();
+          for (int i = 0; i < active_n; i++) begin
+            gb = wanted[i] < 128 * guaranteed[i] ? wanted[i] : 128 * guaranteed[i];
+            expect_grant(active[i], grant_tq(gb), grant_tq(wanted[i]), "REPORT granted again");
+          end
+          expect_overload(1'b0, "every guaranteed part fits");
+        end
+
+        // Not REGISTERED at a boundary: no grant and the REPORT is gone, so
+        // the LLID registered again is polled
+        x = active[0];
+        set_registered(x, 1'b0);
+        next_pass();
+        expect_none(x, "LLID not REGISTERED at the boundary");
+        set_registered(x, 1'b1);
+        next_pass();
+        expect_grant(x, grant_tq(0), grant_tq(0), "LLID registered again with no new REPORT");
+        rpt_queue.push_back('{x, 32'(wanted[0])});
+        next_pass();
+        gb = wanted[0] < 128 * guaranteed[0] ? wanted[0] : 128 * guaranteed[0];
+        expect_grant(x, grant_tq(gb), grant_tq(wanted[0]), "new REPORT after registering again");
+
+        // Half the guaranteed parts fit: the rotation serves every LLID on
+        // its one REPORT within a few passes
+        total = 0;
+        for (int i = 0; i < active_n; i++) begin
+          total += grant_tq(wanted[i] < 128 * guaranteed[i] ? wanted[i] : 128 * guaranteed[i]) + overhead_tq();
+          served[i] = 0;
+        end
+        set_capacity(total / 2);
+        for (int k = 0; k < 12; k++) begin
+          next_pass();
+          for (int i = 0; i < active_n; i++) served[i] += int'(pass_len[active[i]] > grant_tq(0));
+        end
+        for (int i = 0; i < active_n; i++) begin
+          directed_checks++;
+          if (served[i] == 0) fail($sformatf("LLID %0d got no grant on its REPORT in 12 overloaded passes", active[i]));
+        end
+        horizon <= '0;
+        next_pass();
+        finish_run();
+        require(directed_checks > 100 && reused_seen > 80, "grants on REPORTs that earlier passes granted on");
+        require(passes_overload >= 4, "overloaded passes with REPORTs used again");
+        require(bm_dpi_dba_stat(STAT_RPT_CLEARED) > 0, "a REPORT cleared at a boundary");
+      end
+      "poll_clamp": begin
+        // Polls at thresholds near the 16-bit stamp range. localTime jumps
+        // to one unit short of the threshold, then to exactly it.
+        int thresholds[5];
+        cfg_t variant;
+        logic [15:0] stamp;
+        choose_active(4);
+        directed_start(CYCLE_MIN);
+        for (int i = 0; i < active_n; i++) begin
+          set_registered(active[i], 1'b1);
+          cfg_queue.push_back('{active[i], rates(10, 0)});
+        end
+        next_pass();
+        for (int i = 0; i < active_n; i++) expect_grant(active[i], grant_tq(0), grant_tq(0), "first poll");
+        stamp = pass_start_tq[26:11];
+        for (int v = 0; v < 5; v++) begin
+          variant = cfg;
+          case (v)
+            0: {variant.dba_poll, variant.onu_timeout} = {32'hFFFF_FFFF, 32'hFFFF_FFFF};
+            1: {variant.dba_poll, variant.onu_timeout} = {32'd1 << 27, 32'hFFFF_FFFF};
+            2: {variant.dba_poll, variant.onu_timeout} = {32'hFFFF_FFFF, 32'(TIMEOUT_CLAMP - 1)};
+            3: {variant.dba_poll, variant.onu_timeout} = {(32'd1 << 27) - 32'd1, 32'd1 << 27};
+            default: {variant.dba_poll, variant.onu_timeout} = {32'd16000 * 2048 + 2047, 32'hFFFF_FFFF};
+          endcase
+          cfg <= variant;
+          thresholds[v] = poll_threshold(variant);
+          jump_to_unit(stamp + 16'(thresholds[v] - 1));
+          for (int i = 0; i < active_n; i++)
+            expect_none(active[i], $sformatf("age %0d of %0d", thresholds[v] - 1, thresholds[v]));
+          next_pass();
+          for (int i = 0; i < active_n; i++)
+            expect_grant(active[i], grant_tq(0), grant_tq(0), "poll past the threshold");
+          stamp = pass_start_tq[26:11];
+          jump_to_unit(stamp + 16'(thresholds[v]));
+          for (int i = 0; i < active_n; i++)
+            expect_grant(active[i], grant_tq(0), grant_tq(0),
+                         $sformatf("age %0d of %0d", thresholds[v], thresholds[v]));
+          stamp = pass_start_tq[26:11];
+          next_pass();
+          for (int i = 0; i < active_n; i++) expect_none(active[i], "poll just made");
+        end
+        next_pass();
+        finish_run();
+        require(thresholds[0] == 16382 && thresholds[2] == 16381 && thresholds[4] == 16000,
+                "thresholds from the clamp and from DBA_POLL");
+        require(aged_seen >= 40 && directed_checks >= 80, "polls due by age at the threshold");
+      end
+      "trim": begin
+        // One LLID whose guaranteed part exceeds the capacity is served with
+        // the capacity and the pass is an overload
+        int fgb;
+        llid_t x;
+        choose_active(2);
+        directed_start(CYCLE_MIN);
+        x = active[0];
+        set_registered(x, 1'b1);
+        cfg_queue.push_back('{x, rates(200, 100)});
+        rpt_queue.push_back('{x, 32'd20_000});
+        next_pass();
+        fgb = grant_tq(12_800) + overhead_tq();
+        set_capacity(fgb - 1);
+        next_pass();
+        expect_grant(x, fgb - 1 - overhead_tq(), fgb - 1 - overhead_tq(), "first LLID capped");
+        expect_overload(1'b1, "first LLID capped");
+        set_capacity(fgb);
+        next_pass();
+        expect_grant(x, fgb - overhead_tq(), fgb - overhead_tq(), "guaranteed part fits exactly");
+        expect_overload(1'b0, "guaranteed part fits exactly");
+        set_capacity(fgb + 1);
+        next_pass();
+        expect_grant(x, fgb + 1 - overhead_tq(), fgb + 1 - overhead_tq(), "1 TQ of excess");
+        expect_overload(1'b0, "1 TQ of excess");
+        set_capacity(grant_tq(0) + overhead_tq() - 1);
+        next_pass();
+        expect_none(x, "capacity below F(0)");
+        expect_overload(1'b1, "capacity below F(0)");
+        // Its credit brings the guaranteed part to the whole REPORT
+        set_capacity(int'(cfg.dba_cycle));
+        next_pass();
+        expect_grant(x, grant_tq(20_000), grant_tq(20_000), "credit after being left out");
+        expect_overload(1'b0, "credit after being left out");
+
+        // Capped, with a second LLID left out
+        set_registered(active[1], 1'b1);
+        cfg_queue.push_back('{active[1], rates(200, 100)});
+        rpt_queue.push_back('{active[1], 32'd20_000});
+        next_pass();
+        for (int k = 0; k < 4; k++) begin
+          set_capacity(fgb - 1 - k);
+          next_pass();
+          expect_overload(1'b1, "first LLID capped, the other left out");
+        end
+        horizon <= '0;
+        next_pass();
+        finish_run();
+        require(trimmed_alone >= 1 && capped_seen >= 5, "passes whose first LLID was capped");
       end
       default: tests_known = 1'b0;
     endcase
@@ -982,9 +1365,11 @@ module tb_dba;
 
     $display("RESULT: %0d passes checked (%0d with the end timed), %0d requests, %0d overloaded, %0d empty",
              passes_checked, passes_timed, requests_checked, passes_overload, passes_empty);
-    $display("RESULT: polled %0d, split %0d, capped %0d, left out %0d, excess rounds 0..4: %0d %0d %0d %0d %0d",
-             polled_seen, splits_seen, capped_seen, left_out_total, rounds_seen[0], rounds_seen[1], rounds_seen[2],
-             rounds_seen[3], rounds_seen[4]);
+    $display("RESULT: polled %0d (%0d by age), split %0d (%0d pairs seen), capped %0d (%0d the only overload), left out %0d, excess rounds 0..4: %0d %0d %0d %0d %0d",
+             polled_seen, aged_seen, splits_seen, split_pairs, capped_seen, trimmed_alone, left_out_total,
+             rounds_seen[0], rounds_seen[1], rounds_seen[2], rounds_seen[3], rounds_seen[4]);
+    $display("RESULT: %0d grants on a REPORT already granted on, %0d REPORTs cleared at a boundary, %0d directed checks",
+             reused_seen, bm_dpi_dba_stat(STAT_RPT_CLEARED), directed_checks);
     $display("RESULT: REPORTs %0d (%0d dropped, %0d aimed at the scan, %0d meeting its read, %0d written after it)",
              rpt_taken, rpt_dropped, rpt_aimed, bm_dpi_dba_stat(STAT_RPT_WAITS), bm_dpi_dba_stat(STAT_RPT_LATE));
     $display("RESULT: LLID_CFG writes %0d (%0d in a pass, %0d around a boundary), registration changes %0d (%0d in a pass, %0d around a boundary, %0d of held requests)",

@@ -36,6 +36,10 @@ package tb_dba_pkg;
   localparam int STAT_RPT_LATE = 15;
   localparam int STAT_MISMATCHES = 16;
   localparam int STAT_RPT_WAITS = 17;
+  localparam int STAT_AGED = 18;
+  localparam int STAT_REUSED = 19;
+  localparam int STAT_POLL_UNITS = 20;
+  localparam int STAT_RPT_CLEARED = 21;
 
   // Capacities met exactly by the next pass
   localparam int EDGE_POLL = 0;

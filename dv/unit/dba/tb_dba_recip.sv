@@ -2,7 +2,7 @@
 module tb_dba_recip;
   import tb_dba_pkg::*;
 
-  localparam int IN_W = 18;
+  localparam int IN_W = 21;
   localparam int IN_RANGE = 1 << IN_W;
   localparam int DIV_CW = 27;
   localparam int DIV_TQ = 5;
