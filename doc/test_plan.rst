@@ -449,9 +449,10 @@ means that the test is not the main cover for any finding.
      - nothing relies on initial values
      - \-
    * - ``dba_recip``
-     - The reciprocal divider for divisors 27 and 5 over every 18-bit
+     - The reciprocal divider for divisors 27 and 5 over every 21-bit
        input, one per cycle, then random inputs with gaps and a reset with
-       results in flight.
+       results in flight. With rates in 128-byte units the divider sees
+       inputs up to about 1,204,000.
      - fixed latency, exact floor and remainder
      - \-
    * - ``dba_random``
@@ -461,17 +462,21 @@ means that the test is not the main cover for any finding.
        every cycle as placement does. Some passes get a capacity within
        1 TQ of ``F(0)``, of the first ``F(gb)``, of a sum of ``F(gb)`` or of
        the sum of ``F(q)``, where the pass's comparisons are met exactly.
+       ``DBA_POLL`` and ``ONU_TIMEOUT`` sometimes take any 32-bit value or
+       one near the timeout clamp. The test must see grants on a REPORT
+       that an earlier pass already granted on.
      - pass length bound, ``DBA_PASSES``, ``DBA_RPT_DROP``, overload
        status and pulse
-     - S4 (unit level)
+     - S4, A7 (unit level)
    * - ``dba_midpass``
      - LLID_CFG writes, REPORTs and registration changes inside passes and
        in the cycles around a boundary, REPORTs written in the cycle before
        the scan reads their LLID and in that cycle, deregistration of an
-       LLID whose request waits for ready.
+       LLID whose request waits for ready. The test must see REPORTs
+       cleared at a boundary that found their LLID not REGISTERED.
      - no request for an LLID that is not REGISTERED, writes applied at the
        next boundary
-     - \-
+     - A4 (random)
    * - ``dba_reset``
      - ``i_rst_n`` inside passes, after them and in the sweep, from random
        initial state, with a REPORT offered in the first cycle after each
@@ -484,22 +489,63 @@ means that the test is not the main cover for any finding.
      - ``localTime`` wrapping during a grant
      - \-
    * - ``dba_split``
-     - 125,000 TQ cycles with laser-on and sync times large enough that a
-       grant passes 65,535 TQ, and capacities that cap the first grant at
-       either side of that limit.
+     - Three LLIDs with rates near the largest and REPORTs of 1 to 4.5
+       million bytes in cycles of 110,000 to 125,000 TQ, with ordinary burst
+       overheads, and capacities that cap the first grant at either side of
+       65,535 TQ. Besides the model, the testbench checks that each split
+       grant is two requests back to back for one LLID, the first with
+       ``last`` clear and equal to the second or 1 TQ longer.
      - grant split into two requests
-     - \-
+     - A3
    * - ``dba_overload``
      - 256 eligible LLIDs whose guaranteed parts exceed the capacity.
      - rotation and guaranteed credit
      - S3 (unit level)
+   * - ``dba_latest``
+     - Sixteen LLIDs send one REPORT each and none after it. In each of six
+       passes every one of them gets one grant of at least ``T(gb)`` and at
+       most ``T(q)``, with no overload. One LLID is then deregistered over a
+       boundary and registered again: it gets no grant, then exactly
+       ``T(0)``, and a new REPORT is granted again. Twelve passes with half
+       the guaranteed parts' capacity must grant every LLID on its REPORT.
+     - REPORT used by every pass, REPORT of a deregistered LLID cleared
+     - A1, A4 (unit level)
+   * - ``dba_poll_clamp``
+     - Four idle LLIDs with ``DBA_POLL`` and ``ONU_TIMEOUT`` at the largest
+       values, at ``2^27`` and ``2^27 - 1``, one below the timeout clamp,
+       and a ``DBA_POLL`` of 16,000 units. The testbench moves ``i_now``
+       forward between passes to the unit one short of the threshold (no
+       poll) and to the threshold itself (a ``T(0)`` poll of each LLID).
+       The threshold is computed in the testbench from the interface
+       specification, apart from the model.
+     - poll threshold 16,382 units at most, stamp age across the
+       ``2^27`` TQ wrap
+     - A5 (unit level)
+   * - ``dba_trim``
+     - One LLID with ``F(gb)`` of 860 TQ and capacities of ``F(gb) - 1``,
+       ``F(gb)``, ``F(gb) + 1`` and ``F(0) - 1``, then full capacity with
+       the credit of the pass that left it out, then a second LLID. Grant
+       lengths, ``DBA_STATUS.OVERLOAD`` and the overload pulse are checked
+       against values computed in the testbench as well as the model.
+     - trimmed first LLID sets OVERLOAD, ``H0`` in the capacity
+     - A6, A2 (unit level)
 
 The allocator's testbench compares each pass with the model once the pass is
 over. The model takes LLID_CFG writes and registrations up to the boundary
 cycle into the pass, times each REPORT's write as the allocator's FIFO does,
-and uses it when it is written before the scan reads its LLID. The testbench
-also checks when BUSY, the overload pulse and ``DBA_PASSES`` change at the
-pass end.
+and uses it when it is written before the scan reads its LLID. A REPORT
+written after that read is kept for the next pass, even when the pass clears
+the REPORT of an LLID that was not REGISTERED at its boundary. A request
+may be withdrawn before it is taken only when its LLID's REGISTERED bit
+fell. The testbench also checks when BUSY, the overload pulse and
+``DBA_PASSES`` change at the pass end.
+
+The directed tests (``dba_latest``, ``dba_poll_clamp`` and ``dba_trim``) set
+their inputs after a pass has ended and check the next pass, so their
+expected grants follow from the allocation rules with no rotation or timing
+to predict. ``dba_poll_clamp`` moves ``i_now`` forward in one step, which
+the top level never does, because a threshold of 16,382 units is 0.54 s of
+``localTime``.
 
 The top-level ``dba_`` tests run on the build with the allocator
 (``dv/tb/bat_tb_dba.f``), with the host's polling off unless a test says
