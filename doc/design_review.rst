@@ -4,9 +4,9 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it.
 They worked concrete cases through it by reading and reported only faults they
 could show. A second reading of the plan against the requirements added the
-cases S1 to S6, and failures found by the tests added T1. Each row gives the
-failing case, its severity, the fix now in the specification and the test or
-run that covers it. Where that test does not exist yet the row says so.
+cases S1 to S6. Each row gives the failing case, its severity, the fix now in
+the specification and the test or run that covers it. Where that test does not
+exist yet the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -22,10 +22,14 @@ run that covers it. Where that test does not exist yet the row says so.
        codewords arrive every 15.5 cycles, so a long burst falls behind
        without bound.
      - high
-     - Two decoder lanes take codewords in turn, each with 31 cycles. See
-       T1 for codewords closer than that.
+     - Two decoder lanes take codewords in turn, each with 31 cycles. A
+       lane is free 17 cycles after a codeword's first pair. Cut or
+       colliding bursts can bring codewords closer, and a codeword whose lane
+       is still taken is marked bad and counted instead of decoded. The unit
+       notes give the spacing that is always decoded in full.
      - ``us_fec_backtoback`` (200 codewords with errors, lane-busy
-       assertion)
+       assertion), ``us_fec_spacing``, ``us_fec_overlap``,
+       ``top_collision_in_burst`` and ``top_deny``
    * - D2
      - Two alternating solvers get 31 cycles each, but 32 Berlekamp-Massey
        iterations at one per cycle take 32.
@@ -48,7 +52,8 @@ run that covers it. Where that test does not exist yet the row says so.
      - high
      - Every grant includes the 84-byte REPORT, and idle LLIDs get a
        polling grant.
-     - allocator not in this release; test planned (``dba_exact_fit``)
+     - ``dba_exact_fit`` (each grant against T(R) from the model, the
+       frame in it) and ``dba_polling`` (T(0) polls of idle LLIDs)
    * - R3
      - RTT without Lds placed every burst Lds late.
      - high
@@ -61,7 +66,8 @@ run that covers it. Where that test does not exist yet the row says so.
        uncharged laser-off and guard made the schedule drift.
      - high
      - One grant per LLID per cycle, charged its whole footprint.
-     - allocator not in this release; test planned (``dba_efficiency``)
+     - ``dba_efficiency`` and ``dba_rates`` (every grant between T(Gb) and
+       T(Mb), footprints of a pass within the cycle)
    * - R5
      - Timestamp rounding lets a burst land 1.3 TQ from its expected time,
        and bursts with no slack lost their last codeword at the window end.
@@ -76,7 +82,8 @@ run that covers it. Where that test does not exist yet the row says so.
      - high
      - The sweeper takes one slot in four and every host window answers
        within a stated bound.
-     - ``top_apb_windows`` (PREADY bound assertion under traffic)
+     - ``top_apb_windows`` (PREADY bound assertion under traffic),
+       ``top_apb_cut``, ``regs_smoke``
    * - R7
      - After a datapath reset or a lost deregister, an LLID still held by an
        ONU was handed to another.
@@ -121,16 +128,16 @@ run that covers it. Where that test does not exist yet the row says so.
      - The allocator serves as many LLIDs as fit, resumes at the first one
        left out, carries its guaranteed credit and bounds the wait below the
        MPCP timeout.
-     - allocator not in this release; rule in the unit note, test planned
-       (``dba_many_llids``)
+     - ``dba_many_llids`` (256 LLIDs in a 250 us cycle, longest wait
+       against half of ``ONU_TIMEOUT``)
    * - S4
      - Windows placed outside the allocator advance the schedule pointer
        without being charged, so it drifts ahead without bound.
      - high
      - Every non-allocator window placed since the last pass is subtracted
        from the next pass's capacity, with any excess carried.
-     - allocator not in this release; rule in the unit note, test planned
-       (``dba_host_mix``)
+     - ``dba_host_mix`` (schedule horizon and window reach against the
+       bound, with host grants every cycle)
    * - S5
      - A schedule pointer left idle for 34 s looks like a future time under
        signed comparison and pushes the next window 28 s out.
@@ -145,19 +152,6 @@ run that covers it. Where that test does not exist yet the row says so.
        first TLAST. The client discards an upstream frame left open by a
        reset.
      - ``top_ds_rst_midframe`` and ``ds_drops``
-   * - T1
-     - A delimiter that cuts a discovery burst near a codeword end, or
-       colliding discovery bursts, start codewords closer than the two lanes
-       allow. A codeword started on a busy lane, and blocks took the verdict
-       and corrections of another codeword.
-     - high
-     - The newest codeword takes a lane, and the codeword before it is
-       dropped: marked bad and counted as failed. Lane results carry codeword
-       numbers. Decoded in full at 34 blocks between codewords two apart,
-       which bursts that do not overlap keep when ``LASER_ON + SYNC_TIME`` is
-       at least 5 TQ, which the register file enforces on ``SYNC_TIME``.
-     - ``us_fec_spacing``, ``us_fec_overlap``, ``top_collision_in_burst``,
-       ``top_deny``
 
 The allocator and the per-LLID statistics were specified later and reviewed
 the same way before their RTL was final, by a reviewer who read only the

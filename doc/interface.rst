@@ -363,7 +363,10 @@ sweep, and each later one is the first cycle whose ``localTime`` is at or
 past the previous boundary's ``localTime`` plus the ``DBA_CYCLE`` latched
 there. The first pass after ``i_rst_n`` starts at LLID 0 with every REPORT,
 credit and stamp at zero and no LLID eligible in a previous pass. A pass
-works as follows, with every value latched at its boundary.
+works as follows, with every value latched at its boundary. A host write of
+``LLID_CFG`` is applied by the pass of the first boundary at or after the
+cycle in which the write completes, and a write cut short by ``i_presetn``
+that still reaches the table is applied the same way.
 
 1. Capacity. ``K = DBA_CYCLE - max(0, H - H0)``, where ``H`` is the schedule
    horizon (``next_free`` less ``localTime``, see below) and
@@ -824,9 +827,10 @@ only.
 Read data of a flop register is taken in the setup cycle, and a write takes
 effect at the end of the completing cycle. ``o_pready``, ``o_pslverr`` and
 ``o_prdata`` are zero outside the completing cycle. LLID_CFG and LLID_REPORT
-complete with 2 wait states and the other windows with at most 7. If
-``i_presetn`` cuts a window access short, the window still finishes it, so an
-access that starts right after such a reset can wait up to 16 cycles. While
+complete with 2 wait states and the other windows with at most 7. The bound
+of 8 wait states also holds for an access that starts right after an
+``i_presetn`` which cut a window access short. An LLID_CFG write whose setup
+phase came before such a reset still takes effect. While
 ``i_rst_n`` is asserted every access completes with PSLVERR and writes are
 ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
 DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores 8, and a SYNC_TIME write below 5 stores 5, the

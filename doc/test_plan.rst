@@ -128,12 +128,12 @@ means that the test is not the main cover for any finding.
      - As ``top_collision`` with the bursts 14,300 line bits apart, so the
        second delimiter arrives inside the first burst and cuts it.
      - discovery collisions counted
-     - T1
+     - \-
    * - ``top_deny``
      - 128 ONUs with two links each take all 256 LLIDs, then a 129th ONU
        asks and gets a REGISTER with the deny flag.
      - REGISTER deny
-     - T1
+     - \-
    * - ``top_lost_dereg``
      - A DEREG right behind a GATE whose deregister REGISTER is lost on the
        fiber. The LLID stays in quarantine until the ONU has let it go.
@@ -143,6 +143,14 @@ means that the test is not the main cover for any finding.
      - Every RAM window read under traffic and checked, the PREADY wait
        bound, and a window access cut by ``i_presetn``.
      - PREADY bound on every RAM window
+     - R6
+   * - ``top_apb_cut``
+     - ``i_presetn`` cuts an access to each RAM window short, in the first or
+       second cycle of its access phase and for one or two cycles, under
+       traffic. A read of each window starts in the first cycle after the
+       reset, keeps the PREADY bound and returns a checked value. A cut
+       LLID_CFG write still takes effect.
+     - PREADY bound after ``i_presetn``
      - R6
    * - ``top_wrap``
      - ``localTime`` started 200,000 TQ before the 2^32 wrap. A discovery
@@ -174,7 +182,8 @@ means that the test is not the main cover for any finding.
    * - ``dba_rates``
      - 16 backlogged LLIDs in four groups (large guarantee capped at it,
        medium guarantee uncapped, small guarantee with a low cap, excess
-       only) over 24 passes of 1 ms. Every grant between T(Gb) and T(Mb),
+       only), each group taking every fourth LLID in rotation order, over 24
+       passes of 1 ms. Every grant between T(Gb) and T(Mb),
        one grant per pass, footprints of a pass within the cycle, the
        guaranteed rate met and the maximum never passed.
      - \-
@@ -285,8 +294,8 @@ means that the test is not the main cover for any finding.
      - fixed latency under 80 cycles
      - D2
    * - ``us_fec_backtoback``
-     - 220 back-to-back codewords with errors, with the assertion that no
-       lane starts a codeword while it decodes another.
+     - 220 back-to-back codewords with errors, with the lane-busy
+       assertion.
      - decoder rate
      - D1, D2
    * - ``us_fec_shortened``
@@ -302,31 +311,32 @@ means that the test is not the main cover for any finding.
      - reset in mid-traffic
      - \-
    * - ``us_fec_smoke``
-     - Every last-codeword size class in either start slot, errors in parity
-       only, 210 codewords back to back, codewords beyond the limit, cuts in
-       data and in parity, framing the burst receiver never sends (a start
-       inside a codeword, data after the last data block, parity without it,
-       28 data blocks, a burst with no codeword), and a reset after a burst's
-       last verdict but before its last blocks leave.
-     - frames counted with a reason
+     - Every last-codeword size from both start slots, parity-only errors in
+       a shortened codeword, 210 back-to-back codewords, codewords beyond the
+       limit, bursts cut in the data and in the parity, framings the burst
+       receiver never sends (a codeword start inside a codeword, a data
+       block after the last, 28 data blocks, parity with no last data block,
+       a burst without a codeword start), and a reset between a burst's last
+       verdict and its last blocks.
+     - \-
      - \-
    * - ``us_fec_spacing``
-     - Codewords starting 33, 34 and 35 blocks after the one two before, the
-       earlier in slot 0 and in slot 1, after a short burst and after a full
-       codeword, chains at each spacing, a codeword 2 blocks after the one
-       before, and one right after a one-block codeword in slot 1, all with
-       errors. Which codewords are dropped comes from the specification's lane
-       rule in the generator, the decoding from galois.
-     - decoded in full at 34 blocks, dropped codewords marked and counted
-     - T1
+     - Codewords 33, 34 and 35 blocks after the codeword two places back,
+       from both start slots, alone in their burst or behind a full
+       codeword, and trains of one-codeword bursts at those distances, with
+       up to 16 errors each. Which codewords are decoded comes from the
+       generator's model of the lane rule.
+     - spacing decoded in full
+     - D1
    * - ``us_fec_overlap``
-     - The sequences of cut and colliding bursts: runs of full codewords cut 1
-       to 6 blocks into one and followed in the next cycle by a new burst,
-       100 cut bursts of 1 to 3 blocks back to back (more bursts than tags),
-       shortened whole codewords back to back, and 400 bursts of a random mix.
-     - no verdict or correction of another codeword, no lost block, fixed
-       latency
-     - T1
+     - Codewords cut after one to four blocks with the next burst right
+       behind, runs of 8 to 12 bursts cut after two to four blocks followed
+       by whole ones, and one-codeword bursts back to back 0 and 2 blocks
+       apart, all with errors. Codewords without a free lane or a tag entry
+       leave as received, marked, and count as failed, and the others are
+       decoded.
+     - codewords marked bad and counted, never given another's corrections
+     - D1
    * - ``us_sync_delim``
      - Delimiters at every bit offset of the word with 0, 4 and 8 tolerated
        errors, one error more lost, end delimiter at and past the
@@ -402,8 +412,9 @@ means that the test is not the main cover for any finding.
      - \-
    * - ``regs_smoke``
      - Register map against a model, strobes, W1C against a same-cycle
-       event, RAM windows with the wait bound, APB access in the first
-       cycle after each reset, access cut by ``i_presetn``.
+       event, RAM windows with the wait bound at every answer latency, APB
+       access in the first cycle after each reset, access cut by
+       ``i_presetn`` with the next one to the same unit and to the other.
      - first-cycle access after each reset
      - R6, R8
    * - ``regs_smoke_rinit``
@@ -581,7 +592,7 @@ pass.
 
 A pass offers its last request within 4,096 cycles of its boundary and the
 GATE queue drains in 200 TQ, so the tests take every GATE of a pass to leave
-within 3,577 TQ of the boundary and bin GATEs to passes by their timestamps.
+within 3,576 TQ of the boundary and bin GATEs to passes by their timestamps.
 A poll is due at the first boundary at which the age reaches
 ``P = min(DBA_POLL >> 11, ONU_TIMEOUT >> 13)`` units of 2,048 TQ, so the
 boundaries of two polls are more than ``P - 1`` units and at most ``P`` units
@@ -749,6 +760,14 @@ that contains the bound unit.
      - ``bat_us_fec``
      - a codeword with 16 symbols corrected
      - ``us_fec_correct``, ``us_fec_miscorrect``
+   * - ``c_fec_lane_taken``
+     - ``bat_us_fec``
+     - a codeword whose first pair is less than 17 cycles after that of the codeword two places back
+     - ``us_fec_spacing``, ``us_fec_overlap`` (see below)
+   * - ``c_fec_tags_full``
+     - ``bat_us_fec``
+     - a burst that starts with 8 others started in the 54 cycles before it
+     - ``us_fec_overlap`` (see below)
    * - ``c_rtt_over_wrap``
      - ``bat_us_mac``
      - an MPCP message whose timestamp lies before the wrap and its arrival after it
@@ -913,6 +932,10 @@ that contains the bound unit.
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every port counter becomes non-zero
      - not hit: ``c_ev_fec_buf_fatal``
+
+The points ``c_fec_lane_taken`` and ``c_fec_tags_full`` were counted in a run
+of the ``us_fec`` tests alone under Verilator. The top-level tests ahead of
+them in the list were not rerun under Verilator for these two points.
 
 The FEC buffer occupancy is rebuilt from the PCS ports as the kept input
 blocks less the data blocks on the line, with the idle deletion mirrored from

@@ -11,7 +11,9 @@ Common rules
 ------------
 
 - Every link between units is valid/ready unless it is listed as a pulse. A
-  pulse link has no ready and its receiver takes every pulse.
+  pulse link has no ready and its receiver takes every pulse. A valid, once
+  raised, stays until its transfer, with one exception: the allocator
+  withdraws a request whose LLID's REGISTERED bit falls before it is taken.
 - Every unit drives a full ``evt_vec_t`` with its own events as one-cycle
   pulses and zero elsewhere. The top ORs them and ``bat_stats_port`` counts
   them. Each event index belongs to one unit.
@@ -25,8 +27,11 @@ Common rules
   cycle, and an assertion checks it. Flop FIFOs use ``bat_fifo``, and the signal
   detect input goes through ``bat_sync``.
 - Host windows (``host_req_t``) are held valid until the unit answers with a
-  one-cycle ``ack`` carrying ``rdata``. A unit answers within 6 cycles of the
-  request, so ``bat_regs`` meets the 8-cycle PREADY bound.
+  one-cycle ``ack`` carrying ``rdata``. A unit answers within 4 cycles of the
+  request. A request that ``i_presetn`` abandons is still held until its
+  answer, which ``bat_regs`` drops, and only a new request to the same unit
+  waits for it. So ``bat_regs`` meets the 8-cycle PREADY bound, also in the
+  first access after ``i_presetn``.
 
 bat_time
 --------
@@ -187,77 +192,92 @@ LLID of each missed unicast window.
 bat_us_fec
 ----------
 
-Two decoder lanes take codewords in turn (see Lanes below). Each computes syndromes at 16
+Two decoder lanes take codewords in turn. Each computes syndromes at 16
 symbols per cycle, runs an inversionless Berlekamp-Massey solver at two
 iterations per cycle, and runs Chien search and Forney at 16 positions per
 cycle. Blocks wait in a 64-deep delay RAM. Every block leaves exactly the same
 number of cycles after it entered (the latency, under 80), parity removed.
-Corrections are applied only to a codeword whose root count equals its locator
-degree. Every data block of any other codeword leaves with ``bad`` set.
+Corrections are applied only to a decoded codeword whose root count equals its
+locator degree. Every data block of any other codeword leaves with ``bad`` set.
 ``burst_start`` and the tag travel with the first data block, and
 ``burst_end`` with the last data block of the burst. Each codeword pulses one
-of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` at its verdict,
-before its blocks leave, and ``o_sym_corr`` carries the number of symbols
-corrected (parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
+of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` in the cycle its
+first block leaves, and ``o_sym_corr`` carries the number of symbols corrected
+(parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
 
 The latency is 56 cycles. A codeword passes when the locator degree equals
 the solver's length, every root lies in a transmitted position, and no
 correction sets a pad bit. In a codeword that passes, bit 1 of every data block
 is rebuilt as the inverse of the corrected bit 0. A failed codeword's blocks
 leave exactly as received. Blocks outside any codeword, such as those after a
-reset in mid-burst, leave marked bad. The delay RAM is 64 x 144 because each
-slot's control fields are stored with its block.
+reset in mid-burst, leave marked bad and are not counted.
 
-Lanes. A codeword's first pair is the cycle in which its first block is at
-the input, or the cycle after when that block is in slot 1. A lane decodes a
-codeword whose first pair comes at least 17 cycles after that of the codeword
-it decoded before, which keeps its solver, search and correction store clear
-of the earlier codeword. A new codeword takes the lane that the codeword just
-before it did not take, when that lane's latest first pair is at least 17
-cycles earlier and the codeword just before it had its first pair in an
-earlier cycle. Otherwise the new codeword takes the lane of the codeword just
-before it, and that codeword is dropped: its syndromes are at most 15 cycles
-old, so it never reaches its verdict. A dropped codeword's data blocks leave
-as received with ``bad`` set, ``burst_end`` included as for any other, and it
-counts as ``EV_FEC_CW_FAIL`` (``FEC_CW_FAIL``, COUNT[18]) before its first
-block leaves, a few cycles after the codeword that dropped it starts. A lane
-verdict has the cycle's failure pulse first, so in the cycle of a pass or a
-correction a failure belongs to a dropped codeword. Every codeword carries a
-number (the count of codeword starts, 6 bits) with its blocks and its lane
-result, and a block takes its lane's verdict and corrections only when the
-numbers agree, so it never takes those of another codeword. Both lanes are
-free after a reset. The newest codeword wins because cut bursts and collisions
-end the codeword before it early, while it is often the first codeword of a
-new burst and holds its MPCP frame.
+Lanes
+~~~~~
 
-Spacing. Codewords that each start at least 2 blocks after the codeword before
-them and at least 34 blocks after the one two before them are all decoded in
-full: 34 blocks put two first pairs 17 cycles apart in either slot, 33 blocks
-only when the earlier codeword starts in slot 0. Bursts that do not overlap on
-the line, each burst's laser coming on after the end delimiter of the burst
-before, keep to this whatever their lengths when ``LASER_ON + SYNC_TIME`` is
-at least 5 TQ. On the line the first codeword of a burst then starts at least
-k + 18.5 blocks after the last codeword of the burst before, k being its data
-blocks (then its 4 parity blocks, the end delimiter, at least 12.5 blocks of
-laser-on time and sync pattern, and the delimiter). ``bat_us_sync`` puts the
-first block of every burst in slot 0, 11 cycles after the cycle in which its
-delimiter began, so a burst moves by less than 2 blocks against the burst
-before. Around a burst of one codeword, codewords two apart are therefore
-more than 1 + 1 + 37 - 2 = 37 blocks apart; at 4 TQ they could be 33. Bursts of
-one schedule do not overlap when ``LASER_OFF + GUARD`` is at least twice
-``WIN_TOL`` (interface specification, Numbers) and each burst lands within
-``WIN_TOL``. Bursts of several ONUs in one discovery window keep to it when
-they do not collide. The register file keeps ``SYNC_TIME`` at 5 TQ or more,
-which enforces the 5 TQ. Closer codewords, which cut bursts, colliding bursts
-and delimiters inside a discovery burst bring, are dropped by the rule above
-and never decoded with another codeword's results.
+A codeword's first pair is the cycle of its first block, or the next cycle
+when that block is in slot 1. A lane works on a codeword for 17 cycles from
+its first pair. Each codeword is offered the lane that the latest decoded
+codeword did not take, and it is decoded when all of these hold:
 
-Burst tags. The tag FIFO holds 8 bursts. A burst whose first block enters
-while 8 bursts whose first blocks entered in the 54 cycles before it still
-hold tags takes none: all its data blocks leave with ``bad`` set, whatever
-their codewords' verdicts, which are counted as usual, and ``o_tag`` keeps
-the tag of the burst before. Bursts that keep the spacing above start at
-least 18 blocks apart, so at most 6 of them hold tags.
+- its first pair is at least 17 cycles after the first pair of that lane's
+  latest codeword,
+- its burst does not end within the codeword's first cycle (such a codeword
+  holds at most two blocks and cannot pass), and
+- its burst has a tag entry.
+
+Any other codeword takes no lane. Its blocks leave as received with ``bad``
+set, no verdict or correction of another codeword is applied to them, and it
+counts as ``EV_FEC_CW_FAIL``. The lanes and counts of the codewords after it
+are not disturbed. A codeword that starts on a parity block is not counted
+when it takes no lane, which only a framing that ``bat_us_sync`` never sends
+can cause.
+
+The tag FIFO holds 8 bursts. A burst takes an entry when its first block
+enters and frees it as that block leaves, so a burst has no entry when its
+first block enters while 8 bursts with an entry entered in the 54 cycles
+before it. None of its codewords is decoded, and its first block leaves with
+``o_tag`` still holding the tag of the latest burst that had an entry.
+
+Spacing decoded in full
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every codeword gets a lane, and every burst a tag entry, when each codeword
+starts at least 34 blocks after the codeword two places before it. When that
+codeword starts in slot 0, 33 blocks are enough.
+
+Bursts in separate windows keep to this spacing when
+
+    ``LASER_ON + SYNC_TIME + LASER_OFF + GUARD >= WIN_TOL + 4`` TQ.
+
+The tightest case is three bursts of one shortened codeword each. A grant for
+such a burst covers 7 line blocks in 3 TQ, the next delimiter comes the
+overhead sum after that, and each burst may land up to ``WIN_TOL`` from its
+expected time. The first and third delimiters are then at least 14 TQ (17.5
+cycles) apart, and each burst's first block reaches the decoder a fixed time
+after its delimiter. The reset values of the registers give 118 TQ. The
+register file keeps ``SYNC_TIME`` at 5 TQ or more, so the rule holds whenever
+``LASER_OFF + GUARD`` is at least twice ``WIN_TOL``, which the interface
+specification (Numbers) requires of the host. Nothing checks the host's
+setting, and below the rule the codewords of neighbouring bursts can be
+marked instead of decoded, never decoded with another codeword's results.
+
+Discovery bursts that meet in one window, and bursts cut short by a delimiter
+inside them, can come as close as one cycle. Their codewords are then marked
+as above whenever a lane or a tag entry is missing.
+
+Delay RAM
+~~~~~~~~~
+
+Blocks wait two cycles before they are written to the delay RAM. By then the
+parity blocks after a codeword's last data block have arrived, so when the
+burst ends on one of them, ``burst_end`` moves to that data block before it
+is stored. A RAM entry keeps the slot layout (64 x 144). The first block of a
+codeword that takes no lane is stored with block kind 3, which no input block
+has, and on that block ``cw_start`` then marks a burst without a tag entry. A
+second tracker at the RAM output gives lanes only to the codewords stored with
+``cw_start``, so it hands out the same lanes and block indices as the tracker
+at the input.
 
 bat_us_mac
 ----------
@@ -341,7 +361,11 @@ the next boundary is the first cycle whose ``localTime`` is at or past the
 latched ``localTime`` plus the latched cycle. A boundary that comes while a
 pass is still running waits for it to end, and the new pass then latches its
 values in the first cycle with no pass running. The pass length bound keeps
-this from happening at any ``DBA_CYCLE`` that the registers accept.
+this from happening at any ``DBA_CYCLE`` that the registers accept. A cycle
+whose ``localTime`` is before the last boundary's is also a boundary. This
+never happens while ``localTime`` runs, but a ``localTime`` that is moved
+(a testbench preset) then starts a pass at once instead of waiting for the
+old boundary time to come round.
 
 Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
 
@@ -626,8 +650,8 @@ while, for example, a client sends one-beat frames to an unregistered link.
      - 1 a cycle
      - one request is taken a cycle, up to the 512 list entries
    * - host
-     - 1 in 8 cycles
-     - a MIB read takes 5 cycles and the window engine 3 more, and a
+     - 1 in 7 cycles
+     - a MIB read takes 4 cycles and the window engine 3 more, and a
        snapshot needs BUSY clear
 
 .. list-table::
@@ -704,12 +728,26 @@ Host read
 
 A MIB read goes to the three RAMs of its counter's group and takes
 precedence over snapshots and slow queues. The slow RAM and the free fast
-RAM read in the cycle of the request, the other fast RAM one cycle later,
-and the answer comes 5 cycles after the request, within the 6 of the common
-rules. Words 26 to 31 answer zero in the next cycle. A read includes every
-event pulsed 8 or more cycles before its setup cycle and none pulsed after
-it (9 cycles for the slow lanes' longest wait and pipeline, less the cycle
-from setup to request).
+RAM read in the cycle of the request, the other fast RAM one cycle later.
+Each RAM answers from stage 1 with the word that stage takes (the RAM word or
+a forwarded write), zero for a cleared link, and leaves out the operation in
+stage 2. The answer comes 4 cycles after the request, as the common rules
+require. Words 26 to 31 answer zero in the next cycle. A new request is taken
+in the cycle after an answer, which happens when the window engine passes on
+a request that waited for an abandoned one.
+
+A read includes every event pulsed 9 or more cycles before its setup cycle
+and none pulsed after the second cycle before it. A fast event is in the read
+exactly when it was pulsed 2 or more cycles before the setup cycle. A slow
+event waits up to 6 cycles in its queue and writes 3 cycles after it leaves
+the queue.
+
+With the orphan rule of ``bat_regs`` the slowest case is an ``i_presetn``
+that cuts a MIB read of a fast counter in its first access cycle, followed at
+once by another such read. The abandoned request, issued in cycle ``r``, is
+answered in ``r + 4``, the new request goes out in ``r + 5`` and is answered
+in ``r + 9``, and PREADY rises in ``r + 10``. The new access started its
+setup in ``r + 1``, so it has exactly 8 wait states.
 
 Snapshot and clear
 ~~~~~~~~~~~~~~~~~~

@@ -17,6 +17,13 @@ T = 16
 
 BK_DATA, BK_LAST_DATA, BK_PARITY = 0, 1, 2
 EV_OK, EV_CORR, EV_FAIL = 0, 1, 2
+
+# Decoder figures of the specification
+LATENCY = 56  # cycles from input to output
+REUSE_CYCLES = 17  # least spacing of the first pairs of two codewords in one lane
+TAG_ENTRIES = 8  # bursts that can hold a tag
+TAG_WINDOW = LATENCY - 2  # cycles before a burst's first block in which tagged bursts hold an entry
+SPACING_BLOCKS = 34  # least distance to the codeword two places back that is decoded in full
 PARITY_HEADERS = (0b00, 0b11, 0b11, 0b00)
 MASK65 = (1 << 65) - 1
 
@@ -94,25 +101,28 @@ def random_block(rng):
 
 
 class Codeword:
-    """One codeword as sent and received. kinds gives a codeword framed as the burst receiver never
-    frames one (or, with orphan, blocks outside any codeword); stop ends it after that block."""
+    """One codeword as sent on the line.
 
-    def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False,
-                 data_flips=0, stop=None, kinds=None, orphan=False):
-        self.k = k if kinds is None else sum(1 for kind in kinds if kind != BK_PARITY)
+    cut: the burst ends inside the data, which then carries whatever the line held.
+    kinds: block kinds of a framing that the burst receiver never sends.
+    stop: the burst is cut after this block of an encoded codeword.
+    data_flips: data blocks whose unprotected header bit 1 is flipped on the line.
+    """
+
+    def __init__(self, rng, k, errors, parity_only=False, header_flips=0, cut=False, edges=False, kinds=None,
+                 stop=None, data_flips=0):
+        self.k = len(kinds) if kinds else k
         self.edges = edges
         self.cut = cut
         self.kinds = kinds
-        self.orphan = orphan
         self.stop = stop
-        self.garbage = kinds is not None
-        self.errors = 0 if cut or self.garbage else errors
-        self.heavy = self.errors > T
+        self.broken = cut or kinds is not None or stop is not None
+        self.errors = 0 if (cut or kinds) else errors
+        self.heavy = self.errors > T and not self.broken
         self.parity_only = parity_only
         self.header_flips = header_flips
         self.data_flips = data_flips
-        count = k if kinds is None else len(kinds)
-        self.sent = [random_block(rng) for _ in range(count)]
+        self.sent = [random_block(rng) for _ in range(self.k)]
         self.parity_sent = []
         self.parity_received = []
         self.received = list(self.sent)
@@ -123,22 +133,7 @@ class Codeword:
 
     @property
     def encoded(self):
-        return not self.cut and not self.garbage
-
-    @property
-    def failed(self):
-        """Framing alone fails it: cut, ended early or framed wrongly."""
-        return self.cut or self.garbage or self.stop is not None
-
-    def blocks(self):
-        """The blocks on the line, each with its kind."""
-        if self.garbage:
-            return list(zip(self.received, self.kinds))
-        kinds = [BK_DATA] * self.k
-        if not self.cut or self.k == CW_DATA:
-            kinds[-1] = BK_LAST_DATA
-        blocks = list(zip(self.received, kinds)) + [(block, BK_PARITY) for block in self.parity_received]
-        return blocks if self.stop is None else blocks[: self.stop + 1]
+        return not (self.cut or self.kinds)
 
     def corrupt(self, rng, parity):
         self.parity_sent = parity_blocks(parity)
@@ -163,19 +158,29 @@ class Codeword:
             symbols[position] ^= value
 
         self.received = symbols_to_blocks(symbols[: count - RS_PAR], self.sent)
+        for index in rng.sample(range(self.k), min(self.data_flips, self.k)):
+            self.received[index] ^= 0b10
         headers = list(PARITY_HEADERS)
         for q in rng.sample(range(4), self.header_flips):
             headers[q] ^= rng.choice([1, 2, 3])
         self.parity_received = parity_blocks(symbols[count - RS_PAR :], headers)
         self.symbols_received = symbols
-        if self.data_flips:
-            # block bit 1 is not protected, and a passing codeword rebuilds it from bit 0
-            for b in rng.sample(range(self.k), min(self.data_flips, self.k)):
-                self.received[b] ^= 2
+
+    def line(self):
+        """Blocks and kinds as the burst receiver hands them on."""
+        if self.kinds:
+            return list(zip(self.received, self.kinds))
+        kinds = [BK_DATA] * self.k
+        if not self.cut or self.k == CW_DATA:
+            kinds[-1] = BK_LAST_DATA
+        blocks = list(zip(self.received, kinds)) + [(block, BK_PARITY) for block in self.parity_received]
+        if self.stop is not None:
+            blocks = blocks[: self.stop + 1]
+        return blocks
 
     def expected(self, checked):
         """Expected data blocks, bad mark, event and corrected symbol count."""
-        if self.failed:
+        if self.broken:
             return self.received, True, EV_FAIL, 0
         if self.errors == 0:
             return self.sent, False, EV_OK, 0
@@ -239,29 +244,25 @@ def check_heavy(codewords, jobs):
 
 
 class Burst:
-    """Codewords of one burst. It starts gap idle cycles after the burst before, in start_slot, and
-    the older modes keep codewords spaced as well. after_blocks instead starts it that many free
-    slots after the last block of the burst before, and after_cycles at slot 0 that many cycles
-    after the cycle of that block, as the burst receiver starts a burst."""
+    """Codewords of one burst. gap counts idle cycles before it, or with offset set, the
+    burst starts exactly that many block slots after the previous one ends. orphans
+    are data blocks of a burst with no codeword start."""
 
-    def __init__(self, codewords, start_slot, gap, tag, spaced=True, after_blocks=None, after_cycles=None,
-                 slot=None):
+    def __init__(self, codewords, start_slot, gap, tag, offset=None, orphans=()):
         self.codewords = codewords
         self.start_slot = start_slot
         self.gap = gap
         self.tag = tag
-        self.spaced = spaced
-        self.after_blocks = after_blocks
-        self.after_cycles = after_cycles
-        self.slot = slot  # with after_blocks, one block later if that lands in the other slot
+        self.offset = offset
+        self.orphans = orphans
 
 
 class Reset:
-    """Reset rows, after idle cycles."""
+    """Idle cycles, then a reset of the given length."""
 
-    def __init__(self, idle, count):
-        self.idle = idle
-        self.count = count
+    def __init__(self, gap, cycles):
+        self.gap = gap
+        self.cycles = cycles
 
 
 def random_tag(rng):
@@ -395,149 +396,139 @@ def plan_reset(rng, args):
     return plan
 
 
-def light_codeword(rng, k, **options):
-    return Codeword(rng, k, rng.choice((0, 0, rng.randint(1, T), T)), **options)
+def smoke_codeword(rng, k, **options):
+    return Codeword(rng, k, rng.choice([0, 0, rng.randint(1, T), T]), data_flips=rng.choice([0, 0, 1]), **options)
 
 
 def plan_smoke(rng, args):
-    """The cases of the first decoder testbench: every last-codeword size class, errors in parity
-    only, a long back-to-back burst, codewords beyond the limit, cuts in data and in parity, framing
-    the burst receiver never sends, blocks outside any codeword, and a reset after a burst's last
-    verdict but before its last blocks leave."""
     plan = []
-
-    def burst(codewords, gap, slot1=False):
-        plan.append(Burst(codewords, int(slot1), gap, random_tag(rng), spaced=False))
-
-    def word(k, **options):
-        return light_codeword(rng, k, data_flips=rng.choice((0, 0, 1)), **options)
-
-    gap = 0
+    gap = 4
+    # Short bursts, every last-codeword size class, both start slots
     for k_last in (1, 2, 7, 8, 9, 16, 26, 27):
-        count = rng.randint(1, 3)
-        burst([word(CW_DATA) for _ in range(count - 1)] + [word(k_last)], gap, rng.random() < 0.3)
+        words = [smoke_codeword(rng, CW_DATA) for _ in range(rng.randint(1, 3) - 1)]
+        words.append(smoke_codeword(rng, k_last))
+        plan.append(Burst(words, int(rng.random() < 0.3), gap, random_tag(rng)))
         gap = rng.randint(10, 30)
-    burst([Codeword(rng, CW_DATA, 3, parity_only=True), Codeword(rng, 5, T, parity_only=True)], gap)
-    burst([word(CW_DATA) for _ in range(args.long - 1)] + [word(rng.randint(1, CW_DATA))], 12)
-    heavy = [Codeword(rng, CW_DATA, rng.randint(17, 24)) for _ in range(6)]
-    burst(heavy + [Codeword(rng, rng.randint(1, CW_DATA), 17)], 15, slot1=True)
-    # cut inside the data, then inside the parity
-    burst([word(CW_DATA), word(CW_DATA, stop=12)], 20)
-    burst([word(CW_DATA), word(CW_DATA, stop=28)], 20)
-    # a codeword start inside a codeword, a data block after the last, parity with no last data
-    # block, 28 data blocks, and a burst with no codeword start
-    burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 10), word(CW_DATA)], 20)
-    burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 4 + [BK_LAST_DATA, BK_DATA] + [BK_PARITY] * 4)], 20)
-    burst([word(CW_DATA), word(CW_DATA), Codeword(rng, 0, 0, kinds=[BK_DATA] * 27 + [BK_PARITY] * 4),
-           Codeword(rng, 0, 0, kinds=[BK_DATA] * 27 + [BK_LAST_DATA] + [BK_PARITY] * 4), word(CW_DATA)], 20)
-    burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 7, orphan=True)], 20)
-    # reset after the burst's last verdict but before its last blocks leave
-    burst([word(CW_DATA), word(10)], 20)
+
+    # Errors only in parity, in a shortened last codeword
+    words = [Codeword(rng, CW_DATA, 3, parity_only=True), Codeword(rng, 5, T, parity_only=True)]
+    plan.append(Burst(words, 0, gap, random_tag(rng)))
+
+    # Back-to-back codewords at full rate
+    words = [smoke_codeword(rng, CW_DATA) for _ in range(args.count - 1)]
+    words.append(smoke_codeword(rng, rng.randint(1, CW_DATA)))
+    plan.append(Burst(words, 0, 12, random_tag(rng)))
+
+    # Beyond the correction limit
+    words = [Codeword(rng, CW_DATA, rng.randint(17, 24)) for _ in range(6)]
+    words.append(Codeword(rng, rng.randint(1, CW_DATA), 17))
+    plan.append(Burst(words, 1, 15, random_tag(rng)))
+
+    # Cut inside the data, then inside the parity
+    for stop in (12, 28):
+        words = [smoke_codeword(rng, CW_DATA), smoke_codeword(rng, CW_DATA, stop=stop)]
+        plan.append(Burst(words, 0, 20, random_tag(rng)))
+
+    # Framing the burst receiver never sends: a codeword start inside a codeword,
+    # a data block after the last, 28 data blocks, parity with no last data
+    # block, and a burst with no codeword start
+    plan.append(Burst([Codeword(rng, 0, 0, kinds=[BK_DATA] * 10), smoke_codeword(rng, CW_DATA)], 0, 20,
+                      random_tag(rng)))
+    kinds = [BK_DATA] * 4 + [BK_LAST_DATA, BK_DATA] + [BK_PARITY] * 4
+    plan.append(Burst([Codeword(rng, 0, 0, kinds=kinds)], 0, 20, random_tag(rng)))
+    words = [smoke_codeword(rng, CW_DATA), smoke_codeword(rng, CW_DATA),
+             Codeword(rng, 0, 0, kinds=[BK_DATA] * CW_DATA + [BK_PARITY] * 4),
+             Codeword(rng, 0, 0, kinds=[BK_DATA] * CW_DATA + [BK_LAST_DATA] + [BK_PARITY] * 4),
+             smoke_codeword(rng, CW_DATA)]
+    plan.append(Burst(words, 0, 20, random_tag(rng)))
+    plan.append(Burst([], 0, 20, random_tag(rng), orphans=[random_block(rng) for _ in range(7)]))
+
+    # Reset after the burst's last verdict but before its last blocks leave
+    plan.append(Burst([smoke_codeword(rng, CW_DATA), smoke_codeword(rng, 10)], 0, 20, random_tag(rng)))
     plan.append(Reset(52, 3))
-    burst([word(CW_DATA), word(3)], 5)
+    plan.append(Burst([smoke_codeword(rng, CW_DATA), smoke_codeword(rng, 3)], 0, 5, random_tag(rng)))
     return plan
 
 
-def spaced_codeword(rng, k, heavy_share=0.1):
-    errors = error_count(rng, rng.random() >= heavy_share)
-    return Codeword(rng, k, errors)
+def tight_errors(rng):
+    return rng.choice([1, 5, 9, 15, T, T, rng.randrange(0, T + 1)])
+
+
+def single(rng, k, offset):
+    return Burst([Codeword(rng, k, tight_errors(rng))], 0, 0, random_tag(rng), offset=offset)
 
 
 def plan_spacing(rng, args):
-    """Codeword starts two apart at 33, 34 and 35 blocks, the first of them in either slot, with
-    errors. 34 blocks and more are decoded in full, 33 only when the first of the three starts in
-    slot 0. Then chains at those spacings, and codewords two blocks after the one before."""
+    """Codewords at the least spacing decoded in full, one block closer and one further."""
     plan = []
-
-    def burst(codewords, **placement):
-        plan.append(Burst(codewords, 0, 0, random_tag(rng), spaced=False, **placement))
-
     for _ in range(args.count):
-        for spacing in (33, 34, 35):
+        for distance in (SPACING_BLOCKS - 1, SPACING_BLOCKS, SPACING_BLOCKS + 1):
             for slot in (0, 1):
-                for after_full in (False, True):
-                    # A, the last codeword of a burst, then B alone in a burst, then C
-                    k_a = rng.randint(1, 8)
-                    k_b = rng.randint(1, spacing - k_a - 8 - 1)
-                    gap_ab = rng.randint(0, spacing - k_a - k_b - 8)
-                    gap_bc = spacing - (k_a + 4 + gap_ab) - (k_b + 4)
-                    first = [spaced_codeword(rng, CW_DATA)] if after_full else []
-                    # the burst starts so that A lands in the slot asked for
-                    a_slot = slot ^ (len(first) * 31 % 2)
-                    plan.append(Burst(first + [spaced_codeword(rng, k_a)], a_slot, 40, random_tag(rng),
-                                      spaced=False))
-                    burst([spaced_codeword(rng, k_b)], after_blocks=gap_ab)
-                    burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=gap_bc)
-    # chains: codeword starts alternately d and spacing - d blocks apart
-    for spacing in (33, 34, 35):
-        for slot in (0, 1):
-            d = rng.randint(6, spacing - 6)
-            plan.append(Burst([spaced_codeword(rng, 1)], slot, 40, random_tag(rng), spaced=False))
+                # first codeword alone in its burst, or the last of two
+                lead = rng.random() < 0.4
+                first_k = rng.randint(1, 12)
+                second_k = rng.randint(1, min(12, distance - first_k - 8))
+                second_at = rng.randint(first_k + 4, distance - second_k - 4)
+                words = [Codeword(rng, CW_DATA, tight_errors(rng))] if lead else []
+                words.append(Codeword(rng, first_k, tight_errors(rng)))
+                plan.append(Burst(words, slot ^ int(lead), rng.randint(40, 60), random_tag(rng)))
+                plan.append(single(rng, second_k, second_at - first_k - 4))
+                third = Codeword(rng, rng.randint(1, CW_DATA), tight_errors(rng))
+                plan.append(Burst([third], 0, 0, random_tag(rng), offset=distance - second_at - second_k - 4))
+
+        # trains in which every codeword has the same distance to the one two places back
+        for distance in (SPACING_BLOCKS - 1, SPACING_BLOCKS, SPACING_BLOCKS + 1):
+            steps = (distance // 2, distance - distance // 2)
+            plan.append(Burst([Codeword(rng, 1, tight_errors(rng))], rng.randrange(2), 50, random_tag(rng)))
             length = 5
-            for n in range(16):
-                step, next_step = (spacing - d, d) if n % 2 == 0 else (d, spacing - d)
-                k = rng.randint(1, next_step - 4)
-                burst([spaced_codeword(rng, k)], after_blocks=step - length)
+            for n in range(24):
+                step = steps[n % 2]
+                k = rng.randint(1, min(steps) - 4)
+                plan.append(single(rng, k, step - length))
                 length = k + 4
-    # a codeword two blocks after the one before: a one-block cut codeword, then a burst
-    for slot in (0, 1):
-        for _ in range(4):
-            plan.append(Burst([spaced_codeword(rng, CW_DATA)], slot, 40, random_tag(rng), spaced=False))
-            burst([Codeword(rng, 1, 0, cut=True)], after_blocks=rng.randint(40, 45))
-            burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=1)
-    # a codeword one block after a one-block codeword in slot 1, which shares its first pair and is
-    # dropped although the other lane is free
-    for _ in range(4):
-        plan.append(Burst([spaced_codeword(rng, CW_DATA)], rng.randrange(2), 40, random_tag(rng), spaced=False))
-        burst([Codeword(rng, 1, 0, cut=True)], after_blocks=rng.randint(40, 45), slot=1)
-        burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=0)
     return plan
+
+
+def cut_word(rng, k):
+    return Codeword(rng, k, 0, cut=True)
 
 
 def plan_overlap(rng, args):
-    """Sequences of colliding and cut bursts as the burst receiver hands them over: runs of full
-    codewords cut a few blocks into one and followed at once by a new burst, bursts of one cut block
-    back to back, whole shortened codewords back to back, and a random mix."""
+    """Cut and colliding bursts closer than the decoder can take, which must be marked."""
     plan = []
-
-    def burst(codewords, **placement):
-        plan.append(Burst(codewords, 0, 0, random_tag(rng), spaced=False, **placement))
-
-    # a delimiter cuts a run of codewords f blocks into one, and the new burst starts in the next cycle
-    for f in range(1, 7):
-        for slot in (0, 1):
-            run = [Codeword(rng, CW_DATA, rng.choice((0, 3, 20))) for _ in range(rng.randint(1, 4))]
-            run.append(Codeword(rng, f, 0, cut=True))
-            plan.append(Burst(run, slot, 40, random_tag(rng), spaced=False))
-            burst([spaced_codeword(rng, 11, 0)], after_cycles=0)
-            burst([spaced_codeword(rng, rng.randint(1, CW_DATA))], after_blocks=rng.randint(0, 40))
-    # one-block and two-block cut bursts back to back, more than the tag FIFO holds
-    plan.append(Burst([spaced_codeword(rng, 11, 0)], 0, 40, random_tag(rng), spaced=False))
-    for _ in range(args.count // 4):
-        burst([Codeword(rng, rng.randint(1, 3), 0, cut=True)], after_cycles=0)
-    burst([spaced_codeword(rng, 11, 0)], after_cycles=0)
-    # whole shortened codewords back to back, each ending its burst on parity
-    plan.append(Burst([spaced_codeword(rng, 3, 0)], 0, 40, random_tag(rng), spaced=False))
-    for _ in range(args.count // 4):
-        burst([spaced_codeword(rng, rng.randint(1, 6), 0)], after_blocks=rng.randint(0, 3))
-    # a random mix
-    plan.append(Burst([spaced_codeword(rng, 5, 0)], 0, 40, random_tag(rng), spaced=False))
     for _ in range(args.count):
-        shape = rng.random()
-        if shape < 0.4:
-            words = [spaced_codeword(rng, rng.randint(1, CW_DATA))]
-        elif shape < 0.6:
-            words = [spaced_codeword(rng, CW_DATA), spaced_codeword(rng, rng.randint(1, CW_DATA))]
-        elif shape < 0.9:
-            words = [Codeword(rng, rng.randint(1, CW_DATA), 0, cut=True)]
-        else:
-            words = [spaced_codeword(rng, CW_DATA), Codeword(rng, rng.randint(1, CW_DATA), 0, cut=True)]
-        if rng.random() < 0.5:
-            burst(words, after_cycles=rng.choice((0, 0, 1, 2, 5)))
-        else:
-            burst(words, after_blocks=rng.choice((0, 0, 1, 2, 3, 7, 12)))
+        # A codeword cut after one to four blocks, then the next burst at once
+        for cut, slot in ((1, 0), (2, 1), (3, 0), (3, 1), (4, 1), (4, 0)):
+            words = [Codeword(rng, CW_DATA, tight_errors(rng)), cut_word(rng, cut)]
+            plan.append(Burst(words, slot, rng.randint(40, 60), random_tag(rng)))
+            count = rng.choice([1, 2])
+            lengths = lengths_for(rng, count)
+            plan.append(Burst([Codeword(rng, k, tight_errors(rng)) for k in lengths], 0, 0, random_tag(rng),
+                              offset=0))
+
+        # Bursts cut after a few blocks each, one after another, then whole ones
+        for blocks in (2, 3, 4):
+            plan.append(Burst([cut_word(rng, blocks)], 0, rng.randint(60, 80), random_tag(rng)))
+            for _ in range(rng.randint(8, 12)):
+                plan.append(Burst([cut_word(rng, blocks)], 0, 0, random_tag(rng), offset=blocks % 2))
+            for _ in range(6):
+                plan.append(single(rng, rng.randint(1, 8), rng.choice([0, 2])))
+            # the tag FIFO drains at a fixed time after the run
+            plan.append(Burst([Codeword(rng, rng.randint(1, CW_DATA), tight_errors(rng))], 0,
+                              rng.randint(20, 40), random_tag(rng)))
+
+        # Shortened codewords back to back at the least line spacing and closer
+        for offset in (2, 0):
+            plan.append(Burst([Codeword(rng, 1, tight_errors(rng))], rng.randrange(2), rng.randint(60, 80),
+                              random_tag(rng)))
+            for _ in range(rng.randint(10, 16)):
+                plan.append(single(rng, rng.choice([1, 1, 2, 3, 5, 9]), offset))
     return plan
 
+
+# Seeds the random stream of each mode, in the order the modes were added
+MODE_SALT = ["backtoback", "correct", "cut", "latency", "miscorrect", "reset", "shortened", "smoke", "spacing",
+             "overlap"]
 
 PLANS = {
     "correct": plan_correct,
@@ -551,70 +542,6 @@ PLANS = {
     "spacing": plan_spacing,
     "overlap": plan_overlap,
 }
-
-# Seeds of the random generator by mode, fixed so that adding a mode changes no other mode's cases
-MODE_INDEX = {
-    "backtoback": 0,
-    "correct": 1,
-    "cut": 2,
-    "latency": 3,
-    "miscorrect": 4,
-    "reset": 5,
-    "shortened": 6,
-    "smoke": 7,
-    "spacing": 8,
-    "overlap": 9,
-}
-
-
-# DECODER RULES OF THE SPECIFICATION (units.rst, bat_us_fec)
-
-REUSE = 17  # cycles between the first pairs of two codewords that one lane decodes
-TAG_ENTRIES = 8
-TAG_WINDOW = 54  # cycles before a burst's first block in which earlier bursts still hold tags
-
-
-def lane_rule(codewords):
-    """Marks each codeword dropped or not. A codeword's first pair is the cycle of its first block,
-    plus one in slot 1. It takes the lane the codeword before it did not take when that lane's latest
-    first pair is at least 17 cycles earlier and the codeword before it had an earlier first pair.
-    Otherwise it takes the lane of the codeword before it, which is dropped."""
-    segment = None
-    for codeword in codewords:
-        if codeword.segment != segment:
-            segment = codeword.segment
-            lane_pair = [None, None]
-            lane = 1
-            before = None
-        pair = codeword.first_cycle + codeword.first_slot
-        other = 1 - lane
-        free = (lane_pair[other] is None or pair - lane_pair[other] >= REUSE) and (
-            before is None or pair > before.first_cycle + before.first_slot)
-        if free:
-            lane = other
-        else:
-            before.dropped = True
-            before.dropped_at = codeword.first_cycle
-        lane_pair[lane] = pair
-        before = codeword
-
-
-def tag_rule(bursts):
-    """A burst whose first block enters while eight bursts that entered in the 54 cycles before it
-    hold tags gets none. Its blocks are marked bad and the tag output keeps the tag before."""
-    segment = None
-    last_tag = None
-    for burst in bursts:
-        if burst.segment != segment:
-            segment = burst.segment
-            holding = []
-        holding = [cycle for cycle in holding if cycle >= burst.first_cycle - TAG_WINDOW]
-        burst.tagless = len(holding) >= TAG_ENTRIES
-        if burst.tagless:
-            burst.tag_out = last_tag
-        else:
-            holding.append(burst.first_cycle)
-            burst.tag_out = last_tag = burst.tag
 
 
 # SCHEDULE
@@ -633,148 +560,194 @@ def min_spacing_gap(starts, cycle, slot):
     return max(0, need)
 
 
-def schedule(plan, reset_cycles):
-    """Places blocks in cycles. Returns cycle rows, expected blocks and expected events."""
+class Placed:
+    """A block on the input: item fields, its cycle and slot."""
+
+    def __init__(self, block, kind, cw_start, burst_start, owner, position):
+        self.block = block
+        self.kind = kind
+        self.cw_start = cw_start
+        self.burst_start = burst_start
+        self.burst_end = False
+        self.last_data = False
+        self.owner = owner
+        self.position = position
+        self.cycle = None
+        self.slot = None
+
+
+def place(plan, reset_cycles):
+    """Puts every block in its cycle and slot. Returns rows and the bursts as placed."""
     rows = []
-    starts = []
     placed_bursts = []
-    placed_codewords = []
-    placed_blocks = []
+    starts = []
     segment = 0
-    last_pos = None
-    last_start = None
+    cursor = 0  # next free block slot
+    codeword_index = 0
 
-    def idle(count):
-        for _ in range(count):
+    def grow(cycle):
+        while len(rows) <= cycle:
             rows.append(["C", None, None, None])
 
-    def put(pos, item, tag):
-        while len(rows) <= pos // 2:
-            rows.append(["C", None, None, None])
-        row = rows[pos // 2]
-        assert row[0] == "C" and row[1 + pos % 2] is None, "two blocks in one slot"
-        row[1 + pos % 2] = item
-        if item[3]:
-            row[3] = tag
+    def next_cycle():
+        return (cursor + 1) // 2
 
-    idle(4)
+    rows_idle = 4
+    grow(rows_idle - 1)
+    cursor = 2 * rows_idle
     for item in plan:
         if isinstance(item, Reset):
-            idle(item.idle)
-            for _ in range(item.count):
-                rows.append(["R"])
+            cycle = next_cycle() + item.gap
+            grow(cycle - 1)
+            del rows[cycle:]
+            rows.extend([["R"]] * item.cycles)
+            cursor = 2 * len(rows)
             starts.clear()
             segment += 1
-            last_pos = None
-            last_start = None
             continue
-        burst = item
-        if burst.after_blocks is not None and last_pos is not None:
-            pos = last_pos + 1 + burst.after_blocks
-            if burst.slot is not None and pos % 2 != burst.slot:
-                pos += 1
-        elif burst.after_cycles is not None and last_pos is not None:
-            pos = 2 * (last_pos // 2 + 1 + burst.after_cycles)
-        else:
-            idle(burst.gap)
-            if burst.spaced:
-                idle(min_spacing_gap(starts, len(rows), burst.start_slot))
-            pos = 2 * len(rows) + burst.start_slot
-        # the burst receiver never starts two codewords in one cycle
-        if last_start is not None and pos // 2 == last_start // 2:
-            pos += 1
 
+        burst = item
         sequence = []
         for codeword in burst.codewords:
-            for position, (block, kind) in enumerate(codeword.blocks()):
-                cw_start = position == 0 and not codeword.orphan
-                sequence.append([block, kind, cw_start, False, False, codeword, position])
-        sequence[0][3] = True
-        sequence[-1][4] = True
-        # burst_end leaves with the last data block, or with the last data block of its codeword when
-        # it ends on a parity block
-        ends = sequence[-1]
-        for entry in sequence:
-            if ends[1] == BK_PARITY:
-                moved = entry[5] is ends[5] and entry[1] == BK_LAST_DATA and not entry[5].orphan
-            else:
-                moved = entry is ends
-            entry.append(moved)
+            for position, (block, kind) in enumerate(codeword.line()):
+                sequence.append(Placed(block, kind, position == 0, False, codeword_index, position))
+            codeword_index += 1
+        if burst.orphans:
+            burst.owner = -1 - len(placed_bursts)
+            for position, block in enumerate(burst.orphans):
+                sequence.append(Placed(block, BK_DATA, False, False, burst.owner, position))
+        sequence[0].burst_start = True
+        sequence[-1].burst_end = True
+        data = [placed for placed in sequence if placed.kind != BK_PARITY]
+        if data:
+            data[-1].last_data = True
 
-        first_row = pos // 2
-        burst.first_cycle = first_row
-        burst.segment = segment
-        placed_bursts.append(burst)
-        own = []
-        for entry in sequence:
-            if entry[2]:
-                assert last_start is None or pos // 2 != last_start // 2, "two codeword starts in a cycle"
-                last_start = pos
-            put(pos, entry, burst.tag)
-            if entry[2] and burst.spaced:
-                starts.append(pos // 2)
-            own.append((entry, pos))
-            pos += 1
-        last_pos = pos - 1
+        if burst.offset is None:
+            cycle = next_cycle() + burst.gap
+            cycle += min_spacing_gap(starts, cycle, burst.start_slot)
+            position = 2 * cycle + burst.start_slot
+        else:
+            position = cursor + burst.offset
+        assert position >= cursor, "bursts overlap"
+        for placed in sequence:
+            placed.cycle, placed.slot = divmod(position, 2)
+            grow(placed.cycle)
+            rows[placed.cycle][1 + placed.slot] = placed
+            if placed.cw_start:
+                starts.append(placed.cycle)
+            position += 1
+        cursor = position
+        first_cycle = sequence[0].cycle
+        rows[first_cycle][3] = burst.tag
 
         # a reset in mid-burst drops the rest of it
         reset_after = getattr(burst, "reset_after", None)
-        rows_now = last_pos // 2 + 1
-        reset_here = reset_after is not None and reset_after < rows_now - first_row
-        if reset_here:
-            cut_at = first_row + reset_after
+        if reset_after is not None and reset_after < len(rows) - first_cycle:
+            cut_at = first_cycle + reset_after
             del rows[cut_at:]
-            own = [(entry, p) for entry, p in own if p // 2 < cut_at]
-
-        for entry, p in own:
-            codeword = entry[5]
-            if entry[6] == 0:
-                codeword.first_cycle = p // 2
-                codeword.first_slot = p % 2
-                codeword.segment = segment
-                codeword.burst = burst
-                codeword.dropped = False
-                codeword.owner = len(placed_codewords)
-                placed_codewords.append(codeword)
-            placed_blocks.append((entry, p // 2, burst, segment))
-
-        if reset_here:
-            for _ in range(reset_cycles):
-                rows.append(["R"])
+            sequence = [placed for placed in sequence if placed.cycle < cut_at]
+            rows.extend([["R"]] * reset_cycles)
+            cursor = 2 * len(rows)
+            placed_bursts.append((burst, sequence, segment))
             starts.clear()
             segment += 1
-            last_pos = None
-            last_start = None
-    idle(4)
+            continue
+        placed_bursts.append((burst, sequence, segment))
+    grow(next_cycle() + 3)
+    return rows, placed_bursts
 
-    lane_rule([c for c in placed_codewords if not c.orphan])
-    tag_rule(placed_bursts)
+
+def decoder_model(placed_bursts):
+    """Which codewords get a lane and which bursts a tag, as the specification states.
+
+    A burst whose first block enters while TAG_ENTRIES bursts with a tag entered in the
+    TAG_WINDOW cycles before it has no tag, and none of its codewords is decoded. A
+    codeword takes the lane that the latest decoded one did not take, and is decoded
+    when its first pair comes REUSE_CYCLES or more after that lane's latest first pair
+    and it does not end within its first cycle.
+    """
+    decoded = {}
+    tagged = {}
+    segment = None
+    for burst, sequence, burst_segment in placed_bursts:
+        if burst_segment != segment:
+            segment = burst_segment
+            tag_cycles = []
+            last_pair = [None, None]
+            lane = 1
+        first = sequence[0].cycle
+        held = sum(1 for cycle in tag_cycles if first - TAG_WINDOW <= cycle < first)
+        has_tag = held < TAG_ENTRIES
+        tagged[id(burst)] = has_tag
+        if has_tag:
+            tag_cycles.append(first)
+
+        for placed in sequence:
+            if not placed.cw_start:
+                continue
+            same_cycle = [p for p in sequence if p.owner == placed.owner and p.cycle == placed.cycle]
+            ends_first = any(p.burst_end for p in same_cycle)
+            pair = placed.cycle + placed.slot
+            try_lane = 1 - lane
+            free = last_pair[try_lane] is None or pair - last_pair[try_lane] >= REUSE_CYCLES
+            admit = has_tag and free and not ends_first
+            decoded[placed.owner] = admit
+            if admit:
+                lane = try_lane
+                last_pair[lane] = pair
+    return decoded, tagged
+
+
+def schedule(plan, reset_cycles):
+    """Places blocks in cycles. Returns cycle rows, expected blocks and expected events."""
+    rows, placed_bursts = place(plan, reset_cycles)
+    codewords = {}
+    index = 0
+    for item in plan:
+        if isinstance(item, Burst):
+            for codeword in item.codewords:
+                codewords[index] = codeword
+                index += 1
+    decoded, tagged = decoder_model(placed_bursts)
 
     blocks_out = []
-    for entry, cycle, burst, segment in placed_blocks:
-        block, kind, cw_start, burst_start, burst_end, codeword, position, moved = entry
-        if kind == BK_PARITY:
-            continue
-        data, bad, _, _ = codeword.expected(getattr(codeword, "checked", None))
-        out = data[position]
-        if codeword.orphan or codeword.dropped or burst.tagless:
-            out, bad = block, True
-        owner = -1 if codeword.orphan else codeword.owner
-        sent = codeword.sent[position]
-        blocks_out.append((owner, cycle, sent, block, out, bad, burst_start, moved,
-                           burst.tag_out if burst_start else None, segment))
-
     events = []
-    for codeword in placed_codewords:
-        if codeword.orphan:
-            continue
-        _, _, event, symbols = codeword.expected(getattr(codeword, "checked", None))
-        if codeword.dropped:
-            event, symbols = EV_FAIL, 0
-        events.append((codeword.owner, event, symbols, codeword.heavy, codeword.segment, codeword.dropped,
-                       getattr(codeword, "dropped_at", -1), codeword.first_cycle))
-    rows = [tuple(row) if row[0] == "R" else ("C", row[1], row[2], row[3]) for row in rows]
-    return rows, blocks_out, events, placed_bursts
+    last_tag = None
+    for burst, sequence, segment in placed_bursts:
+        tag = burst.tag if tagged[id(burst)] else last_tag
+        if tagged[id(burst)]:
+            last_tag = burst.tag
+        for placed in sequence:
+            if placed.owner < 0:
+                if placed.kind != BK_PARITY:
+                    blocks_out.append((placed.owner, placed.cycle, placed.block, placed.block, placed.block, True,
+                                       placed.burst_start, placed.last_data, tag, segment))
+                continue
+            codeword = codewords[placed.owner]
+            if decoded[placed.owner]:
+                data, bad, event, symbols = codeword.expected(getattr(codeword, "checked", None))
+            else:
+                data, bad, event, symbols = codeword.received, True, EV_FAIL, 0
+            if placed.cw_start:
+                events.append((placed.owner, event, symbols, codeword.heavy and decoded[placed.owner], segment))
+            if placed.kind == BK_PARITY:
+                continue
+            blocks_out.append((placed.owner, placed.cycle, codeword.sent[placed.position],
+                               codeword.received[placed.position], data[placed.position], bad, placed.burst_start,
+                               placed.last_data, tag if placed.burst_start else None, segment))
+    rows = [("R",) if row[0] == "R" else cycle_row(row) for row in rows]
+    return rows, blocks_out, events, decoded
+
+
+def cycle_row(row):
+    """The tag is driven only in the cycle of a burst's first block."""
+    slots = []
+    for placed in row[1:3]:
+        if placed is None:
+            slots.append(None)
+        else:
+            slots.append((placed.block, placed.kind, placed.cw_start, placed.burst_start, placed.burst_end))
+    return ("C", slots[0], slots[1], row[3])
 
 
 # OUTPUT
@@ -812,8 +785,8 @@ def write(folder, rows, blocks_out, events, mode, rng):
             if start:
                 out.write(f"T {tag_text(tag, rng)[2:]}\n")
             out.write(f"B {owner} {cycle} {sent:017x} {received:017x} {data:017x} {int(bad)} {int(start)} {int(end)} {segment}\n")
-        for owner, event, symbols, heavy, segment, dropped, dropped_at, first in events:
-            out.write(f"E {owner} {event} {symbols} {int(heavy)} {segment} {int(dropped)} {dropped_at} {first}\n")
+        for owner, event, symbols, heavy, segment in events:
+            out.write(f"E {owner} {event} {symbols} {int(heavy)} {segment}\n")
         out.write("Q\n")
 
 
@@ -822,27 +795,26 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--mode", choices=sorted(PLANS), required=True)
-    parser.add_argument("--count", type=int, default=400, help="codewords, bursts, resets or groups, by mode")
-    parser.add_argument("--long", type=int, default=210, help="codewords in the smoke mode's back-to-back burst")
+    parser.add_argument("--count", type=int, default=400, help="codewords, bursts or resets, by mode")
     parser.add_argument("--reset-cycles", type=int, default=3)
     parser.add_argument("--jobs", type=int, default=4)
     args = parser.parse_args()
-    rng = random.Random(args.seed * 7919 + MODE_INDEX[args.mode])
+    rng = random.Random(args.seed * 7919 + MODE_SALT.index(args.mode))
 
     self_check(rng)
     plan = PLANS[args.mode](rng, args)
-    flat = [codeword for item in plan if isinstance(item, Burst) for codeword in item.codewords]
+    bursts = [item for item in plan if isinstance(item, Burst)]
+    flat = [codeword for burst in bursts for codeword in burst.codewords]
     encode_all(flat, rng)
     check_heavy(flat, max(1, min(args.jobs, os.cpu_count() or 1)))
 
-    rows, blocks_out, events, bursts = schedule(plan, args.reset_cycles)
+    rows, blocks_out, events, decoded = schedule(plan, args.reset_cycles)
     write(args.out, rows, blocks_out, events, args.mode, rng)
 
     heavy = sum(1 for c in flat if c.heavy)
-    dropped = sum(1 for e in events if e[5])
-    tagless = sum(1 for b in bursts if b.tagless)
-    print(f"{args.mode}: {len(bursts)} bursts, {len(events)} codewords ({heavy} beyond 16 errors, {dropped} dropped), "
-          f"{tagless} bursts without a tag, {len(rows)} cycles")
+    marked = sum(1 for admitted in decoded.values() if not admitted)
+    print(f"{args.mode}: {len(bursts)} bursts, {len(flat)} codewords ({heavy} beyond 16 errors, "
+          f"{marked} left undecoded), {len(rows)} cycles")
 
 
 if __name__ == "__main__":

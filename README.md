@@ -64,8 +64,7 @@ file list (`dv/tb/bat_tb.f`, `bat_tb_dba.f`, `bat_tb_stats.f`,
 - Upstream decoder: two lanes with 16-symbol syndromes, riBM at two
   iterations per cycle and Chien/Forney at 16 positions per cycle, fixed
   latency of 56 cycles, shortened last codewords, corrections only on success,
-  and codewords too close for the lanes (cut or colliding bursts) marked bad
-  and counted.
+  and codewords closer than the lanes can take marked bad and counted.
 - Upstream MAC: seeded descrambling, 64B/66B decoding, CRC-8, LLID and FCS
   checks with drop counts, MPCP parsing with RTT, and whole-frame drops under
   client backpressure.
@@ -90,7 +89,7 @@ it.
 | codewords with up to 16 symbol errors | all corrected | all corrected | `make test` (us_fec_correct, us_fec_shortened) |
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
-| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | not measured, the allocator is not built | none |
+| upstream efficiency, 64 ONUs, 1 ms cycle | at least 80% | 79.5% of the line rate times 27/31 (allocator build), not met | `make test` (dba_efficiency) |
 | setup slack at 12.8 ns, slow corner, synthesis estimate | at least zero | +4.28 ns | `make synth` (outside CI) |
 | line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before) | `make coverage` (outside CI, see known issues) |
 | mutants | every one killed | 24 of 25 killed, 1 proved equivalent | `make mutants` |
@@ -113,6 +112,26 @@ it.
   This was seen in a probe run and has no committed test yet.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
+- The decoder decodes every codeword of neighbouring bursts when
+  `LASER_ON + SYNC_TIME + LASER_OFF + GUARD` is at least `WIN_TOL + 4` TQ
+  (`doc/units.rst`, bat_us_fec). The register file keeps `SYNC_TIME` at 5 or
+  more, so this holds whenever `LASER_OFF + GUARD` is at least twice
+  `WIN_TOL`, as the specification requires of the host, but nothing checks
+  the host's setting. Below it, some codewords are marked bad instead of
+  decoded, never decoded wrongly.
+- `dba_efficiency` fails: with 64 backlogged ONUs in a 1 ms cycle the
+  payload is 79.5% of the line rate times 27/31, against 80%. The allocator
+  places footprints over 99.6% of the upstream time, and the burst overheads,
+  64B/66B coding and the whole frames that an ONU packs into each grant take
+  the rest.
+- `dba_rates` fails: a REPORT that reaches the OLT after the next boundary is
+  not fresh for that pass, so the LLID is not served in it. An LLID late in
+  the schedule is skipped in some passes, and one whose maximum equals its
+  guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
+- `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
+  empty queue after each data burst, so by the allocation rules they are
+  granted again only at their next poll, and two of the three get no grant
+  from the pass over the wrap. The passes themselves run across the wrap.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
@@ -124,17 +143,10 @@ it.
   so hold time and the fast corner are unchecked.
 - The equivalent mutant's proof (`dv/mutants/equivalent.txt`) was run once and
   is not rerun in CI.
-- An APB access that starts right after an `i_presetn` which cut a RAM window
-  access short can wait up to 16 cycles instead of 8.
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
-- `top_rst_datapath` fails on seed 3 (not a listed seed) because the test
-  checks LLID ownership while a REGISTER_ACK is still on the fiber.
-- A full CI run takes about 25 minutes on 8 cores (`make test` about 20),
-  above the ten-minute aim. Most of it is the Verilator builds of the large
-  testbenches.
 - `bat_disc` takes the missed-window report from the burst receiver but does
   not use it, because a missing REGISTER_ACK is found by its deadline.
 
@@ -147,13 +159,21 @@ test command, which CI runs through `.ci/run`, is:
 
 `make coverage`, `make model` (the Murphi models, which need the `rumur`
 package), `make synth`, `make synth-eq` and `make synth-sim` run outside CI.
-Build products go under `build/`.
+Build products go under `build/`. `JOBS` sets the number of parallel jobs and
+defaults to the number of cores.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check, and a Verilator read of each testbench of `dv/tests/tests.txt` (every distinct top and file list) with the options of the coverage build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; each testbench is also built under Verilator; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
+| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; the runs of a testbench without a C model share one compile; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
 | `make mutants` | the deliberate RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make coverage` | the tests under Verilator with line and branch coverage and the cover points |
+| `make coverage` | the tests under Verilator with line and branch coverage and the cover points; each testbench is built once for all its tests and seeds |
+
+We timed the CI targets once in one clone with `JOBS=8`, on a machine of 8
+cores that others were using at the same time (load average 8 to 19), with
+the Python environment already in place. `make lint elab test` took 3 minutes
+40 seconds and `make mutants formal` 3 minutes 6 seconds, so the test command
+takes about 7 minutes after the environment is set up. It was not timed on 2
+cores.
