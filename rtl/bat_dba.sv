@@ -38,10 +38,11 @@ module bat_dba
 
   localparam int GRANT_DEPTH = 8;
   localparam int GRANT_LEVEL_W = $clog2(GRANT_DEPTH + 1);
-  localparam int EARLIEST_TQ = 200 + 12509;  // H0 less GATE_LEAD
+  localparam int EARLIEST_TQ = 200 + 12509 + 3277;  // H0 less GATE_LEAD
   localparam int STAMP_LSB = 11;
   localparam int POLL_SHIFT = 11;
   localparam int TIMEOUT_SHIFT = 13;
+  localparam int TIMEOUT_UNITS_MAX = 16382;  // (2^27 - 2^14) >> 13
   localparam int SETUP_CYCLES = 4;
 
   // BOUNDARY
@@ -96,7 +97,7 @@ module bat_dba
 
   // PASS VALUES
   // Taken at the boundary, then added up over the next cycles. The scan uses
-  // the capacity and F(0) first 14 cycles after the boundary.
+  // the capacity and F(0) first 16 cycles after the boundary.
   logic [SETUP_CYCLES-1:0] setup_r;
   logic [CAP_W-1:0] cycle_r;
   logic [15:0] laser_on_r;
@@ -109,6 +110,8 @@ module bat_dba
   logic [CAP_W:0] earliest_r;
   tq_t excess_r;
   logic [FOOT_W-1:0] foot_empty_r;
+  logic [31-POLL_SHIFT:0] poll_units_r;
+  logic [POLL_W-1:0] timeout_units_r;
   logic signed [32:0] horizon_over;
   logic signed [32:0] cap_rest;
   pass_param_t param_r;
@@ -134,12 +137,14 @@ module bat_dba
       gate_lead_r <= i_cfg.gate_lead;
       horizon_r <= i_horizon;
       param_r.now_unit <= i_now.tq[STAMP_LSB+:STAMP_W];
-      param_r.poll_units  <= POLL_W'(
-          i_cfg.dba_poll[31:POLL_SHIFT] < 21'(i_cfg.onu_timeout[31:TIMEOUT_SHIFT])
-          ? i_cfg.dba_poll[31:POLL_SHIFT] : 21'(i_cfg.onu_timeout[31:TIMEOUT_SHIFT]));
+      poll_units_r <= i_cfg.dba_poll[31:POLL_SHIFT];
+      timeout_units_r <= i_cfg.onu_timeout[31:TIMEOUT_SHIFT] > (32-TIMEOUT_SHIFT)'(TIMEOUT_UNITS_MAX)
+          ? POLL_W'(TIMEOUT_UNITS_MAX) : POLL_W'(i_cfg.onu_timeout[31:TIMEOUT_SHIFT]);
     end
     if (setup_r[0]) begin
-      lost_r     <= CAP_W'(laser_on_r) + CAP_W'(sync_time_r);
+      param_r.poll_units <= poll_units_r < (32-POLL_SHIFT)'(timeout_units_r)
+          ? POLL_W'(poll_units_r) : timeout_units_r;
+      lost_r <= CAP_W'(laser_on_r) + CAP_W'(sync_time_r);
       param_r.og <= CAP_W'(laser_off_r) + CAP_W'(guard_r);
       earliest_r <= (CAP_W + 1)'(gate_lead_r) + (CAP_W + 1)'(EARLIEST_TQ);
     end
@@ -159,10 +164,9 @@ module bat_dba
   // REPORTS
   logic rpt_rd;
   llid_t rpt_rd_llid;
+  logic rpt_rd_clear;
   logic [31:0] rpt_rd_bytes;
-  logic rpt_rd_fresh;
-  logic rpt_keep;
-  llid_t rpt_keep_llid;
+  logic rpt_rd_present;
 
   bat_dba_rpt u_rpt (
       .i_clk            (i_clk),
@@ -175,10 +179,9 @@ module bat_dba
       .o_rpt_ready      (o_rpt_ready),
       .i_rd             (rpt_rd),
       .i_rd_llid        (rpt_rd_llid),
+      .i_clear          (rpt_rd_clear),
       .o_rd_bytes       (rpt_rd_bytes),
-      .o_rd_fresh       (rpt_rd_fresh),
-      .i_keep           (rpt_keep),
-      .i_keep_llid      (rpt_keep_llid),
+      .o_rd_present     (rpt_rd_present),
       .o_drop_count     (o_rpt_drop)
   );
 
@@ -200,10 +203,9 @@ module bat_dba
       .i_param          (param_r),
       .o_rpt_rd         (rpt_rd),
       .o_rpt_llid       (rpt_rd_llid),
+      .o_rpt_clear      (rpt_rd_clear),
       .i_rpt_bytes      (rpt_rd_bytes),
-      .i_rpt_fresh      (rpt_rd_fresh),
-      .o_rpt_keep       (rpt_keep),
-      .o_rpt_keep_llid  (rpt_keep_llid),
+      .i_rpt_present    (rpt_rd_present),
       .o_add_valid      (add_valid),
       .o_add            (add),
       .o_done           (scan_done),

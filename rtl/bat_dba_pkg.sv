@@ -3,15 +3,16 @@ package bat_dba_pkg;
   import bat_pkg::*;
 
   // WIDTHS
-  localparam int RATE_W = 15;  // LLID_CFG rates, 16 bytes per cycle
-  localparam int BYTES_W = 19;  // wanted bytes, at most 16 x 32767
-  localparam int CREDIT_W = 21;  // guaranteed credit, at most 3 Gb
+  localparam int RATE_W = 15;  // LLID_CFG rates, 128 bytes per cycle
+  localparam int RATE_SHIFT = 7;  // log2 of the rate unit
+  localparam int BYTES_W = 22;  // wanted bytes, at most 128 x 32767
+  localparam int CREDIT_W = 24;  // credit plus Gb, at most 4 Gb
   localparam int STAMP_W = 16;  // localTime[26:11]
-  localparam int POLL_W = 19;  // poll threshold in stamp units
+  localparam int POLL_W = 16;  // poll threshold in stamp units, at most 16,382
   localparam int FOOT_W = 19;  // F(b) of any wanted byte count
   localparam int CAP_W = 17;  // capacity and footprints inside one pass
   localparam int SUM_W = 18;  // sum of the four burst overheads
-  localparam int DIV_W = 18;  // divider input
+  localparam int DIV_W = 21;  // divider input, 2 (D + 4C + 2) + 4 of the largest b
   localparam int COUNT_W = 9;  // 0 to 256 LLIDs
   localparam int GRANT_MAX = 65535;  // longest grant of one request
 

@@ -1,7 +1,7 @@
-// Division by a constant: reciprocal multiply, then one correction step; o_valid 3 cycles after i_valid.
+// Division by a constant: reciprocal multiply, then one correction step; o_valid 4 cycles after i_valid.
 module bat_dba_recip #(
     parameter int DIVISOR = 27,
-    parameter int IN_W = 18
+    parameter int IN_W = 21
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -25,7 +25,9 @@ module bat_dba_recip #(
   localparam int REM_EST_W = $clog2(2 * DIVISOR);  // estimate is below 2 DIVISOR
   localparam logic [REM_EST_W-1:0] DIVISOR_EST = REM_EST_W'(DIVISOR);
 
-  logic [2:0] valid_r;
+  localparam int LATENCY = 4;
+
+  logic [LATENCY-1:0] valid_r;
 
   logic [IN_W-1:0] num1_r;
   logic [PROD_W-HALF_W-1:0] prod_hi_r;
@@ -46,11 +48,11 @@ module bat_dba_recip #(
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[1:0], i_valid};
+      valid_r <= {valid_r[LATENCY-2:0], i_valid};
     end
   end
 
-  assign o_valid = valid_r[2];
+  assign o_valid = valid_r[LATENCY-1];
 
   // PARTIAL PRODUCTS
   always_ff @(posedge i_clk) begin
@@ -67,14 +69,27 @@ module bat_dba_recip #(
     quot2_r <= prod[PROD_W-1:RECIP_W];
   end
 
-  // CORRECTION
+  // REMAINDER ESTIMATE
   // Only the low bits of the remainder are formed, because it fits in them.
+  // The correction is applied a stage later to keep the 21-bit increment off
+  // the remainder's chain.
+  logic [IN_W-1:0] quot3_r;
+  logic [REM_EST_W-1:0] rem3_r;
+  logic fix3_r;
+
   assign rem_est = REM_EST_W'(num2_r) - quot2_r[REM_EST_W-1:0] * DIVISOR_EST;
   assign fix = rem_est >= DIVISOR_EST;
 
   always_ff @(posedge i_clk) begin
-    o_quot <= quot2_r + IN_W'(fix);
-    o_rem  <= REM_W'(fix ? rem_est - DIVISOR_EST : rem_est);
+    quot3_r <= quot2_r;
+    rem3_r  <= rem_est;
+    fix3_r  <= fix;
+  end
+
+  // CORRECTION
+  always_ff @(posedge i_clk) begin
+    o_quot <= quot3_r + IN_W'(fix3_r);
+    o_rem  <= REM_W'(fix3_r ? rem3_r - DIVISOR_EST : rem3_r);
   end
 
   // ASSERTIONS
@@ -96,7 +111,7 @@ module bat_dba_recip #(
   a_product_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid |-> 64'(o_quot) * 64'(DIVISOR) + 64'(o_rem) == 64'($past(
-      num2_r
+      num2_r, 2
   )))
   else $error("bat_dba_recip: quotient and remainder do not give the input back");
 `endif

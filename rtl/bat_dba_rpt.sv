@@ -1,4 +1,4 @@
-// Allocator REPORT table: queue, latest queued bytes and fresh flag per LLID.
+// Allocator REPORT table: queue, latest queued bytes and a present flag per LLID.
 module bat_dba_rpt
   import bat_pkg::*;
 (
@@ -13,15 +13,12 @@ module bat_dba_rpt
     input  report_wr_t i_rpt,
     output logic       o_rpt_ready,
 
-    // Pass reads, data one cycle later; a read clears the fresh flag
+    // Pass reads, data one cycle later; a read with i_clear empties the entry
     input  logic         i_rd,
     input  llid_t        i_rd_llid,
+    input  logic         i_clear,
     output logic  [31:0] o_rd_bytes,
-    output logic         o_rd_fresh,
-
-    // Fresh flag given back to an LLID the pass did not serve
-    input logic  i_keep,
-    input llid_t i_keep_llid,
+    output logic         o_rd_present,
 
     output logic [31:0] o_drop_count
 );
@@ -90,21 +87,22 @@ module bat_dba_rpt
       .o_rd_data(o_rd_bytes)
   );
 
-  // FRESH FLAGS
-  logic [LLID_N-1:0] fresh_r;
+  // PRESENT FLAGS
+  // An emptied entry reads as zero bytes. The flag stands in for a write of
+  // zero, which would take the write port from the queue.
+  logic [LLID_N-1:0] present_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      fresh_r <= '0;
+      present_r <= '0;
     end else begin
-      if (i_rd) fresh_r[i_rd_llid] <= 1'b0;
-      if (i_keep) fresh_r[i_keep_llid] <= 1'b1;
-      if (write) fresh_r[head.llid] <= 1'b1;
+      if (i_rd && i_clear) present_r[i_rd_llid] <= 1'b0;
+      if (write) present_r[head.llid] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rd) o_rd_fresh <= fresh_r[i_rd_llid];
+    if (i_rd) o_rd_present <= present_r[i_rd_llid];
   end
 
   // DROP COUNT
@@ -126,10 +124,6 @@ module bat_dba_rpt
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_rpt_valid && o_rpt_ready |-> level < LEVEL_W'(DBA_REPORT_FIFO_DEPTH))
   else $error("bat_dba_rpt: REPORT taken into a full queue");
-
-  a_keep_not_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_keep && i_rd && i_keep_llid == i_rd_llid))
-  else $error("bat_dba_rpt: fresh flag kept and read in one cycle");
 
   a_not_read_while_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(write && i_rd && head.llid == i_rd_llid))

@@ -23,10 +23,9 @@ module bat_dba_scan
     // Report table, read data one cycle after the read
     output logic         o_rpt_rd,
     output llid_t        o_rpt_llid,
+    output logic         o_rpt_clear,
     input  logic  [31:0] i_rpt_bytes,
-    input  logic         i_rpt_fresh,
-    output logic         o_rpt_keep,
-    output llid_t        o_rpt_keep_llid,
+    input  logic         i_rpt_present,
 
     // Served LLIDs in rotation order
     output logic    o_add_valid,
@@ -38,11 +37,10 @@ module bat_dba_scan
     output llid_t        o_next_first
 );
 
-  localparam int SIZE_LATENCY = 9;  // bat_dba_size
+  localparam int SIZE_LATENCY = 11;  // bat_dba_size
   localparam int CFG_DATA_W = 2 * RATE_W + 1;
   localparam int LLID_CFG_EN = 31;
   localparam int LLID_CFG_MAX_LSB = 16;
-  localparam int RATE_SHIFT = 4;  // rates count 16 bytes
 
   // READ CONTROL
   llid_t first_r;
@@ -147,8 +145,11 @@ module bat_dba_scan
       .o_rd_data(acct_rd_entry)
   );
 
-  assign o_rpt_rd   = reading_r;
-  assign o_rpt_llid = rd_llid_r;
+  // The REPORT of an LLID not REGISTERED at the boundary is cleared as it is
+  // read, so a REPORT taken after the read is kept for the next pass.
+  assign o_rpt_rd    = reading_r;
+  assign o_rpt_llid  = rd_llid_r;
+  assign o_rpt_clear = reading_r && !registered_r[rd_llid_r];
 
   // STAGE 1: CONFIGURATION, WANTED BYTES AND AGE
   logic s1_valid_r;
@@ -187,7 +188,8 @@ module bat_dba_scan
     s1_max_bytes = {s1_cfg.max_rate, RATE_SHIFT'(0)};
     s1_capped    = i_rpt_bytes > 32'(s1_max_bytes);
     s1_wanted    = '0;
-    if (s1_cfg.elig && i_rpt_fresh) s1_wanted = s1_capped ? s1_max_bytes : i_rpt_bytes[BYTES_W-1:0];
+    if (s1_cfg.elig && i_rpt_present)
+      s1_wanted = s1_capped ? s1_max_bytes : i_rpt_bytes[BYTES_W-1:0];
     s1_age = i_param.now_unit - acct_rd_entry.stamp;
   end
 
@@ -197,7 +199,6 @@ module bat_dba_scan
   llid_t s2_llid_r;
   cfg_entry_t s2_cfg_r;
   logic s2_was_elig_r;
-  logic s2_fresh_r;
   logic [BYTES_W-1:0] s2_guar_bytes_r;
   logic [BYTES_W-1:0] s2_wanted_r;
   logic [CREDIT_W-1:0] s2_credit_r;
@@ -221,7 +222,6 @@ module bat_dba_scan
     s2_llid_r       <= s1_llid_r;
     s2_cfg_r        <= s1_cfg;
     s2_was_elig_r   <= cfg_rd_entry.elig;
-    s2_fresh_r      <= i_rpt_fresh;
     s2_guar_bytes_r <= {s1_guar_min, RATE_SHIFT'(0)};
     s2_wanted_r     <= s1_wanted;
     s2_credit_r     <= acct_rd_entry.credit;
@@ -231,7 +231,7 @@ module bat_dba_scan
 
   assign s2_entitled = s2_credit_r + CREDIT_W'(s2_guar_bytes_r);
   assign s2_credit_cap = CREDIT_W'(s2_guar_bytes_r) + CREDIT_W'({s2_guar_bytes_r, 1'b0});
-  assign s2_poll = !s2_was_elig_r || POLL_W'(s2_age_r) >= i_param.poll_units;
+  assign s2_poll = !s2_was_elig_r || s2_age_r >= i_param.poll_units;
 
   // The applied configuration and this pass's eligibility go back at once
   always_comb begin
@@ -250,7 +250,6 @@ module bat_dba_scan
   logic s3_last_r;
   llid_t s3_llid_r;
   logic s3_wants_r;
-  logic s3_fresh_r;
   logic [BYTES_W-1:0] s3_wanted_r;
   logic [CREDIT_W-1:0] s3_entitled_r;
   logic [CREDIT_W-1:0] s3_credit_cap_r;
@@ -268,7 +267,6 @@ module bat_dba_scan
     s3_last_r       <= s2_last_r;
     s3_llid_r       <= s2_llid_r;
     s3_wants_r      <= s2_cfg_r.elig && (s2_wanted_r != '0 || s2_poll);
-    s3_fresh_r      <= s2_fresh_r;
     s3_wanted_r     <= s2_wanted_r;
     s3_entitled_r   <= s2_entitled;
     s3_credit_cap_r <= s2_credit_cap;
@@ -280,7 +278,6 @@ module bat_dba_scan
     logic                last;
     llid_t               llid;
     logic                wants;
-    logic                fresh;
     logic [CREDIT_W-1:0] keep;   // credit if left out
     logic [STAMP_W-1:0]  stamp;
   } side_t;
@@ -302,7 +299,6 @@ module bat_dba_scan
     s4_side_r.last <= s3_last_r;
     s4_side_r.llid <= s3_llid_r;
     s4_side_r.wants <= s3_wants_r;
-    s4_side_r.fresh <= s3_fresh_r;
     s4_side_r.keep <= s3_entitled_r < s3_credit_cap_r ? s3_entitled_r : s3_credit_cap_r;
     s4_side_r.stamp <= s3_stamp_r;
     s4_wanted_r <= s3_wanted_r;
@@ -344,6 +340,7 @@ module bat_dba_scan
   // STAGE 5: GUARANTEED DECISION
   // The first LLID that wants a grant is served with the whole capacity when
   // its guaranteed footprint does not fit, provided a REPORT-only grant does.
+  // That trim is an overload as well.
   side_t dec;
   logic dec_valid;
   logic want_seen_r;
@@ -352,7 +349,9 @@ module bat_dba_scan
   logic signed [FOOT_W+1:0] left_after;
   logic fits;
   logic served;
+  logic trimmed;
   logic left_out;
+  logic left_seen_r;
   logic overload_r;
   llid_t first_left_r;
 
@@ -362,25 +361,29 @@ module bat_dba_scan
   assign left_after = (FOOT_W + 2)'(left_now) - (FOOT_W + 2)'(foot_guar);
   assign fits = left_after >= 0;
   assign served = dec_valid && dec.wants && (fits || (!want_seen_r && i_param.cap_fits_f0));
+  assign trimmed = served && !fits;
   assign left_out = dec_valid && dec.wants && !served;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       want_seen_r  <= 1'b0;
       left_r       <= '0;
+      left_seen_r  <= 1'b0;
       overload_r   <= 1'b0;
       first_left_r <= '0;
       first_r      <= '0;
     end else if (i_start) begin
       want_seen_r <= 1'b0;
+      left_seen_r <= 1'b0;
       overload_r  <= 1'b0;
       first_r     <= i_first;
     end else if (dec_valid && dec.wants) begin
       want_seen_r <= 1'b1;
       if (served) left_r <= fits ? left_after[CAP_W-1:0] : '0;
       else left_r <= left_now;
-      if (left_out && !overload_r) first_left_r <= dec.llid;
-      if (left_out) overload_r <= 1'b1;
+      if (left_out && !left_seen_r) first_left_r <= dec.llid;
+      if (left_out) left_seen_r <= 1'b1;
+      if (left_out || trimmed) overload_r <= 1'b1;
     end
   end
 
@@ -395,9 +398,6 @@ module bat_dba_scan
       acct_wr_entry = '0;
     end
   end
-
-  assign o_rpt_keep      = dec_valid && dec.fresh && !served;
-  assign o_rpt_keep_llid = dec.llid;
 
   // STAGE 6: SERVED LIST
   logic s6_valid_r;
@@ -457,7 +457,7 @@ module bat_dba_scan
   assign o_result.needy = needy_count_r;
   assign o_result.left = want_seen_r ? left_r : i_param.cap;
   assign o_overload = overload_r;
-  assign o_next_first = overload_r ? first_left_r : first_r + 8'd1;
+  assign o_next_first = left_seen_r ? first_left_r : first_r + 8'd1;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -491,7 +491,7 @@ module bat_dba_scan
 
   a_credit_cap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s3_valid_r |-> s3_credit_cap_r <= CREDIT_W'(3 * 16 * (2 ** RATE_W - 1)))
+      s3_valid_r |-> s3_credit_cap_r <= CREDIT_W'(3 * (2 ** RATE_W - 1) * (2 ** RATE_SHIFT)))
   else $error("bat_dba_scan: credit cap past its width");
 
   a_list_bound :

@@ -14,8 +14,8 @@ module bat_dba_size
     output logic [FOOT_W-1:0] o_foot
 );
 
-  localparam int DIV_LATENCY = 3;
-  localparam int BLOCKS_W = BYTES_W - 2;  // (b + 299) / 8 of a 19-bit b
+  localparam int DIV_LATENCY = 4;
+  localparam int BLOCKS_W = BYTES_W - 2;  // (b + 299) / 8 of a 22-bit b
   localparam int DIV5_REM_W = $clog2(TQ_DIV);
   localparam int DIV27_REM_W = $clog2(CW_DIV);
 
