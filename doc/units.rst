@@ -371,12 +371,12 @@ Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
 
 - Scan. LLID ``(s + i) mod 256`` is read in cycle ``b + 1 + i``. Its demand
   is formed in three cycles, ``F(gb)`` and ``F(q)`` come from two
-  ``bat_dba_size`` pipelines nine cycles later, and the guaranteed decision
-  is taken 13 cycles after the read, one LLID per cycle in rotation order.
+  ``bat_dba_size`` pipelines 11 cycles later, and the guaranteed decision
+  is taken 15 cycles after the read, one LLID per cycle in rotation order.
   The applied configuration and the eligibility are written back 2 cycles
   after the read, the credit and stamp at the decision. Each served LLID is
   appended to the served list with its footprint and unmet excess. The scan
-  ends in cycle ``b + 271``.
+  ends in cycle ``b + 273``.
 - Excess rounds. Each round streams the served list once: a setup cycle that
   forms the share, one cycle per entry and 4 cycles to drain. Four rounds of
   ``n`` served LLIDs take at most ``4 (n + 5)`` cycles.
@@ -386,7 +386,7 @@ Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
   still in the pipeline. The head of the queue is offered to ``bat_grant``.
 
 Pass length. While ``i_req_ready`` is high a pass offers its last request at
-most 1,580 cycles after its boundary (256 served LLIDs, four rounds, one
+most 1,582 cycles after its boundary (256 served LLIDs, four rounds, one
 split grant), and every cycle in which a request is offered and not taken
 adds at most one cycle. An assertion checks 1,600 cycles less those waiting
 cycles. At the top level ``bat_grant`` takes an allocator request for each
@@ -397,13 +397,21 @@ interface specification (Numbers) and far below the shortest cycle of
 15,625 TQ (19,531 cycles).
 
 Division. ``T(b)`` uses two ``bat_dba_recip`` units, one dividing by 27 and
-one by 5. Each multiplies by ``floor(2^18 / d)``, which gives the quotient or
-one less for every 18-bit input, and corrects it by comparing the remainder
+one by 5. Each multiplies by ``floor(2^21 / d)``, which gives the quotient or
+one less for every 21-bit input, and corrects it by comparing the remainder
 with ``d``. It takes one input per cycle and its ``o_valid`` follows
-``i_valid`` by 3 cycles. ``bat_dba_size`` adds 91 and 299 to ``b`` and shifts
-by 3 to get ``D`` and ``D + 26``, divides by 27, forms
-``2 (D + 4C + 2) + 4``, divides by 5 and adds the four burst overheads, in 9
+``i_valid`` by 4 cycles: two for the product, one for the remainder estimate
+and one for the correction. ``bat_dba_size`` adds 91 and 299 to ``b`` and
+shifts by 3 to get ``D`` and ``D + 26``, divides by 27, forms
+``2 (D + 4C + 2) + 4``, divides by 5 and adds the four burst overheads, in 11
 cycles.
+
+Widths. The largest wanted byte count is ``128 x 32767 = 4,194,176``
+(22 bits, 23 with the rounding constants added). Its ``D`` is 524,283, its
+``2 (D + 4C + 2) + 4`` is 1,203,918 (21 bits) and ``T`` is 240,783 TQ, so a
+footprint with the largest burst overheads still fits 19 bits. Credit is at
+most ``3 Gb``, and credit plus ``Gb`` at most 16,776,704, which fits 24 bits.
+Capacity, pass footprints and grants stay below 2^17.
 
 State. Every table is a ``bat_ram_2p`` read by the scan and written at the
 addresses the scan has passed, so a read never meets a write at one address.
@@ -430,13 +438,14 @@ The sweep clears the configuration, account and REPORT tables, and
        pending flag per bank and LLID in flops
    * - account
      - ``bat_dba_scan``
-     - 256 x 37
-     - guaranteed credit (21 bits, at most 3 Gb) and last-grant stamp
+     - 256 x 40
+     - guaranteed credit (24 bits, at most 3 Gb) and last-grant stamp
        (16 bits)
    * - REPORT
      - ``bat_dba_rpt``
      - 256 x 32
-     - queued bytes of the latest REPORT, with a fresh flag per LLID in flops
+     - queued bytes of the latest REPORT, with a present flag per LLID in
+       flops
    * - served list
      - ``bat_dba_excess``
      - 256 x 44
@@ -457,18 +466,23 @@ REPORTs. ``bat_us_mac`` offers each REPORT to ``bat_regs`` and to the
 allocator at once (``o_rpt``), and it counts as taken only when both are
 ready, so the top gates each one's valid with the other's ready. The
 allocator queues REPORTs in a FIFO of 8 and writes one per cycle to the
-REPORT table, setting the LLID's fresh flag. ``o_rpt_ready`` is low in reset,
+REPORT table, setting the LLID's present flag. ``o_rpt_ready`` is low in reset,
 in the sweep and while the FIFO is full. A REPORT for an LLID that is not
 REGISTERED when it is dequeued is dropped and counted in ``DBA_RPT_DROP``.
 With an empty FIFO a REPORT taken in cycle ``t`` is written in cycle
 ``t + 1``, unless the scan reads its LLID in that cycle, when it waits one
 cycle.
 
-A REPORT meeting the pass. The scan reads LLID ``n``'s REPORT and clears its
-fresh flag in the same cycle, and gives the flag back at the decision when it
-does not serve ``n``. A REPORT written before that cycle is used by the pass.
-One written later sets the flag again, so the next pass uses it whether this
-pass served the LLID or not.
+A REPORT meeting the pass. Every pass reads each LLID's REPORT and a grant
+leaves it in place. A REPORT written before the cycle in which the scan reads
+its LLID is used by the pass, and one written later by the next pass. An LLID
+with its present flag clear reads as zero bytes.
+
+Clearing. When the scan reads an LLID that was not REGISTERED at the
+boundary, it clears the present flag in the read cycle instead of writing
+zero to the table, because the write port belongs to the REPORT queue. A
+REPORT written after that read sets the flag again and counts for the next
+pass.
 
 Requests. Each grant is one request, or two for a split grant (the first with
 ``last`` clear), with the lengths of the interface specification. Requests
@@ -482,9 +496,9 @@ deregistered before ``bat_grant`` takes it. A grant already taken by
 
 Deregistration. An LLID deregistered after the boundary stays eligible for
 that pass and is charged its footprint, but its request is dropped. The next
-pass finds it not eligible, so its credit becomes zero and its next eligible
-pass polls it. Its fresh REPORT is cleared only when a pass serves it, and
-REPORTs for it are dropped while it is not REGISTERED.
+pass finds it not REGISTERED, so its credit becomes zero and its REPORT is
+cleared, and its next eligible pass polls it. REPORTs for it are dropped
+while it is not REGISTERED.
 
 Admin disable. A write that clears admin enable is applied at the next
 boundary like any other ``LLID_CFG`` write, so a running pass still grants
@@ -500,7 +514,8 @@ Status. ``o_status.busy`` is high from the cycle after the boundary to the
 pass end, the cycle after the last request is taken or dropped. At the pass
 end ``o_status.overload`` takes that pass's result and ``o_passes`` counts
 it, both visible in the next cycle, when ``o_overload`` also pulses if the
-pass left an LLID out. That pulse sets ``IRQ_STATUS.DBA_OVERLOAD``.
+pass left an LLID out or trimmed its first LLID. That pulse sets
+``IRQ_STATUS.DBA_OVERLOAD``.
 ``o_rpt_drop`` counts dropped REPORTs and wraps at 2^32.
 
 bat_grant
