@@ -124,10 +124,13 @@ it.
   places footprints over 99.6% of the upstream time, and the burst overheads,
   64B/66B coding and the whole frames that an ONU packs into each grant take
   the rest.
-- `dba_rates` fails: a REPORT that reaches the OLT after the next boundary is
-  not fresh for that pass, so the LLID is not served in it. An LLID late in
-  the schedule is skipped in some passes, and one whose maximum equals its
-  guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
+- `dba_rates` fails: the test still sets and checks its rates in 16-byte
+  units, so with the 128-byte units of `LLID_CFG` its bounds on T(Mb) and on
+  the bytes of a grant are eight times too low. Every LLID is served in all
+  24 measured passes and carries the guarantee the test expects.
+- `dba_midpass` fails on seed 1: the stimulus makes 19 `LLID_CFG` writes
+  around a boundary and the test asks for more than 20. Every pass matches
+  the model.
 - `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
   empty queue after each data burst, so by the allocation rules they are
   granted again only at their next poll, and two of the three get no grant
