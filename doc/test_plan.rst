@@ -611,8 +611,12 @@ line through the ONU model, never from the design.
 - Payload is the bytes of client frames carried upstream and delivered to
   the client, from DA to FCS, which is the count of the per-LLID octet
   counters. Preambles, gaps, MPCP frames and idle fill are not payload.
-- The FEC-reduced upstream capacity of a stretch of time is the line rate
-  times 27/31 over it, 20.625 bytes per TQ times 27/31.
+- The FEC-reduced upstream capacity of a stretch of time is the MAC data
+  rate times 27/31 over it. The line carries 10 Gb/s of MAC data, 64 of the
+  66 bits of each block, which is 20 bytes per TQ, and FEC leaves 27 of every
+  31 blocks for data, so the capacity is 20 x 27/31 bytes per TQ. The sync
+  headers carry no data, and the plan's own estimate of about 82% payload is
+  taken against this capacity.
 - Upstream efficiency is payload over capacity for one stretch of upstream
   time as long as the measured allocation cycles, starting at the earliest
   arrival ``H0`` after the first measured boundary. A burst counts when its

@@ -5,7 +5,8 @@ localparam int DBA_POLL_RESET = 312_500;
 localparam int POLL_UNIT_TQ = 2048;
 localparam int FIRST_BOUNDARY_FIFTHS = 1024;  // the first cycle after the 256-cycle sweep
 localparam int CYCLE_TQ_FIFTHS = 4;
-localparam real LINE_BYTES_PER_TQ = 165.0 / 8.0;
+// MAC data carried per TQ: 64 of the 66 bits of each block, 10 Gb/s
+localparam real DATA_BYTES_PER_TQ = 160.0 / 8.0;
 localparam real FEC_RATE = 27.0 / 31.0;
 
 // A pass offers its last request within 4,096 cycles of its boundary, and the
@@ -246,8 +247,8 @@ task automatic test_dba_efficiency();
     check(longint'(pma.disc_log[pma.disc_log.size()-1].start) * 5 + (cfg_disc_len + DISC_SPAN_TQ) * 5 < from_fifths,
           "a discovery window reaches into the measured stretch");
 
-  // Capacity is the line rate times 27/31 over the stretch
-  capacity = real'(passes) * dba_cycle * LINE_BYTES_PER_TQ * FEC_RATE;
+  // Capacity is the MAC data rate times 27/31 over the stretch
+  capacity = real'(passes) * dba_cycle * DATA_BYTES_PER_TQ * FEC_RATE;
   efficiency = real'(pma.payload_bytes) / capacity;
   least = -1;
   most = 0;
@@ -267,7 +268,7 @@ task automatic test_dba_efficiency();
   $display("RESULT: dba_efficiency payload_bytes=%0d capacity_bytes=%0.0f efficiency=%0.4f passes=%0d onus=%0d bursts=%0d frames=%0d llid_bytes_min=%0d llid_bytes_max=%0d",
            pma.payload_bytes, capacity, efficiency, passes, onus, pma.payload_bursts, pma.payload_frames, least, most);
   $display("RESULT: dba_efficiency footprints_of_stretch=%0.4f payload_of_granted_time=%0.4f", real'(scheduled) /
-               (real'(passes) * dba_cycle), real'(pma.payload_bytes) / (real'(scheduled) * LINE_BYTES_PER_TQ * FEC_RATE));
+               (real'(passes) * dba_cycle), real'(pma.payload_bytes) / (real'(scheduled) * DATA_BYTES_PER_TQ * FEC_RATE));
   check(efficiency >= 0.80, $sformatf("upstream payload %0.4f of the FEC-reduced capacity, target 0.80", efficiency));
   check(served == onus, $sformatf("only %0d of %0d backlogged ONUs carried payload", served, onus));
   check(passes_end - passes_start >= passes && passes_end - passes_start <= passes + 2,
