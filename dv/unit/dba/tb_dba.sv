@@ -1101,7 +1101,7 @@ module tb_dba;
         stim_on = 1'b1;
         cfg <= random_config(cfg);
         cycle_hi = 20_000;
-        run_passes(30);
+        run_passes(40);
         finish_run();
         require(cfg_writes_in_pass > 50 && edge_writes > 20, "LLID_CFG writes during passes and around boundaries");
         require(reg_toggles_in_pass > 5 && held_deregs > 0 && edge_regs > 20,
