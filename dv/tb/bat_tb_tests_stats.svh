@@ -98,13 +98,13 @@ function automatic void word_range(int link, int word, longint from_lo, longint 
   end
 endfunction
 
-task automatic mib_read(int link, int word, output logic [31:0] value);
+// A read right after an access cut by i_presetn may wait twice the bound
+task automatic mib_read(int link, int word, output logic [31:0] value, input int wait_bound = HOST_WAIT_MAX);
   mib_read_t entry;
   entry.setup = cycle;
   apb.read(A_MIB + 16'(128 * link + 4 * word), value);
-  if (apb.last_wait > stats_read_wait_max) stats_read_wait_max = apb.last_wait;
-  check(apb.last_wait <= HOST_WAIT_MAX, $sformatf("MIB[%0d][%0d] read waited %0d cycles", link, word,
-                                                   apb.last_wait));
+  if (wait_bound == HOST_WAIT_MAX && apb.last_wait > stats_read_wait_max) stats_read_wait_max = apb.last_wait;
+  check(apb.last_wait <= wait_bound, $sformatf("MIB[%0d][%0d] read waited %0d cycles", link, word, apb.last_wait));
   entry.link = link;
   entry.word = word;
   entry.zero_lo = stats_zero_lo[link];
@@ -437,6 +437,20 @@ function automatic void stats_plan_faults(int llids[$], int per_link, int random
   pma.fault_permille = random_permille;
 endfunction
 
+// Fewest cycles between two events of one counter of a link, taken from the
+// middle of their windows
+function automatic longint min_spacing(int link, int counter);
+  longint last = -1, fewest = NEVER;
+  for (int i = 0; i < mib.events[link].size(); i++) begin
+    mib_event_t entry = mib.events[link][i];
+    longint at = (entry.earliest + entry.latest) / 2;
+    if (entry.counter != counter || entry.latest == NEVER) continue;
+    if (last >= 0 && at - last < fewest) fewest = at - last;
+    last = at;
+  end
+  return fewest;
+endfunction
+
 // PER-LINK COUNTERS AFTER MIXED TRAFFIC WITH DROPS
 
 task automatic test_stats_mib();
@@ -670,6 +684,10 @@ task automatic test_stats_back_to_back();
   stats_bench_checks("stats_back_to_back");
   $display("RESULT: stats_back_to_back link=%0d ds_frames=%0d us_frames=%0d grant_tq=%0d", link,
            mib.total(link, LINK_DS_FRAMES), mib.total(link, LINK_US_FRAMES), group_tq);
+  $display("RESULT: stats_back_to_back min_spacing_cycles ds_frames=%0d ds_unreg_drop=%0d us_frames=%0d bursts=%0d",
+           min_spacing(link, LINK_DS_FRAMES), min_spacing(unregistered[0], LINK_DS_UNREG_DROP),
+           min_spacing(link, LINK_US_FRAMES), min_spacing(link, LINK_BURST_OK));
+  check(min_spacing(unregistered[0], LINK_DS_UNREG_DROP) <= 2, "no two drops for one link within two cycles");
 endtask
 
 // DATAPATH AND APB RESETS
@@ -780,11 +798,15 @@ task automatic test_stats_rst();
   stats_downstream(200, llids, unregistered, 1'b1);
   wait_cycles(10_000);
 
-  // i_presetn alone in mid-traffic, a MIB read and a snapshot right after it
+  // i_presetn alone in mid-traffic, cutting a MIB read short, then a MIB read
+  // in the first cycle after it and a snapshot
+  apb.start_read(A_MIB + 16'(128 * llids[0] + 4 * LINK_DS_FRAMES));
   presetn <= 1'b0;
-  wait_cycles(5);
+  @(posedge clk);
+  apb.abandon();
+  wait_cycles(4);
   presetn <= 1'b1;
-  mib_read(llids[0], LINK_US_FRAMES, value);
+  mib_read(llids[0], LINK_US_FRAMES, value, 2 * HOST_WAIT_MAX);
   stats_snapshot(llids[1]);
   stats_quiesce(1'b0);
   read_counters(counts);
