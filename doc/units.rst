@@ -311,12 +311,11 @@ Pass length. While ``i_req_ready`` is high a pass offers its last request at
 most 1,580 cycles after its boundary (256 served LLIDs, four rounds, one
 split grant), and every cycle in which a request is offered and not taken
 adds at most one cycle. An assertion checks 1,600 cycles less those waiting
-cycles. At the top level ``bat_grant`` takes an allocator request for each
-GATE that ``bat_ds_mac`` takes, which is about one every 7 cycles when GATEs
-leave back to back, so a pass of 256 grants offers its last request about
-3,400 cycles after its boundary. That is inside the 4,096 cycles of the
-interface specification (Numbers) and far below the shortest cycle of
-15,625 TQ (19,531 cycles).
+cycles. At the top level ``bat_grant`` takes an allocator request only as
+fast as ``bat_ds_mac`` takes GATEs. In ``dba_many_llids`` (256 LLIDs, up to
+255 grants a pass) the last request of a pass was taken at most 2,009 cycles
+after its boundary, inside the 4,096 cycles of the interface specification
+(Numbers) and far below the shortest cycle of 15,625 TQ (19,531 cycles).
 
 Division. ``T(b)`` uses two ``bat_dba_recip`` units, one dividing by 27 and
 one by 5. Each multiplies by ``floor(2^18 / d)``, which gives the quotient or
