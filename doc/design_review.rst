@@ -134,8 +134,9 @@ exist yet the row says so.
      - Windows placed outside the allocator advance the schedule pointer
        without being charged, so it drifts ahead without bound.
      - high
-     - Every non-allocator window placed since the last pass is subtracted
-       from the next pass's capacity, with any excess carried.
+     - A pass's capacity is the cycle less what the schedule holds beyond
+       the earliest arrival ``H0``, which is every window placed by others
+       since the last pass plus any excess carried.
      - ``dba_host_mix`` (schedule horizon and window reach against the
        bound, with host grants every cycle)
    * - S5
@@ -175,8 +176,8 @@ to A12 below.
      - high
      - Every pass takes the latest REPORT of each LLID; a REPORT is not used
        up.
-     - ``dba_rates`` (guaranteed rates met under overload); ``dba_random``
-       against the model
+     - ``dba_latest`` (the same REPORT granted in every pass) and
+       ``dba_rates``
    * - A2
      - H0 left out the pass's own latency, so the first requests of a pass
        landed after next_free and left up to 440 TQ idle every other cycle.
@@ -197,20 +198,20 @@ to A12 below.
      - medium
      - The REPORT of an LLID that is not REGISTERED at a boundary becomes
        zero.
-     - ``dba_midpass``
+     - ``dba_latest``
    * - A5
      - A poll threshold above the 16-bit stamp range, or a timeout above
        discovery's clamp, meant an idle LLID was never polled again.
      - medium
      - The threshold is the smaller of ``DBA_POLL >> 11`` and the clamped
        timeout ``>> 13``, at most 16,382.
-     - ``dba_polling``
+     - ``dba_poll_clamp``
    * - A6
      - A first LLID whose guaranteed part exceeded the capacity was trimmed
        every pass with no overload shown.
      - medium
      - A trimmed first LLID sets OVERLOAD and the interrupt.
-     - ``dba_overload``
+     - ``dba_trim``
    * - A7
      - The placement rule, source priority, boundary times and reset state
        were only in the unit notes, so a grant could not be predicted from
@@ -233,13 +234,13 @@ to A12 below.
      - A snapshot written during the sweep had two contradicting timings.
      - medium
      - A statistics command during the sweep completes with PSLVERR.
-     - ``stats_rst``
+     - ``regs_smoke`` (statistics commands during the sweep)
    * - A10
      - An LLID_CFG write cut short by ``i_presetn`` could reach the table and
        not the allocator.
      - medium
      - The allocator gets a pulse whenever the window writes the table.
-     - ``top_rst_apb``
+     - ``regs_smoke`` (a cut LLID_CFG write reaches the allocator)
    * - A11
      - The ``DBA_CYCLE`` clamp could be read on the field or the whole word.
      - low
