@@ -10,12 +10,12 @@ the 16 ns time quantum. The target process is IHP SG13G2.
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
                 ^ GATE         ^ REGISTER
             bat_grant <----- bat_disc <-------------------+
-                ^ host grants     | RTT                   | REGISTER_REQ / ACK, REPORT
-            bat_regs FIFO         v                       |
-                | expected-arrival list                   |
+          ^ dba    ^ host         | RTT                   | REGISTER_REQ / ACK, REPORT
+    bat_dba   bat_regs FIFO       v                       |
+      ^ REPORT      | expected-arrival list               |
  PMA RX --> bat_us_sync --(blocks + burst tag)--> bat_us_fec --> bat_us_mac --> AXI-S out
  (132b, signal detect, rx reset)                                      | REPORT
- bat_time --> all units   bat_stats_port <-- events   bat_regs <--> APB4, o_irq
+ bat_time --> all units   bat_stats <-- per-link events   bat_regs <--> APB4, o_irq
 ```
 
 The specification is in `doc/`: `interface.rst` (ports, registers, line and
@@ -72,6 +72,15 @@ not shipped or tested. The unit testbenches read the units' own file lists.
   REGISTER_ACK, quarantine, discovery held after reset, RTT refreshed by every
   REPORT, grant placement with non-overlapping windows, up to four grants per
   GATE, late GATEs cancelled, the expected-arrival list.
+- Allocator: one pass per allocation cycle (250 us to 2 ms) over the 256
+  LLIDs, pipelined over its tables and bounded at 4,096 cycles; guaranteed
+  parts first in rotation with credit for LLIDs left out, excess shared in
+  four rounds and a remainder, REPORT-only polls, byte-to-TQ sizing with
+  FEC overhead by reciprocal-and-correct dividers, grants split at the
+  16-bit length, capacity taken from the schedule horizon.
+- Per-LLID statistics: 26 counters per link in SRAM, counted at line rate in
+  both directions with forwarding, snapshot-and-clear in one step, clear of
+  all links, and the port counters.
 - APB4 register file with RAM windows, host grant FIFO, port counters and a
   W1C interrupt.
 
