@@ -27,7 +27,6 @@ longint busy_rise[$];  // localTime in fifths, not wrapped
 longint busy_fall[$];
 bit     busy_last;
 longint busy_read_cycle = -100;
-int     cases_running;
 int     exact_fits;
 
 // COMMON STEPS
@@ -293,33 +292,11 @@ endtask
 // One frame is queued right after a burst of its LLID. The next pass polls,
 // that burst reports the frame as R bytes, and the pass after grants exactly
 // T(R), in which the frame arrives with a REPORT of zero.
-task automatic exact_fit_case(int onu, int frame_bytes);
-  int llid, frame, first, report, expected, poll, waited;
-  longint launched;
-  grant_log_t polled, fitted;
-  llid = bm_dpi_onu_link_llid(onu, 0);
-  launched = pma.llid_burst_cycle[llid];
-  wait (pma.llid_burst_cycle[llid] != launched);
-  first = pma.grant_log[llid].size();
-  frame = bm_dpi_frame_new(frame_bytes - 4, longint'(rng.next()));
-  void'(bm_dpi_onu_enqueue(onu, 0, frame));
+function automatic void exact_fit_check(int llid, int frame_bytes, grant_log_t polled, grant_log_t fitted);
+  int report, expected, poll;
   report = frame_bytes + 20;
   expected = grant_tq(report);
   poll = grant_tq(0);
-
-  waited = 0;
-  while (waited < 300_000 && !(pma.grant_log[llid].size() >= first + 2 && pma.grant_log[llid][first+1].used)) begin
-    wait_cycles(100);
-    waited += 100;
-  end
-  if (pma.grant_log[llid].size() < first + 2 || !pma.grant_log[llid][first+1].used) begin
-    check(0, $sformatf("LLID %0d: no second grant and burst within 300,000 cycles of a %0d-byte frame", llid,
-                       frame_bytes));
-    cases_running--;
-    return;
-  end
-  polled = pma.grant_log[llid][first];
-  fitted = pma.grant_log[llid][first+1];
   check(polled.len == poll && polled.frames == 0 && polled.report == report,
         $sformatf("LLID %0d: poll grant %0d TQ (T(0) = %0d) carried %0d frames and REPORT %0d, expected %0d",
                   llid, polled.len, poll, polled.frames, polled.report, report));
@@ -332,9 +309,51 @@ task automatic exact_fit_case(int onu, int frame_bytes);
   if (polled.len == poll && fitted.len == expected && fitted.frames == 1) exact_fits++;
   $display("RESULT: dba_exact_fit llid=%0d frame_bytes=%0d report=%0d grant_tq=%0d expected_tq=%0d frames=%0d",
            llid, frame_bytes, report, fitted.len, expected, fitted.frames);
-  cases_running--;
-endtask
+endfunction
 
+// Every ONU runs its share of the cases in turn, each ONU stepped by one loop
+task automatic exact_fit_run(int onus, int sizes[$]);
+  int next[MAX_ONUS], first[MAX_ONUS], llid[MAX_ONUS], waited[MAX_ONUS];
+  longint launched[MAX_ONUS];
+  bit queued[MAX_ONUS];
+  int finished;
+  for (int k = 0; k < onus; k++) begin
+    next[k] = k;
+    llid[k] = bm_dpi_onu_link_llid(k, 0);
+    launched[k] = pma.llid_burst_cycle[llid[k]];
+  end
+  finished = 0;
+  while (finished < onus) begin
+    wait_cycles(20);
+    finished = 0;
+    for (int k = 0; k < onus; k++) begin
+      if (next[k] >= sizes.size()) begin
+        finished++;
+        continue;
+      end
+      if (!queued[k]) begin
+        if (pma.llid_burst_cycle[llid[k]] == launched[k]) continue;
+        first[k] = pma.grant_log[llid[k]].size();
+        void'(bm_dpi_onu_enqueue(k, 0, bm_dpi_frame_new(sizes[next[k]] - 4, longint'(rng.next()))));
+        queued[k] = 1'b1;
+        waited[k] = 0;
+        continue;
+      end
+      waited[k] += 20;
+      if (pma.grant_log[llid[k]].size() >= first[k] + 2 && pma.grant_log[llid[k]][first[k]+1].used) begin
+        exact_fit_check(llid[k], sizes[next[k]], pma.grant_log[llid[k]][first[k]], pma.grant_log[llid[k]][first[k]+1]);
+      end else if (waited[k] < 300_000) begin
+        continue;
+      end else begin
+        check(0, $sformatf("LLID %0d: no second grant and burst within 300,000 cycles of a %0d-byte frame",
+                           llid[k], sizes[next[k]]));
+      end
+      next[k] += onus;
+      queued[k] = 1'b0;
+      launched[k] = pma.llid_burst_cycle[llid[k]];
+    end
+  end
+endtask
 
 task automatic test_dba_exact_fit();
   bit done;
@@ -355,19 +374,7 @@ task automatic test_dba_exact_fit();
   // end (27, 54 and 81 data blocks), and four random ones
   sizes = '{64, 65, 72, 112, 113, 120, 328, 329, 544, 545, 1000, 1518, 1519, 1996, 1999, 2000};
   for (int i = 0; i < 4; i++) sizes.push_back(rng.range(64, 2000));
-  for (int k = 0; k < onus; k++) begin
-    fork
-      automatic int onu = k;
-      begin
-        for (int i = onu; i < sizes.size(); i += onus) begin
-          cases_running++;
-          exact_fit_case(onu, sizes[i]);
-        end
-      end
-    join_none
-  end
-  wait_cycles(10);
-  wait (cases_running == 0);
+  exact_fit_run(onus, sizes);
 
   wait_upstream(300_000, done);
   check(done, "upstream frames not delivered");
