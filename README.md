@@ -91,10 +91,8 @@ it.
 
 - The per-LLID statistics `bat_stats` are not built, so the full build is
   open. Their rules are in `doc/units.rst`.
-- The allocator `bat_dba` is built but has no unit or top-level test in the
-  list yet, so the upstream efficiency target and the allocator's review
-  cases (R2, R4, S3, S4 in `doc/design_review.rst`) are open, and its
-  mutants are drawn but not run.
+- Of the allocator's three mutants one is killed, one is proved equivalent
+  and one is waived, the first waiver (`dv/mutants/waived.txt`).
 - `dba_efficiency` fails: with 64 backlogged ONUs in a 1 ms cycle the
   payload is 79.5% of the line rate times 27/31, against 80%. The allocator
   places footprints over 99.6% of the upstream time, and the burst overheads,
@@ -104,9 +102,10 @@ it.
   not fresh for that pass, so the LLID is not served in it. An LLID late in
   the schedule is skipped in some passes, and one whose maximum equals its
   guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
-- `dba_time_wrap` fails: after the testbench moves `localTime` forward, the
-  allocator takes no boundary until `localTime` comes round to the old
-  boundary time after the wrap, so the pass over the wrap is not reached.
+- `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
+  empty queue after each data burst, so by the allocation rules they are
+  granted again only at their next poll, and two of the three get no grant
+  from the pass over the wrap. The passes themselves run across the wrap.
 - `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
   discovery burst near a codeword end, or discovery bursts of many ONUs
   collide, the decoder starts a codeword on a lane that is still busy. The
