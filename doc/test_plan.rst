@@ -10,6 +10,12 @@ receiver have testbenches of their own, because their corner cases are hard
 to place from the ports of the whole block. The remaining units have smaller
 self-checking benches that reach their limits directly.
 
+The burst receiver testbench reads its line, window list and expected outcome
+from one generator (``dv/scripts/gen_us_sync.py``), which models the unit from
+the interface specification. Each block is checked with its kind, its flags
+and the cycle and slot it leaves in, and each receiver reset pulse to the
+cycle.
+
 Every test is one line of the test list (``dv/tests/tests.txt``) and runs on
 fixed seeds with assertions on. ``make test`` runs the list under the
 simulator. ``make coverage`` runs the same list under Verilator, which
@@ -33,7 +39,8 @@ means that the test is not the main cover for any finding.
      - finding
    * - ``model_selftest``
      - The reference model against committed and generated cases: line
-       coding, scrambler, RS codec from galois, MAC Control arithmetic.
+       coding, scrambler, RS codec from galois, MAC Control arithmetic, and
+       the allocation arithmetic and passes against hand-computed cases.
      - expected values come from an independent implementation
      - \-
    * - ``top_ds_bcast``
@@ -136,6 +143,14 @@ means that the test is not the main cover for any finding.
      - Every RAM window read under traffic and checked, the PREADY wait
        bound, and a window access cut by ``i_presetn``.
      - PREADY bound on every RAM window
+     - R6
+   * - ``top_apb_cut``
+     - ``i_presetn`` cuts an access to each RAM window short, in the first or
+       second cycle of its access phase and for one or two cycles, under
+       traffic. A read of each window starts in the first cycle after the
+       reset, keeps the PREADY bound and returns a checked value. A cut
+       LLID_CFG write still takes effect.
+     - PREADY bound after ``i_presetn``
      - R6
    * - ``top_wrap``
      - ``localTime`` started 200,000 TQ before the 2^32 wrap. A discovery
@@ -296,9 +311,32 @@ means that the test is not the main cover for any finding.
      - reset in mid-traffic
      - \-
    * - ``us_fec_smoke``
-     - Decoder against galois files on random bursts.
+     - Every last-codeword size from both start slots, parity-only errors in
+       a shortened codeword, 210 back-to-back codewords, codewords beyond the
+       limit, bursts cut in the data and in the parity, framings the burst
+       receiver never sends (a codeword start inside a codeword, a data
+       block after the last, 28 data blocks, parity with no last data block,
+       a burst without a codeword start), and a reset between a burst's last
+       verdict and its last blocks.
      - \-
      - \-
+   * - ``us_fec_spacing``
+     - Codewords 33, 34 and 35 blocks after the codeword two places back,
+       from both start slots, alone in their burst or behind a full
+       codeword, and trains of one-codeword bursts at those distances, with
+       up to 16 errors each. Which codewords are decoded comes from the
+       generator's model of the lane rule.
+     - spacing decoded in full
+     - D1
+   * - ``us_fec_overlap``
+     - Codewords cut after one to four blocks with the next burst right
+       behind, runs of 8 to 12 bursts cut after two to four blocks followed
+       by whole ones, and one-codeword bursts back to back 0 and 2 blocks
+       apart, all with errors. Codewords without a free lane or a tag entry
+       leave as received, marked, and count as failed, and the others are
+       decoded.
+     - codewords marked bad and counted, never given another's corrections
+     - D1
    * - ``us_sync_delim``
      - Delimiters at every bit offset of the word with 0, 4 and 8 tolerated
        errors, one error more lost, end delimiter at and past the
@@ -311,7 +349,9 @@ means that the test is not the main cover for any finding.
      - landing within the tolerance
      - R5
    * - ``us_sync_tight``
-     - The same with windows packed as close as placement allows.
+     - The same with windows packed as close as placement allows, so that
+       many receiver reset pulses wait for the burst before them, checked to
+       the cycle.
      - landing within the tolerance
      - R5
    * - ``us_sync_windows``
@@ -329,8 +369,19 @@ means that the test is not the main cover for any finding.
        the wrap, so windows and their tolerance zones span it.
      - ``localTime`` wrapping during a grant
      - R5
+   * - ``us_sync_cut``
+     - Bursts with the end delimiter lost, cut with the window close in the
+       third or fourth parity block of the last codeword or in the block
+       after it, at its first and last bit and between, for last codewords
+       of 1, 2, 13 and 22 to 27 blocks in bursts of one and two codewords.
+     - a burst cut after a complete codeword
+     - \-
    * - ``us_sync_smoke``
-     - ``bat_us_sync`` alone on a short line with the same scenario kinds.
+     - Every scenario kind above on one short line, with the whole window
+       list written at reset: each bit offset, the tolerance edges, lost
+       delimiters, cuts, windows that close before the second block,
+       overlapping discovery bursts. A reset inside a burst, then the line
+       again from the start.
      - \-
      - \-
    * - ``us_mac_smoke``
@@ -361,8 +412,9 @@ means that the test is not the main cover for any finding.
      - \-
    * - ``regs_smoke``
      - Register map against a model, strobes, W1C against a same-cycle
-       event, RAM windows with the wait bound, APB access in the first
-       cycle after each reset, access cut by ``i_presetn``.
+       event, RAM windows with the wait bound at every answer latency, APB
+       access in the first cycle after each reset, access cut by
+       ``i_presetn`` with the next one to the same unit and to the other.
      - first-cycle access after each reset
      - R6, R8
    * - ``regs_smoke_rinit``
@@ -374,8 +426,139 @@ means that the test is not the main cover for any finding.
        cycle.
      - \-
      - \-
+   * - ``stats_rate``
+     - ``bat_stats`` with every lane at its worst-case rate and random links,
+       MIB reads back to back checked between the events before and after
+       them, the answer time, the port counters every cycle, and every
+       counter of every link exact once traffic stops. The testbench keeps
+       each event with its cycle in an associative array.
+     - no event lost, MIB read bound, queue depths
+     - \-
+   * - ``stats_repeat``
+     - As ``stats_rate`` with two links, so one link repeats on consecutive
+       cycles on every lane and across the fast RAMs.
+     - forwarding
+     - \-
+   * - ``stats_snapshot``
+     - Snapshots back to back on links under full traffic, each checked
+       between the events before and after it. At the end each link's
+       snapshots and its counters add up to its events exactly.
+     - snapshot meeting events
+     - \-
+   * - ``stats_clear``
+     - CLEAR_ALL under full traffic, twice, with the events near each
+       link's clear allowed on either side and all others exact.
+     - clear meeting events
+     - \-
+   * - ``stats_reset``
+     - ``i_rst_n`` during a snapshot and during CLEAR_ALL with traffic
+       running through the sweep. No count from before the reset is read.
+     - reset in mid-traffic
+     - \-
+   * - ``stats_rate_rinit``
+     - As ``stats_rate`` from random initial state.
+     - nothing relies on initial values
+     - \-
+   * - ``dba_recip``
+     - The reciprocal divider for divisors 27 and 5 over every 21-bit
+       input, one per cycle, then random inputs with gaps and a reset with
+       results in flight. With rates in 128-byte units the divider sees
+       inputs up to about 1,204,000.
+     - fixed latency, exact floor and remainder
+     - \-
+   * - ``dba_random``
+     - Every pass's requests against the model, in order, with random
+       rates, REPORTs, registrations, ready backpressure, configuration and
+       horizon, cycles of 15,625 to 125,000 TQ. Odd seeds move the horizon
+       every cycle as placement does. Some passes get a capacity within
+       1 TQ of ``F(0)``, of the first ``F(gb)``, of a sum of ``F(gb)`` or of
+       the sum of ``F(q)``, where the pass's comparisons are met exactly.
+       ``DBA_POLL`` and ``ONU_TIMEOUT`` sometimes take any 32-bit value or
+       one near the timeout clamp. The test must see grants on a REPORT
+       that an earlier pass already granted on.
+     - pass length bound, ``DBA_PASSES``, ``DBA_RPT_DROP``, overload
+       status and pulse
+     - S4, A7 (unit level)
+   * - ``dba_midpass``
+     - LLID_CFG writes, REPORTs and registration changes inside passes and
+       in the cycles around a boundary, REPORTs written in the cycle before
+       the scan reads their LLID and in that cycle, deregistration of an
+       LLID whose request waits for ready. The test must see REPORTs
+       cleared at a boundary that found their LLID not REGISTERED.
+     - no request for an LLID that is not REGISTERED, writes applied at the
+       next boundary
+     - A4 (random)
+   * - ``dba_reset``
+     - ``i_rst_n`` inside passes, after them and in the sweep, from random
+       initial state, with a REPORT offered in the first cycle after each
+       reset for an LLID that is not REGISTERED.
+     - reset in mid-traffic, first-cycle access after reset
+     - \-
+   * - ``dba_wrap``
+     - Passes across the 2^32 and 2^27 TQ wraps of ``localTime`` with short
+       poll intervals.
+     - ``localTime`` wrapping during a grant
+     - \-
+   * - ``dba_split``
+     - Three LLIDs with rates near the largest and REPORTs of 1 to 4.5
+       million bytes in cycles of 110,000 to 125,000 TQ, with ordinary burst
+       overheads, and capacities that cap the first grant at either side of
+       65,535 TQ. Besides the model, the testbench checks that each split
+       grant is two requests back to back for one LLID, the first with
+       ``last`` clear and equal to the second or 1 TQ longer.
+     - grant split into two requests
+     - A3
+   * - ``dba_overload``
+     - 256 eligible LLIDs whose guaranteed parts exceed the capacity.
+     - rotation and guaranteed credit
+     - S3 (unit level)
+   * - ``dba_latest``
+     - Sixteen LLIDs send one REPORT each and none after it. In each of six
+       passes every one of them gets one grant of at least ``T(gb)`` and at
+       most ``T(q)``, with no overload. One LLID is then deregistered over a
+       boundary and registered again: it gets no grant, then exactly
+       ``T(0)``, and a new REPORT is granted again. Twelve passes with half
+       the guaranteed parts' capacity must grant every LLID on its REPORT.
+     - REPORT used by every pass, REPORT of a deregistered LLID cleared
+     - A1, A4 (unit level)
+   * - ``dba_poll_clamp``
+     - Four idle LLIDs with ``DBA_POLL`` and ``ONU_TIMEOUT`` at the largest
+       values, at ``2^27`` and ``2^27 - 1``, one below the timeout clamp,
+       and a ``DBA_POLL`` of 16,000 units. The testbench moves ``i_now``
+       forward between passes to the unit one short of the threshold (no
+       poll) and to the threshold itself (a ``T(0)`` poll of each LLID).
+       The threshold is computed in the testbench from the interface
+       specification, apart from the model.
+     - poll threshold 16,382 units at most, stamp age across the
+       ``2^27`` TQ wrap
+     - A5 (unit level)
+   * - ``dba_trim``
+     - One LLID with ``F(gb)`` of 860 TQ and capacities of ``F(gb) - 1``,
+       ``F(gb)``, ``F(gb) + 1`` and ``F(0) - 1``, then full capacity with
+       the credit of the pass that left it out, then a second LLID. Grant
+       lengths, ``DBA_STATUS.OVERLOAD`` and the overload pulse are checked
+       against values computed in the testbench as well as the model.
+     - trimmed first LLID sets OVERLOAD, ``H0`` in the capacity
+     - A6, A2 (unit level)
 
-The ``dba_`` tests run on the build with the allocator
+The allocator's testbench compares each pass with the model once the pass is
+over. The model takes LLID_CFG writes and registrations up to the boundary
+cycle into the pass, times each REPORT's write as the allocator's FIFO does,
+and uses it when it is written before the scan reads its LLID. A REPORT
+written after that read is kept for the next pass, even when the pass clears
+the REPORT of an LLID that was not REGISTERED at its boundary. A request
+may be withdrawn before it is taken only when its LLID's REGISTERED bit
+fell. The testbench also checks when BUSY, the overload pulse and
+``DBA_PASSES`` change at the pass end.
+
+The directed tests (``dba_latest``, ``dba_poll_clamp`` and ``dba_trim``) set
+their inputs after a pass has ended and check the next pass, so their
+expected grants follow from the allocation rules with no rotation or timing
+to predict. ``dba_poll_clamp`` moves ``i_now`` forward in one step, which
+the top level never does, because a threshold of 16,382 units is 0.54 s of
+``localTime``.
+
+The top-level ``dba_`` tests run on the build with the allocator
 (``dv/tb/bat_tb_dba.f``), with the host's polling off unless a test says
 otherwise.
 
@@ -577,6 +760,14 @@ that contains the bound unit.
      - ``bat_us_fec``
      - a codeword with 16 symbols corrected
      - ``us_fec_correct``, ``us_fec_miscorrect``
+   * - ``c_fec_lane_taken``
+     - ``bat_us_fec``
+     - a codeword whose first pair is less than 17 cycles after that of the codeword two places back
+     - ``us_fec_spacing``, ``us_fec_overlap`` (see below)
+   * - ``c_fec_tags_full``
+     - ``bat_us_fec``
+     - a burst that starts with 8 others started in the 54 cycles before it
+     - ``us_fec_overlap`` (see below)
    * - ``c_rtt_over_wrap``
      - ``bat_us_mac``
      - an MPCP message whose timestamp lies before the wrap and its arrival after it
@@ -742,6 +933,10 @@ that contains the bound unit.
      - each of the 32 port events pulses, from the unit that owns it, so every port counter becomes non-zero
      - not hit: ``c_ev_fec_buf_fatal``
 
+The points ``c_fec_lane_taken`` and ``c_fec_tags_full`` were counted in a run
+of the ``us_fec`` tests alone under Verilator. The top-level tests ahead of
+them in the list were not rerun under Verilator for these two points.
+
 The FEC buffer occupancy is rebuilt from the PCS ports as the kept input
 blocks less the data blocks on the line, with the idle deletion mirrored from
 the first cycle after the sweep. It trails the PCS's own count by 6 cycles.
@@ -819,10 +1014,13 @@ the stimulus that reaches them.
        register, so only a unit test reaches it)
      - ``i_cfg.bd_tol`` of 9 to 15 in the burst receiver testbench
    * - ``bat_us_sync_win``, second window in the queue
-     - receiver reset and delimiter match for the second queued window, and
-       a window taken while the first slot is busy
-     - windows packed as close as placement allows (``us_sync_tight``,
-       which is a known failure and writes no coverage data)
+     - a receiver reset for a window already popped, and a window taken
+       while the first slot is busy. ``us_sync_tight`` reaches neither,
+       because each pulse falls before its window is popped and each window
+       has left the first slot before the next is popped.
+     - windows whose ``LASER_ON``, ``SYNC_TIME`` and ``RX_RESET_LEAD``
+       together are under 4 TQ plus ``WIN_TOL``, packed as close as
+       placement allows
    * - ``c_wrap_in_burst``
      - ``localTime`` wrapping while a burst is received
      - a grant of a few thousand TQ whose delimiter arrives less than 20 TQ

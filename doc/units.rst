@@ -11,7 +11,9 @@ Common rules
 ------------
 
 - Every link between units is valid/ready unless it is listed as a pulse. A
-  pulse link has no ready and its receiver takes every pulse.
+  pulse link has no ready and its receiver takes every pulse. A valid, once
+  raised, stays until its transfer, with one exception: the allocator
+  withdraws a request whose LLID's REGISTERED bit falls before it is taken.
 - Every unit drives a full ``evt_vec_t`` with its own events as one-cycle
   pulses and zero elsewhere. The top ORs them and ``bat_stats_port`` counts
   them. Each event index belongs to one unit.
@@ -25,8 +27,11 @@ Common rules
   cycle, and an assertion checks it. Flop FIFOs use ``bat_fifo``, and the signal
   detect input goes through ``bat_sync``.
 - Host windows (``host_req_t``) are held valid until the unit answers with a
-  one-cycle ``ack`` carrying ``rdata``. A unit answers within 6 cycles of the
-  request, so ``bat_regs`` meets the 8-cycle PREADY bound.
+  one-cycle ``ack`` carrying ``rdata``. A unit answers within 4 cycles of the
+  request. A request that ``i_presetn`` abandons is still held until its
+  answer, which ``bat_regs`` drops, and only a new request to the same unit
+  waits for it. So ``bat_regs`` meets the 8-cycle PREADY bound, also in the
+  first access after ``i_presetn``.
 
 bat_time
 --------
@@ -140,9 +145,9 @@ blocks before the end delimiter are ``BK_PARITY``, the block before them is
 ``BK_LAST_DATA`` and the next four are parity. ``cw_start`` marks the first
 block of each codeword, ``burst_start`` the first block after the delimiter,
 and ``burst_end`` the last parity block. The end delimiter itself is not
-passed on. A burst cut at its window end ends with ``burst_end`` on whatever
-block was last, which then is not a parity block, and the decoder treats that
-unfinished codeword as uncorrectable. ``o_tag`` is valid with the
+passed on. A burst cut at its window end ends either on a whole codeword or
+with ``burst_end`` on a data block, and the decoder treats that unfinished
+codeword as uncorrectable. ``o_tag`` is valid with the
 ``burst_start`` slot and holds the window's LLID, the discovery flag, the
 delimiter's arrival time to the line bit and the seed.
 
@@ -152,19 +157,31 @@ block after the delimiter leaves on ``o_slot`` 11 cycles after that cycle.
 
 Special cases are settled as follows:
 
-- A cut burst ends on its latest data block that started no later than the
-  window end plus ``WIN_TOL``. Later blocks are dropped, so ``burst_end``
-  never lands on a parity block of a cut burst.
-- A delimiter inside an active discovery burst truncates the old burst the
-  same way, counts ``EV_COLLISION`` and starts the new burst.
+- A cut burst keeps only blocks that started no later than the window end
+  plus ``WIN_TOL``. When the latest of them, or the one before it, is the
+  last of four blocks with the parity sync headers 00, 11, 11, 00 whose first
+  does not open a codeword, the burst ends on that block. The four are
+  ``BK_PARITY`` and the block before them ``BK_LAST_DATA``, as at an end
+  delimiter, so the decoder gets the codeword whole. The headers are read
+  because a shortened codeword's parity is data by position until its end
+  delimiter arrives.
+- Otherwise a cut burst ends on its latest kept block that is not parity by
+  its codeword position, and the codeword is unfinished. A codeword that ends
+  two or more blocks before the latest kept block is not looked for, so a
+  shortened last codeword cut there fails in the decoder.
+- A delimiter inside an active discovery burst truncates the old burst on its
+  latest block that is not parity by position, without the header check,
+  counts ``EV_COLLISION`` and starts the new burst.
 - A second delimiter in a unicast window, or one in a cancelled window, is
   unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
   Delimiters during the sweep are ignored.
 - ``EV_COLLISION`` is counted here. Signal detect that falls inside an open
   discovery window with no delimiter
   seen while it was high counts a collision.
-- The receiver reset is pulsed once per window, cancelled windows included,
-  and skipped when that window's delimiter has already arrived.
+- The receiver reset is timed from the ports as the interface specification
+  states (Upstream burst reception). A burst end found early in its cycle is
+  held a cycle or two longer, so that the hold always ends the same number of
+  cycles after the end at the pins.
 - A window is popped 4 TQ plus ``WIN_TOL`` before its earliest accepted
   delimiter, so ``bat_grant`` must mark a cancelled window before then.
   ``o_missed_valid`` follows ``localTime`` by about 5 cycles. The window
@@ -180,26 +197,87 @@ symbols per cycle, runs an inversionless Berlekamp-Massey solver at two
 iterations per cycle, and runs Chien search and Forney at 16 positions per
 cycle. Blocks wait in a 64-deep delay RAM. Every block leaves exactly the same
 number of cycles after it entered (the latency, under 80), parity removed.
-Corrections are applied only to a codeword whose root count equals its locator
-degree. Every data block of any other codeword leaves with ``bad`` set.
+Corrections are applied only to a decoded codeword whose root count equals its
+locator degree. Every data block of any other codeword leaves with ``bad`` set.
 ``burst_start`` and the tag travel with the first data block, and
 ``burst_end`` with the last data block of the burst. Each codeword pulses one
-of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` at its verdict,
-before its blocks leave, and ``o_sym_corr`` carries the number of symbols
-corrected (parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
+of ``EV_FEC_CW_OK``, ``EV_FEC_CW_CORR`` and ``EV_FEC_CW_FAIL`` in the cycle its
+first block leaves, and ``o_sym_corr`` carries the number of symbols corrected
+(parity included) with ``EV_FEC_CW_CORR``, zero otherwise.
 
 The latency is 56 cycles. A codeword passes when the locator degree equals
 the solver's length, every root lies in a transmitted position, and no
 correction sets a pad bit. In a codeword that passes, bit 1 of every data block
 is rebuilt as the inverse of the corrected bit 0. A failed codeword's blocks
 leave exactly as received. Blocks outside any codeword, such as those after a
-reset in mid-burst, leave marked bad. The delay RAM is 64 x 144 because each
-slot's control fields are stored with its block.
+reset in mid-burst, leave marked bad and are not counted.
 
-A lane can take a new codeword 17 cycles after its previous one, and the tag
-FIFO holds 8 bursts. A codeword must therefore start at least 35 blocks after
-the one two places before it. The smallest legal grant and gap
-(``LASER_ON + SYNC_TIME + LASER_OFF + GUARD`` of at least 5 TQ) keep to this.
+Lanes
+~~~~~
+
+A codeword's first pair is the cycle of its first block, or the next cycle
+when that block is in slot 1. A lane works on a codeword for 17 cycles from
+its first pair. Each codeword is offered the lane that the latest decoded
+codeword did not take, and it is decoded when all of these hold:
+
+- its first pair is at least 17 cycles after the first pair of that lane's
+  latest codeword,
+- its burst does not end within the codeword's first cycle (such a codeword
+  holds at most two blocks and cannot pass), and
+- its burst has a tag entry.
+
+Any other codeword takes no lane. Its blocks leave as received with ``bad``
+set, no verdict or correction of another codeword is applied to them, and it
+counts as ``EV_FEC_CW_FAIL``. The lanes and counts of the codewords after it
+are not disturbed. A codeword that starts on a parity block is not counted
+when it takes no lane, which only a framing that ``bat_us_sync`` never sends
+can cause.
+
+The tag FIFO holds 8 bursts. A burst takes an entry when its first block
+enters and frees it as that block leaves, so a burst has no entry when its
+first block enters while 8 bursts with an entry entered in the 54 cycles
+before it. None of its codewords is decoded, and its first block leaves with
+``o_tag`` still holding the tag of the latest burst that had an entry.
+
+Spacing decoded in full
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Every codeword gets a lane, and every burst a tag entry, when each codeword
+starts at least 34 blocks after the codeword two places before it. When that
+codeword starts in slot 0, 33 blocks are enough.
+
+Bursts in separate windows keep to this spacing when
+
+    ``LASER_ON + SYNC_TIME + LASER_OFF + GUARD >= WIN_TOL + 4`` TQ.
+
+The tightest case is three bursts of one shortened codeword each. A grant for
+such a burst covers 7 line blocks in 3 TQ, the next delimiter comes the
+overhead sum after that, and each burst may land up to ``WIN_TOL`` from its
+expected time. The first and third delimiters are then at least 14 TQ (17.5
+cycles) apart, and each burst's first block reaches the decoder a fixed time
+after its delimiter. The reset values of the registers give 118 TQ. The
+register file keeps ``SYNC_TIME`` at 5 TQ or more, so the rule holds whenever
+``LASER_OFF + GUARD`` is at least twice ``WIN_TOL``, which the interface
+specification (Numbers) requires of the host. Nothing checks the host's
+setting, and below the rule the codewords of neighbouring bursts can be
+marked instead of decoded, never decoded with another codeword's results.
+
+Discovery bursts that meet in one window, and bursts cut short by a delimiter
+inside them, can come as close as one cycle. Their codewords are then marked
+as above whenever a lane or a tag entry is missing.
+
+Delay RAM
+~~~~~~~~~
+
+Blocks wait two cycles before they are written to the delay RAM. By then the
+parity blocks after a codeword's last data block have arrived, so when the
+burst ends on one of them, ``burst_end`` moves to that data block before it
+is stored. A RAM entry keeps the slot layout (64 x 144). The first block of a
+codeword that takes no lane is stored with block kind 3, which no input block
+has, and on that block ``cw_start`` then marks a burst without a tag entry. A
+second tracker at the RAM output gives lanes only to the codewords stored with
+``cw_start``, so it hands out the same lanes and block indices as the tracker
+at the input.
 
 bat_us_mac
 ----------
@@ -459,7 +537,9 @@ bat_regs implements the register map of the interface specification. It owns
 the configuration (``o_cfg``), the LLID_CFG and LLID_REPORT RAMs, the host grant
 FIFO, the interrupt and the APB slave. RAM windows of other units go out on
 ``o_disc_host`` (``sel`` 0 ONU_MAC_LO, 1 ONU_MAC_HI, 2 LAST_SEEN, 3
-LLID_STATE) and ``o_grant_host`` (``sel`` 0 RTT). Interrupt status bits are set
+LLID_STATE), ``o_grant_host`` (``sel`` 0 RTT) and, with ``STATS_EN``,
+``o_stats_host`` (link and word of the MIB window). ``STATS_CMD`` leaves as a
+one-cycle ``o_stats_cmd_valid`` in the cycle after its write completes. Interrupt status bits are set
 by the matching events of ``i_evt`` and by ``i_fatal``. REPORTs from
 ``bat_us_mac`` wait in an 8-deep FIFO and are written to LLID_REPORT in cycles
 the host does not use. Every host write of ``LLID_CFG`` that completes
@@ -472,12 +552,228 @@ bat_stats
 
 With ``STATS_EN = 1`` the top instantiates ``bat_stats`` in place of
 ``bat_stats_port``, which it contains. The units that see a per-link event
-report it on a per-LLID event port of their own, with the link index and,
-for frames, the byte count. ``bat_stats`` counts them in RAM by
-read-modify-write, with forwarding for back-to-back events on one link, and
-answers the host's ``MIB`` window, ``STATS_CMD`` and ``SNAP`` reads through
-``bat_regs``. The event ports, the worst-case event rate, the queue depths
-and the RAM layout are given here with the unit.
+report it on a port of their own (``o_link_evt``, ``link_evt_t`` lanes), and
+``bat_stats`` counts it in RAM by read-modify-write. It also answers the
+``MIB`` window, takes ``STATS_CMD`` and drives ``SNAP`` and ``STATS_STATUS``
+through ``bat_regs``.
+
+Event ports
+~~~~~~~~~~~
+
+An event names its link, one counter ``cnt`` and the amount ``inc``. A frame
+event (``DS_FRAMES``, ``US_FRAMES``) also carries the frame's bytes for the
+octet counter, and ``marked`` counts a delivered frame in ``US_FEC_MARKED``
+as well. Events of a discovery window or of a broadcast frame are not sent.
+Each lane carries at most one event a cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 46
+
+   * - lane
+     - counters
+     - pulse
+   * - ``bat_ds_mac`` 0, ingress
+     - ``DS_UNREG_DROP`` to ``DS_RESET_DISCARD``
+     - with the port event. An error inside a frame belongs to the link of
+       its first beat, a reset discard to the link in TUSER of the first
+       discarded beat.
+   * - ``bat_ds_mac`` 1, sent
+     - ``DS_FRAMES``, ``DS_OCTETS``
+     - one cycle after the frame's last beat or error block is scheduled,
+       two cycles before that block leaves on ``o_xgmii``
+   * - ``bat_us_mac`` 0, coding
+     - ``US_CODE_DROP``, 1 to 4 at once
+     - one cycle after the frames end in the receive stage. The port event
+       of each drop comes in the same cycle or, when several queue, later.
+   * - ``bat_us_mac`` 1, outcome
+     - ``US_CRC8_DROP``, ``US_LLID_DROP``, ``US_FCS_DROP``,
+       ``US_FEC_MARKED`` (MPCP frame with a decoder mark), ``US_OVERFLOW_DROP``,
+       ``MPCP_REPORT``, ``MPCP_REG_REQ``, ``MPCP_REG_ACK``, ``MPCP_DROP``
+     - with the port event
+   * - ``bat_us_mac`` 2, delivered
+     - ``US_FRAMES``, ``US_OCTETS``, ``US_FEC_MARKED``
+     - with ``EV_US_FRAME``
+   * - ``bat_us_sync`` 0, 1, 2
+     - ``BURST_OK`` or ``BURST_DEREG``, ``BURST_MISSED``, ``BURST_CUT``
+     - with the port event
+   * - ``bat_grant``
+     - ``GRANTS``
+     - one cycle after a unicast window is appended to the expected-arrival
+       list
+
+Check, MPCP and overflow outcomes of one frame come two or three cycles
+after it ends, and frames that reach the checks end at least four cycles
+apart, so they share one lane. The cut burst is the newest burst, or the one
+before it when the newest started in the cycle before the cut.
+
+Rates and RAMs
+~~~~~~~~~~~~~~
+
+The counters of each source are one group, and a group has three RAMs
+(``bat_ram_2p``, 256 deep). The slow RAM holds every counter whose lanes
+are bounded well below one event a cycle. The lanes that can pulse every
+cycle (fast lanes) get two RAMs, each holding part of every fast counter,
+and a count is the sum of its two parts modulo its width. The fast lane
+goes to fast RAM ``phase`` in the cycle after its pulse, ``phase``
+alternating every cycle, so each fast RAM has every other cycle free for
+the host. A single RAM reading once a cycle would leave the host no slot
+while, for example, a client sends one-beat frames to an unregistered link.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 18 58
+
+   * - lane
+     - at most
+     - because
+   * - ingress
+     - 1 a cycle
+     - one client beat a cycle, and a one-beat frame is a whole frame
+   * - sent
+     - 1 in 2 cycles
+     - every frame has a beat before its last one or its error block
+   * - coding
+     - 1 a cycle
+     - drops of one cycle are one event, and a burst can hold any blocks
+   * - outcome
+     - 1 in 4 cycles
+     - a frame that passes the coding checks spans 9 blocks or more
+   * - delivered
+     - 1 in 4 cycles
+     - 60 client bytes are 4 beats, one taken a cycle
+   * - each ``bat_us_sync`` lane
+     - 1 in 6 cycles
+     - one event of each kind a window, and windows start 5 TQ apart
+   * - grant
+     - 1 a cycle
+     - one request is taken a cycle, up to the 512 list entries
+   * - host
+     - 1 in 7 cycles
+     - a MIB read takes 4 cycles and the window engine 3 more, and a
+       snapshot needs BUSY clear
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 16 50
+
+   * - group
+     - RAM
+     - size
+     - word, from bit 0
+   * - DS
+     - slow
+     - 256 x 80
+     - ``DS_FRAMES``, then ``DS_OCTETS`` (48)
+   * - DS
+     - fast 0, fast 1
+     - 256 x 160
+     - ``DS_UNREG_DROP``, ``DS_OVERSIZE``, ``DS_CLIENT_ERR``,
+       ``DS_UNDERRUN``, ``DS_RESET_DISCARD``
+   * - US
+     - slow
+     - 256 x 368
+     - ``US_FRAMES``, ``US_CRC8_DROP``, ``US_LLID_DROP``, ``US_FCS_DROP``,
+       ``US_FEC_MARKED``, ``US_OVERFLOW_DROP``, ``MPCP_REPORT``,
+       ``MPCP_REG_REQ``, ``MPCP_REG_ACK``, ``MPCP_DROP``, then ``US_OCTETS``
+       (48)
+   * - US
+     - fast 0, fast 1
+     - 256 x 32
+     - ``US_CODE_DROP``
+   * - CTL
+     - slow
+     - 256 x 128
+     - ``BURST_OK``, ``BURST_MISSED``, ``BURST_CUT``, ``BURST_DEREG``
+   * - CTL
+     - fast 0, fast 1
+     - 256 x 32
+     - ``GRANTS``
+
+That is 1,024 bits a link and 256 Kbit in all. Each event touches one word
+of one RAM.
+
+Queues
+~~~~~~
+
+Fast lanes never wait and have no queue. Each slow lane has a 4-entry queue
+(``bat_fifo``), and the slow RAM takes one entry a cycle in turn from its
+lanes, in every cycle in which it has no host operation. Host operations
+take at most 2 of every 8 cycles of a slow RAM (a read and a snapshot), so
+the queues get at least 3 of 4 cycles. The heaviest load is half a cycle a
+cycle (sent at 1 in 2, outcome and delivered at 1 in 4 each, three
+``bat_us_sync`` lanes at 1 in 6 each). The worst backlog is all lanes of
+a group pulsing in one cycle with two host operations waiting, which leaves
+at most two entries in a queue and a wait of at most 6 cycles. An assertion
+in ``bat_stats_group`` and the queue's own check stop the simulation on an
+event offered to a full queue.
+
+Pipeline and forwarding
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Each RAM takes at most one operation a cycle: an event, a host read or a
+snapshot, which zeroes the word it reads. An operation reads in stage 0,
+takes the RAM word or a forwarded one in stage 1, adds in stage 2 and writes
+in stage 3. The operations one, two and three ahead of it on the same word
+are covered: stage 1 takes the word being written (two ahead) or the one
+written in the cycle before (three ahead), and stage 2 takes the sum of the
+operation just ahead. A read of the address being written is left out,
+because forwarding covers it and the RAM does not allow it. The RAM read,
+the forwarding choice and the add are in separate cycles. An assertion
+compares every stage-2 word with a model of the latest write of its link.
+
+Host read
+~~~~~~~~~
+
+A MIB read goes to the three RAMs of its counter's group and takes
+precedence over snapshots and slow queues. The slow RAM and the free fast
+RAM read in the cycle of the request, the other fast RAM one cycle later.
+Each RAM answers from stage 1 with the word that stage takes (the RAM word or
+a forwarded write), zero for a cleared link, and leaves out the operation in
+stage 2. The answer comes 4 cycles after the request, as the common rules
+require. Words 26 to 31 answer zero in the next cycle. A new request is taken
+in the cycle after an answer, which happens when the window engine passes on
+a request that waited for an abandoned one.
+
+A read includes every event pulsed 9 or more cycles before its setup cycle
+and none pulsed after the second cycle before it. A fast event is in the read
+exactly when it was pulsed 2 or more cycles before the setup cycle. A slow
+event waits up to 6 cycles in its queue and writes 3 cycles after it leaves
+the queue.
+
+With the orphan rule of ``bat_regs`` the slowest case is an ``i_presetn``
+that cuts a MIB read of a fast counter in its first access cycle, followed at
+once by another such read. The abandoned request, issued in cycle ``r``, is
+answered in ``r + 4``, the new request goes out in ``r + 5`` and is answered
+in ``r + 9``, and PREADY rises in ``r + 10``. The new access started its
+setup in ``r + 1``, so it has exactly 8 wait states.
+
+Snapshot and clear
+~~~~~~~~~~~~~~~~~~
+
+A SNAPSHOT command zeroes ``SNAP`` and issues a snapshot operation on all
+nine RAMs, each in the first cycle it has free. The words they read are
+summed into ``SNAP`` as they come back, and BUSY falls within 12 cycles.
+Each event is one operation on one RAM, so it lands either before that
+RAM's snapshot (in ``SNAP``) or after it (in the counter).
+
+CLEAR_ALL marks link ``n`` cleared in every RAM in the ``(n + 1)``-th cycle
+after the command reaches the unit, and BUSY stays set for those 256 cycles.
+Each RAM keeps one cleared flag a link in flops. An operation on a flagged
+link takes zero in place of the word it read and clears the flag when it
+writes, and a clear in the cycle of that write comes after it. An event
+operation added in that cycle or before is wiped, and one added later is
+counted. A fast event pulsed in the cycle before the clear of its link or
+later lands after the clear, and so does a slow one, whose queue can only
+delay it. A snapshot or host read of a flagged link reads zero.
+
+Reset
+~~~~~
+
+``i_rst_n`` resets the queues, the pipelines, the cleared flags, ``SNAP``,
+BUSY and the last snapshot link. During the sweep every RAM writes zero at
+``sweep_addr``, no operation is issued and events are not counted. A
+snapshot written during the sweep waits for its end.
 
 bat_stats_port
 --------------

@@ -2,7 +2,9 @@
 module bat_regs
   import bat_pkg::*;
   import bat_regs_pkg::*;
-(
+#(
+    parameter bit STATS_EN = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_presetn,
@@ -75,6 +77,16 @@ module bat_regs
     input  logic [EV_N-1:0][31:0] i_counts,
     input  logic [    31:0]       i_sym_count,
 
+    // Per-link counters
+    output logic                            o_stats_cmd_valid,
+    output stats_cmd_t                      o_stats_cmd,
+    input  stats_status_t                   i_stats_status,
+    input  logic          [MIB_N-1:0][31:0] i_stats_snap,
+    output logic                            o_stats_host_valid,
+    output stats_host_t                     o_stats_host,
+    input  logic                            i_stats_host_ack,
+    input  logic          [     31:0]       i_stats_host_rdata,
+
     output evt_vec_t o_evt
 );
 
@@ -105,6 +117,8 @@ module bat_regs
   localparam logic [15:0] A_HGRANT = 16'h0070;
   localparam logic [15:0] A_HGRANT_STATUS = 16'h0074;
   localparam logic [15:0] A_DEREG = 16'h0078;
+  localparam logic [15:0] A_STATS_CMD = 16'h0094;
+  localparam logic [15:0] A_STATS_STATUS = 16'h0098;
   localparam logic [15:0] A_DBA_CYCLE = 16'h0080;
   localparam logic [15:0] A_DBA_POLL = 16'h0084;
   localparam logic [15:0] A_DBA_STATUS = 16'h0088;
@@ -114,11 +128,16 @@ module bat_regs
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
   localparam logic [15:0] A_REGISTERED = 16'h0200;  // 8 words
   localparam logic [15:0] A_ACTIVE = 16'h0220;  // 8 words
+  localparam logic [15:0] A_SNAP = 16'h0300;  // 32 words
   localparam logic [15:0] A_WINDOWS = 16'h1000;  // 1 KiB per table
   localparam int WINDOW_N = 7;
+  localparam logic [15:0] A_MIB = 16'h4000;  // 128 bytes per link
+  localparam logic [15:0] A_MIB_END = 16'hC000;
 
   localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
   localparam logic [3:0] BD_TOL_LIMIT = 4'(BD_TOL_MAX);
+  // The decoder needs 5 TQ between bursts (bat_us_fec lane spacing)
+  localparam logic [15:0] SYNC_TIME_MIN = 16'd5;
   localparam logic [31:0] DBA_CYCLE_MIN = 32'd15_625;
   localparam logic [31:0] DBA_CYCLE_MAX = 32'd125_000;
   localparam logic [31:0] LLID_CFG_FIELDS = 32'hFFFF_7FFF;
@@ -128,7 +147,8 @@ module bat_regs
     WR_RW,
     WR_W1C,
     WR_HGRANT,
-    WR_DEREG
+    WR_DEREG,
+    WR_STATS_CMD
   } wr_kind_e;
 
   // DECODE
@@ -136,6 +156,7 @@ module bat_regs
   logic complete;
   logic [15:0] addr;
   logic dec_window;
+  logic dec_mib;
   logic [2:0] win_num;
   win_target_e win_target;
   logic [1:0] win_sel;
@@ -156,18 +177,13 @@ module bat_regs
   logic [31:0] acc_wdata_r;
   logic [3:0] acc_strb_r;
   logic acc_win_wait_r;
-  logic acc_win_defer_r;
-  win_target_e acc_win_target_r;
-  logic [1:0] acc_win_sel_r;
 
   // WINDOW ENGINE
   logic win_start;
   win_target_e win_start_target;
   logic win_start_write;
-  logic [1:0] win_start_sel;
   llid_t win_start_llid;
   logic [31:0] win_start_wdata;
-  logic win_busy;
   logic win_done;
   logic [31:0] win_rdata;
 
@@ -188,6 +204,9 @@ module bat_regs
   logic hgrant_overflow_r;
   logic dereg_valid_r;
   llid_t dereg_llid_r;
+  logic stats_cmd_valid_r;
+  stats_cmd_t stats_cmd_r;
+  logic stats_busy;
 
   assign addr = {i_paddr[15:2], 2'b00};
   assign setup = i_presetn && i_psel && !i_penable;
@@ -196,7 +215,9 @@ module bat_regs
   // RAM windows: 0x1000 LLID_CFG, 0x1400 LLID_REPORT, 0x1800 RTT,
   // 0x1C00 ONU_MAC_LO, 0x2000 ONU_MAC_HI, 0x2400 LAST_SEEN, 0x2800 LLID_STATE
   assign win_num = 3'(addr[15:10] - A_WINDOWS[15:10]);
-  assign dec_window = addr >= A_WINDOWS && addr < A_WINDOWS + 16'(WINDOW_N * 1024);
+  assign dec_mib = addr >= A_MIB && addr < A_MIB_END;
+  assign dec_window = (addr >= A_WINDOWS && addr < A_WINDOWS + 16'(WINDOW_N * 1024))
+      || (STATS_EN && dec_mib);
 
   always_comb begin
     win_target    = WIN_DISC;
@@ -218,6 +239,11 @@ module bat_regs
       end
       default: ;
     endcase
+    if (dec_mib) begin
+      win_target    = WIN_STATS;
+      win_sel       = 2'd0;
+      win_read_only = 1'b1;
+    end
   end
 
   // FLOP REGISTER READ DECODE
@@ -232,6 +258,11 @@ module bat_regs
       dec_rdata = i_llid_registered[32*addr[4:2]+:32];
     end else if (addr >= A_ACTIVE && addr < A_ACTIVE + 16'h20) begin
       dec_rdata = i_llid_active[32*addr[4:2]+:32];
+    end else if (addr >= A_SNAP && addr < A_SNAP + 16'(MIB_WORDS * 4)) begin
+      dec_rdata = (STATS_EN && 32'(addr[6:2]) < MIB_N) ? i_stats_snap[addr[6:2]] : '0;
+    end else if (dec_mib) begin
+      // Without the statistics unit the MIB window reads zero
+      dec_rdata = '0;
     end else begin
       case (addr)
         A_ID:            dec_rdata = ID_VALUE;
@@ -266,6 +297,13 @@ module bat_regs
           dec_read_only = 1'b0;
           dec_wr_kind   = WR_DEREG;
         end
+        A_STATS_CMD: begin
+          dec_read_only = !STATS_EN;
+          dec_wr_kind   = STATS_EN ? WR_STATS_CMD : WR_NONE;
+        end
+        A_STATS_STATUS: begin
+          dec_rdata = STATS_EN ? {16'd0, i_stats_status.snap_link, 7'd0, stats_busy} : '0;
+        end
         default: begin
           dec_rdata     = cfg_word(addr);
           dec_known     = cfg_known(addr);
@@ -278,7 +316,8 @@ module bat_regs
 
   // A write to a read-only register, to an unknown address, to DEREG while the
   // previous one waits, or any access while i_rst_n holds the datapath, ends
-  // with PSLVERR. So does a RAM window during the sweep.
+  // with PSLVERR. So does a RAM window or a statistics command during the
+  // sweep.
   always_comb begin
     if (!i_rst_n) begin
       dec_err = 1'b1;
@@ -286,59 +325,40 @@ module bat_regs
       dec_err = i_sweep_busy || (i_pwrite && win_read_only);
     end else begin
       dec_err = !dec_known || (i_pwrite && dec_read_only)
-          || (i_pwrite && dec_wr_kind == WR_DEREG && dereg_valid_r && !i_hdereg_ready);
+          || (i_pwrite && dec_wr_kind == WR_DEREG && dereg_valid_r && !i_hdereg_ready)
+          || (i_pwrite && dec_wr_kind == WR_STATS_CMD && (stats_busy || i_sweep_busy));
     end
   end
 
   // APB PROTOCOL
   // Flop registers answer in the first access cycle. A RAM window starts the
-  // window engine at setup and answers when the engine is done. After an
-  // i_presetn that abandoned a window access, the engine finishes that access
-  // first and a new window access waits for it.
-  assign win_start = (setup && dec_window && !dec_err && !win_busy)
-      || (acc_win_defer_r && !win_busy && i_rst_n && i_presetn);
-
-  always_comb begin
-    if (acc_win_defer_r) begin
-      win_start_target = acc_win_target_r;
-      win_start_write  = acc_write_r;
-      win_start_sel    = acc_win_sel_r;
-      win_start_llid   = acc_addr_r[9:2];
-      win_start_wdata  = acc_wdata_r;
-    end else begin
-      win_start_target = win_target;
-      win_start_write  = i_pwrite;
-      win_start_sel    = win_sel;
-      win_start_llid   = addr[9:2];
-      win_start_wdata  = i_pwdata;
-    end
-  end
+  // window engine at setup and answers when the engine is done. i_presetn
+  // gives up the engine's access, so the engine is idle at every setup.
+  assign win_start = setup && dec_window && !dec_err;
+  assign win_start_target = win_target;
+  assign win_start_write = i_pwrite;
+  assign win_start_llid = window_llid(win_target, addr[14:2]);
+  assign win_start_wdata = i_pwdata;
 
   always_ff @(posedge i_clk) begin
     if (!i_presetn) begin
-      pready_r         <= 1'b0;
-      pslverr_r        <= 1'b0;
-      prdata_r         <= '0;
-      acc_write_r      <= 1'b0;
-      acc_wr_kind_r    <= WR_NONE;
-      acc_addr_r       <= '0;
-      acc_wdata_r      <= '0;
-      acc_strb_r       <= '0;
-      acc_win_wait_r   <= 1'b0;
-      acc_win_defer_r  <= 1'b0;
-      acc_win_target_r <= WIN_CFG;
-      acc_win_sel_r    <= '0;
+      pready_r       <= 1'b0;
+      pslverr_r      <= 1'b0;
+      prdata_r       <= '0;
+      acc_write_r    <= 1'b0;
+      acc_wr_kind_r  <= WR_NONE;
+      acc_addr_r     <= '0;
+      acc_wdata_r    <= '0;
+      acc_strb_r     <= '0;
+      acc_win_wait_r <= 1'b0;
     end else if (setup) begin
-      acc_write_r      <= i_pwrite;
-      acc_wr_kind_r    <= (dec_window || dec_err) ? WR_NONE : dec_wr_kind;
-      acc_addr_r       <= addr;
-      acc_wdata_r      <= i_pwdata;
-      acc_strb_r       <= i_pstrb;
-      acc_win_target_r <= win_target;
-      acc_win_sel_r    <= win_sel;
+      acc_write_r   <= i_pwrite;
+      acc_wr_kind_r <= (dec_window || dec_err) ? WR_NONE : dec_wr_kind;
+      acc_addr_r    <= addr;
+      acc_wdata_r   <= i_pwdata;
+      acc_strb_r    <= i_pstrb;
       if (dec_window && !dec_err) begin
-        acc_win_wait_r  <= 1'b1;
-        acc_win_defer_r <= win_busy;
+        acc_win_wait_r <= 1'b1;
       end else begin
         pready_r  <= 1'b1;
         pslverr_r <= dec_err;
@@ -351,12 +371,9 @@ module bat_regs
       acc_wr_kind_r <= WR_NONE;
     end else if (acc_win_wait_r && !i_rst_n) begin
       // The datapath reset cleared the engine, so the access ends in error
-      acc_win_wait_r  <= 1'b0;
-      acc_win_defer_r <= 1'b0;
-      pready_r        <= 1'b1;
-      pslverr_r       <= 1'b1;
-    end else if (acc_win_defer_r) begin
-      if (!win_busy) acc_win_defer_r <= 1'b0;
+      acc_win_wait_r <= 1'b0;
+      pready_r       <= 1'b1;
+      pslverr_r      <= 1'b1;
     end else if (acc_win_wait_r && win_done) begin
       acc_win_wait_r <= 1'b0;
       pready_r       <= 1'b1;
@@ -373,13 +390,14 @@ module bat_regs
       .i_rst_n           (i_rst_n),
       .i_sweep_busy      (i_sweep_busy),
       .i_sweep_addr      (i_sweep_addr),
+      .i_abort           (!i_presetn),
       .i_start           (win_start),
-      .i_target          (win_start_target),
-      .i_write           (win_start_write),
-      .i_sel             (win_start_sel),
+      .i_target          (win_target),
+      .i_write           (i_pwrite),
+      .i_sel             (win_sel),
       .i_llid            (win_start_llid),
-      .i_wdata           (win_start_wdata),
-      .o_busy            (win_busy),
+      .i_wdata           (i_pwdata),
+      .i_cnt             (addr[6:2]),
       .o_done            (win_done),
       .o_rdata           (win_rdata),
       .i_rpt_valid       (i_rpt_valid),
@@ -392,7 +410,11 @@ module bat_regs
       .o_grant_host_valid(o_grant_host_valid),
       .o_grant_host      (o_grant_host),
       .i_grant_host_ack  (i_grant_host_ack),
-      .i_grant_host_rdata(i_grant_host_rdata)
+      .i_grant_host_rdata(i_grant_host_rdata),
+      .o_stats_host_valid(o_stats_host_valid),
+      .o_stats_host      (o_stats_host),
+      .i_stats_host_ack  (i_stats_host_ack),
+      .i_stats_host_rdata(i_stats_host_rdata)
   );
 
   // REGISTER WRITES
@@ -433,28 +455,29 @@ module bat_regs
       cfg_r.dba_poll      <= 32'd312_500;
     end else if (wr_fire && acc_wr_kind_r == WR_RW) begin
       case (acc_addr_r)
-        A_CTRL:          cfg_r.disc_en <= wr_word[0];
-        A_IRQ_ENABLE:    irq_enable_r <= wr_word[IRQ_N-1:0];
-        A_OLT_MAC_LO:    cfg_r.olt_mac[31:0] <= wr_word;
-        A_OLT_MAC_HI:    cfg_r.olt_mac[47:32] <= wr_word[15:0];
-        A_LASER_ON:      cfg_r.laser_on <= wr_word[15:0];
-        A_LASER_OFF:     cfg_r.laser_off <= wr_word[15:0];
-        A_SYNC_TIME:     cfg_r.sync_time <= wr_word[15:0];
-        A_GUARD:         cfg_r.guard <= wr_word[15:0];
-        A_WIN_TOL:       cfg_r.win_tol <= wr_word[7:0];
+        A_CTRL: cfg_r.disc_en <= wr_word[0];
+        A_IRQ_ENABLE: irq_enable_r <= wr_word[IRQ_N-1:0];
+        A_OLT_MAC_LO: cfg_r.olt_mac[31:0] <= wr_word;
+        A_OLT_MAC_HI: cfg_r.olt_mac[47:32] <= wr_word[15:0];
+        A_LASER_ON: cfg_r.laser_on <= wr_word[15:0];
+        A_LASER_OFF: cfg_r.laser_off <= wr_word[15:0];
+        A_SYNC_TIME:
+        cfg_r.sync_time <= wr_word[15:0] < SYNC_TIME_MIN ? SYNC_TIME_MIN : wr_word[15:0];
+        A_GUARD: cfg_r.guard <= wr_word[15:0];
+        A_WIN_TOL: cfg_r.win_tol <= wr_word[7:0];
         // Values past the limit would let a delimiter match the sync pattern
-        A_BD_TOL:        cfg_r.bd_tol <= wr_word[3:0] > BD_TOL_LIMIT ? BD_TOL_LIMIT : wr_word[3:0];
-        A_GATE_LEAD:     cfg_r.gate_lead <= wr_word[15:0];
-        A_DISC_PERIOD:   cfg_r.disc_period <= wr_word;
-        A_DISC_LEN:      cfg_r.disc_len <= wr_word[15:0];
-        A_ONU_TIMEOUT:   cfg_r.onu_timeout <= wr_word;
-        A_ACK_LEN:       cfg_r.ack_len <= wr_word[15:0];
+        A_BD_TOL: cfg_r.bd_tol <= wr_word[3:0] > BD_TOL_LIMIT ? BD_TOL_LIMIT : wr_word[3:0];
+        A_GATE_LEAD: cfg_r.gate_lead <= wr_word[15:0];
+        A_DISC_PERIOD: cfg_r.disc_period <= wr_word;
+        A_DISC_LEN: cfg_r.disc_len <= wr_word[15:0];
+        A_ONU_TIMEOUT: cfg_r.onu_timeout <= wr_word;
+        A_ACK_LEN: cfg_r.ack_len <= wr_word[15:0];
         A_RX_RESET_LEAD: cfg_r.rx_reset_lead <= wr_word[15:0];
-        A_US_SEED_LO:    cfg_r.us_seed[31:0] <= wr_word;
-        A_US_SEED_HI:    cfg_r.us_seed[SCR_W-1:32] <= wr_word[SCR_W-33:0];
-        A_DBA_CYCLE:     cfg_r.dba_cycle <= 17'(dba_cycle_clamp(wr_word));
-        A_DBA_POLL:      cfg_r.dba_poll <= wr_word;
-        default:         ;
+        A_US_SEED_LO: cfg_r.us_seed[31:0] <= wr_word;
+        A_US_SEED_HI: cfg_r.us_seed[SCR_W-1:32] <= wr_word[SCR_W-33:0];
+        A_DBA_CYCLE: cfg_r.dba_cycle <= 17'(dba_cycle_clamp(wr_word));
+        A_DBA_POLL: cfg_r.dba_poll <= wr_word;
+        default: ;
       endcase
     end
   end
@@ -550,6 +573,36 @@ module bat_regs
   assign o_hdereg_valid = dereg_valid_r;
   assign o_hdereg_llid  = dereg_llid_r;
 
+  // STATISTICS COMMAND
+  // The command reaches the unit a cycle after the write, so BUSY shows it
+  // from the next access on.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stats_cmd_valid_r <= 1'b0;
+      stats_cmd_r       <= '0;
+    end else begin
+      stats_cmd_valid_r <= wr_fire && acc_wr_kind_r == WR_STATS_CMD;
+      if (wr_fire && acc_wr_kind_r == WR_STATS_CMD) begin
+        stats_cmd_r <= '{
+            clear_all: acc_wdata_r[9],
+            snapshot: acc_wdata_r[8],
+            link: acc_wdata_r[LLID_W-1:0]
+        };
+      end
+    end
+  end
+
+  assign stats_busy = STATS_EN && (i_stats_status.busy || stats_cmd_valid_r);
+  assign o_stats_cmd_valid = stats_cmd_valid_r;
+  assign o_stats_cmd = stats_cmd_r;
+
+  // Link of a window address: one word per link in the 1 KiB tables, 128
+  // bytes per link in the MIB window. The MIB window starts at 0x4000, so its
+  // link is bits [14:7] less 0x80, which flips bit 14.
+  function automatic llid_t window_llid(input win_target_e target, input logic [14:2] a);
+    return target == WIN_STATS ? {~a[14], a[13:7]} : a[9:2];
+  endfunction
+
   // ALLOCATOR CONFIGURATION WRITES
   // Every LLID_CFG write is passed on in the cycle the window writes its table
   always_ff @(posedge i_clk) begin
@@ -611,30 +664,20 @@ module bat_regs
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [4:0] wait_count_r;
-  logic deferred_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_presetn) begin
       wait_count_r <= '0;
-      deferred_r   <= 1'b0;
     end else if (setup) begin
       wait_count_r <= '0;
-      deferred_r   <= dec_window && !dec_err && win_busy;
     end else if (i_psel && i_penable && !o_pready && wait_count_r != '1) begin
       wait_count_r <= wait_count_r + 1'b1;
     end
   end
 
-  // An access queued behind an abandoned one may take the engine's time twice
   a_pready_bound :
-  assert property (@(posedge i_clk) disable iff (!i_presetn)
-      !deferred_r |-> wait_count_r <= 5'(HOST_WAIT_MAX))
+  assert property (@(posedge i_clk) disable iff (!i_presetn) wait_count_r <= 5'(HOST_WAIT_MAX))
   else $error("bat_regs: PREADY low past the wait bound");
-
-  a_pready_bound_deferred :
-  assert property (@(posedge i_clk) disable iff (!i_presetn)
-      deferred_r |-> wait_count_r <= 5'(2 * HOST_WAIT_MAX))
-  else $error("bat_regs: PREADY low past the wait bound after i_presetn");
 
   a_penable_after_setup :
   assert property (@(posedge i_clk) disable iff (!i_presetn)
@@ -647,7 +690,7 @@ module bat_regs
 
   a_access_stable :
   assert property (@(posedge i_clk) disable iff (!i_presetn)
-      i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
+      i_presetn && i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
       {i_paddr, i_pwrite, i_pwdata, i_pstrb}
   ))
   else $error("bat_regs: APB transfer changed while waiting");
@@ -663,6 +706,11 @@ module bat_regs
   a_hgrant_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hgrant_push |-> hgrant_fifo_ready)
   else $error("bat_regs: push into a full host grant FIFO");
+
+  a_stats_cmd_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_stats_cmd_valid |-> !i_stats_status.busy)
+  else $error("bat_regs: statistics command while one is in progress");
 
   a_dereg_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

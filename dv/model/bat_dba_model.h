@@ -11,14 +11,11 @@ extern "C" {
 #define BM_DBA_REQ_MAX (2 * BM_DBA_LLIDS)
 #define BM_DBA_DRAIN_TQ 200
 #define BM_DBA_RTT_MAX_TQ 12509
+#define BM_DBA_PASS_TQ 3277 /* 4,096 cycles to offer a pass's requests */
+#define BM_DBA_TIMEOUT_MAX ((1u << 27) - (1u << 14))
+#define BM_DBA_RATE_UNIT 128
 #define BM_DBA_LEN_MAX 65535
 #define BM_DBA_ROUNDS 4
-
-/* A REPORT taken this many cycles before a boundary may still wait in the
-   allocator's queue when the pass reads its LLID. */
-#define BM_DBA_RPT_SETTLE 64
-/* A registration change this close before a boundary may reach the pass late */
-#define BM_DBA_REG_MARGIN 4
 
 /* Values latched at a boundary */
 typedef struct {
@@ -46,7 +43,7 @@ typedef struct {
   uint32_t pend[BM_DBA_LLIDS];    /* pending host write */
   uint8_t pend_valid[BM_DBA_LLIDS];
   uint32_t report[BM_DBA_LLIDS];
-  uint8_t fresh[BM_DBA_LLIDS];
+  uint8_t report_used[BM_DBA_LLIDS]; /* a pass has granted on this REPORT */
   uint32_t credit[BM_DBA_LLIDS];  /* bytes */
   uint16_t stamp[BM_DBA_LLIDS];   /* localTime[26:11] of the last grant */
   uint8_t prev_elig[BM_DBA_LLIDS];
@@ -67,10 +64,14 @@ typedef struct {
   int wanted;
   int served;
   int left_out;
-  int polled;         /* served with nothing fresh to report */
+  int polled;         /* served with nothing to report */
+  int aged;           /* polled as its age reached the threshold */
+  int reused;         /* served on a REPORT that an earlier pass granted on */
+  int cleared;        /* REPORTs zeroed as their LLID was not REGISTERED */
   int splits;
   int rounds;         /* excess rounds that gave out capacity */
   int capped;         /* first LLID served with footprint K */
+  uint32_t poll_units;
 } bm_dba_result_t;
 
 /* ARITHMETIC */
@@ -87,12 +88,13 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
 
 /* TRACKER
    A testbench reports every input event with its cycle, each boundary, and
-   every request taken. At the end of a pass it closes the pass with the last
-   cycle in which the pass could still read state. Where the specification
-   leaves open whether the pass read an LLID before or after an event (a
-   REPORT or a registration change near or inside the pass), the tracker tries
-   both and keeps every state that explains what was seen. Closing returns the
-   number of such states, zero on a mismatch. */
+   every request taken or withdrawn after it was offered, and closes each pass
+   once it is over. The tracker applies LLID_CFG writes and registrations up
+   to the boundary cycle before the pass and the rest after it. It times each
+   REPORT's write as the allocator's FIFO does and applies it before the pass
+   when it is written before the scan reads its LLID. Closing returns 1 when
+   the requests and the overload pulse match, and prints the difference
+   otherwise. */
 void bm_dba_track_reset(void);
 void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data);
 /* Returns 0 when the REPORT is dropped because its LLID is not REGISTERED */
@@ -104,11 +106,19 @@ void bm_dba_track_observe(int64_t cycle, int llid, int len, int last);
    prefix of the prediction */
 int bm_dba_track_close(int64_t end_cycle, int overload_pulses, int partial);
 
+/* Capacities at which a comparison of the next pass is met exactly, from the
+   state the model expects at the next boundary with events so far: F(0), the
+   first wanting LLID's F(gb), the largest sum of F(gb) over the first LLIDs
+   in rotation order that is at most DBA_CYCLE, and the sum of F(q) over every
+   LLID that wants a grant. -1 when no LLID wants one. */
+enum { BM_DBA_EDGE_POLL = 0, BM_DBA_EDGE_FIRST, BM_DBA_EDGE_GUARANTEED, BM_DBA_EDGE_WANTED };
+int64_t bm_dba_track_edge_capacity(const bm_dba_params_t *p, int which);
+
 enum {
   BM_DBA_STAT_PASSES = 0,
   BM_DBA_STAT_RPT_DROP,
   BM_DBA_STAT_OVERLOAD,
-  BM_DBA_STAT_STATES,
+  BM_DBA_STAT_NEXT_START,
   BM_DBA_STAT_START,
   BM_DBA_STAT_CAPACITY,
   BM_DBA_STAT_WANTED,
@@ -120,11 +130,17 @@ enum {
   BM_DBA_STAT_ROUNDS,
   BM_DBA_STAT_CAPPED,
   BM_DBA_STAT_UNUSED,
-  BM_DBA_STAT_AMBIGUOUS,
+  BM_DBA_STAT_RPT_LATE,
   BM_DBA_STAT_MISMATCHES,
+  BM_DBA_STAT_RPT_WAITS,
+  BM_DBA_STAT_AGED,
+  BM_DBA_STAT_REUSED,
+  BM_DBA_STAT_POLL_UNITS,
+  BM_DBA_STAT_RPT_CLEARED,
   BM_DBA_STAT_N
 };
-/* Figures of the last closed pass (first matching state) and running counts */
+/* Figures of the last closed pass; RPT_DROP, RPT_LATE, RPT_WAITS, RPT_CLEARED
+   and MISMATCHES are running counts */
 int64_t bm_dba_track_stat(int which);
 
 int bm_dba_selftest(void);

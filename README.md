@@ -27,16 +27,23 @@ units), `mpcp_model.rst` (the registration protocol models),
 
 ## Builds
 
-The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`.
-The reduced build (`rtl/bat_olt_min.f`, both parameters zero) has no
-allocator, so the host grant FIFO is the only source of unicast grants. The
-allocator build (`rtl/bat_olt_dba.f`, `DBA_EN = 1`) adds `bat_dba`, which
-grants every LLID with admin enable set in `LLID_CFG` from its REPORTs, while
-the host can still grant any LLID. The per-LLID statistics `bat_stats` are
-not written yet, so `bat_stats_port` keeps the port counters and setting
-`STATS_EN` stops elaboration with a message. CI lints and elaborates both
-builds. The top-level testbench takes the allocator build from
-`dv/tb/bat_tb_dba.f`.
+The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`,
+each with its own file list:
+
+| file list | `DBA_EN` | `STATS_EN` | contents |
+| --- | --- | --- | --- |
+| `rtl/bat_olt.f` | 1 | 1 | the full build, and the default of `bat_olt` |
+| `rtl/bat_olt_dba.f` | 1 | 0 | the allocator, with the port counters only |
+| `rtl/bat_olt_stats.f` | 0 | 1 | the per-LLID counters, with host grants only |
+| `rtl/bat_olt_min.f` | 0 | 0 | the reduced build |
+
+Without the allocator the host grant FIFO is the only source of unicast
+grants. With it, `bat_dba` grants every LLID that has admin enable set in
+`LLID_CFG` from its REPORTs, and the host can still grant any LLID. Without
+`bat_stats`, `bat_stats_port` keeps the port counters. CI lints and
+elaborates every build. The top-level testbench picks its build from its
+file list (`dv/tb/bat_tb.f`, `bat_tb_dba.f`, `bat_tb_stats.f`,
+`bat_tb_full.f`), and `dv/tests/tests.txt` names the list of every test.
 
 ## Features
 
@@ -56,7 +63,8 @@ builds. The top-level testbench takes the allocator build from
   unexpected, missed, cut, inactive LLID, collisions, receiver reset).
 - Upstream decoder: two lanes with 16-symbol syndromes, riBM at two
   iterations per cycle and Chien/Forney at 16 positions per cycle, fixed
-  latency of 56 cycles, shortened last codewords, corrections only on success.
+  latency of 56 cycles, shortened last codewords, corrections only on success,
+  and codewords closer than the lanes can take marked bad and counted.
 - Upstream MAC: seeded descrambling, 64B/66B decoding, CRC-8, LLID and FCS
   checks with drop counts, MPCP parsing with RTT, and whole-frame drops under
   client backpressure.
@@ -89,10 +97,28 @@ it.
 
 ## Known issues
 
-- The per-LLID statistics `bat_stats` are not built, so the full build is
-  open. Their rules are in `doc/units.rst`.
+- The allocator and the per-LLID statistics were joined into the full build
+  in this release. Until their top-level tests are in the list, the upstream
+  efficiency target and the allocator's review cases (R2, R4, S3, S4 in
+  `doc/design_review.rst`) are open.
+- A burst whose end delimiter is lost and whose window closes two or more
+  blocks after its last codeword is cut with a shortened last codeword's
+  parity marked as data, so the decoder fails that codeword. Only a cut in or
+  just after the fourth parity block finds the codeword from its parity
+  headers.
+- An intact end delimiter that ends 1 to 131 line bits after the window end
+  plus `WIN_TOL` mostly ends the burst normally, with no `BURST_CUT` count,
+  where the specification says the burst is cut there. Block kinds are right.
+  This was seen in a probe run and has no committed test yet.
 - Of the allocator's three mutants one is killed, one is proved equivalent
-  and one is waived, the first waiver (`dv/mutants/waived.txt`).
+  and one is waived (`dv/mutants/waived.txt`).
+- The decoder decodes every codeword of neighbouring bursts when
+  `LASER_ON + SYNC_TIME + LASER_OFF + GUARD` is at least `WIN_TOL + 4` TQ
+  (`doc/units.rst`, bat_us_fec). The register file keeps `SYNC_TIME` at 5 or
+  more, so this holds whenever `LASER_OFF + GUARD` is at least twice
+  `WIN_TOL`, as the specification requires of the host, but nothing checks
+  the host's setting. Below it, some codewords are marked bad instead of
+  decoded, never decoded wrongly.
 - `dba_efficiency` fails: with 64 backlogged ONUs in a 1 ms cycle the
   payload is 79.5% of the line rate times 27/31, against 80%. The allocator
   places footprints over 99.6% of the upstream time, and the burst overheads,
@@ -106,17 +132,6 @@ it.
   empty queue after each data burst, so by the allocation rules they are
   granted again only at their next poll, and two of the three get no grant
   from the pass over the wrap. The passes themselves run across the wrap.
-- `top_collision_in_burst` and `top_deny` fail: when a delimiter cuts a
-  discovery burst near a codeword end, or discovery bursts of many ONUs
-  collide, the decoder starts a codeword on a lane that is still busy. The
-  decoder needs codewords at least 35 blocks apart two places back, which
-  colliding discovery bursts do not keep. Codewords of that moment can be
-  decoded wrongly.
-- `us_sync_tight` fails: the test times the receiver reset from the end
-  delimiter at the pins, while the design and the specification count from its
-  detection, 6 or 7 cycles later.
-- A burst cut right after a complete codeword can end on its fourth parity
-  block marked as data, so the decoder fails a codeword that arrived whole.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
@@ -128,17 +143,10 @@ it.
   so hold time and the fast corner are unchecked.
 - The equivalent mutant's proof (`dv/mutants/equivalent.txt`) was run once and
   is not rerun in CI.
-- An APB access that starts right after an `i_presetn` which cut a RAM window
-  access short can wait up to 16 cycles instead of 8.
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
-- `top_rst_datapath` fails on seed 3 (not a listed seed) because the test
-  checks LLID ownership while a REGISTER_ACK is still on the fiber.
-- A full CI run takes about 25 minutes on 8 cores (`make test` about 20),
-  above the ten-minute aim. Most of it is the Verilator builds of the large
-  testbenches.
 - `bat_disc` takes the missed-window report from the burst receiver but does
   not use it, because a missing REGISTER_ACK is found by its deadline.
 
@@ -151,13 +159,21 @@ test command, which CI runs through `.ci/run`, is:
 
 `make coverage`, `make model` (the Murphi models, which need the `rumur`
 package), `make synth`, `make synth-eq` and `make synth-sim` run outside CI.
-Build products go under `build/`.
+Build products go under `build/`. `JOBS` sets the number of parallel jobs and
+defaults to the number of cores.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, Verible format check, and a Verilator read of each testbench of `dv/tests/tests.txt` (every distinct top and file list) with the options of the coverage build |
 | `make elab` | synthesis reads the design and refuses latches, loops, undriven and multiply driven nets |
-| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; each testbench is also built under Verilator; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
+| `make test` | every test of `dv/tests/tests.txt` on the simulator with its fixed seeds; the runs of a testbench without a C model share one compile; tests in `dv/tests/known_fail.txt` are reported but do not fail the target |
 | `make mutants` | the deliberate RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make formal` | the SymbiYosys proofs in `formal/` |
-| `make coverage` | the tests under Verilator with line and branch coverage and the cover points |
+| `make coverage` | the tests under Verilator with line and branch coverage and the cover points; each testbench is built once for all its tests and seeds |
+
+We timed the CI targets once in one clone with `JOBS=8`, on a machine of 8
+cores that others were using at the same time (load average 8 to 19), with
+the Python environment already in place. `make lint elab test` took 3 minutes
+40 seconds and `make mutants formal` 3 minutes 6 seconds, so the test command
+takes about 7 minutes after the environment is set up. It was not timed on 2
+cores.
