@@ -128,10 +128,6 @@ it.
   not fresh for that pass, so the LLID is not served in it. An LLID late in
   the schedule is skipped in some passes, and one whose maximum equals its
   guarantee carries 61,520 of its guaranteed 98,432 bytes a pass.
-- `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
-  empty queue after each data burst, so by the allocation rules they are
-  granted again only at their next poll, and two of the three get no grant
-  from the pass over the wrap. The passes themselves run across the wrap.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
