@@ -131,10 +131,6 @@ it.
   units, so with the 128-byte units of `LLID_CFG` its bounds on T(Mb) and on
   the bytes of a grant are eight times too low. Every LLID is served in all
   24 measured passes and carries the guarantee the test expects.
-- `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
-  empty queue after each data burst, so by the allocation rules they are
-  granted again only at their next poll, and two of the three get no grant
-  from the pass over the wrap. The passes themselves run across the wrap.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
