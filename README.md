@@ -131,6 +131,9 @@ it.
   units, so with the 128-byte units of `LLID_CFG` its bounds on T(Mb) and on
   the bytes of a grant are eight times too low. Every LLID is served in all
   24 measured passes and carries the guarantee the test expects.
+- `dba_time_wrap` fails on seed 1: LLIDs 0 and 1 get no grant from the
+  pass over the `localTime` wrap, where the test expects one each. The cause
+  is not settled.
 - `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
   cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
   has no separate branch coverage, so branches are the arms of each `if` and
