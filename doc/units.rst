@@ -676,9 +676,11 @@ while, for example, a client sends one-beat frames to an unregistered link.
      - 1 a cycle
      - one client beat a cycle, and a one-beat frame is a whole frame
    * - sent
-     - 1 in 2 cycles
-     - the next terminating block is at least 32 bytes on, because a gap of
-       9 bytes, a preamble and one beat come first
+     - 1 a cycle, ``k`` in ``n`` cycles with ``k <= floor(2n / 3) + 1``
+       (3 in 4, 5 in 6)
+     - terminating blocks are at least 2 blocks apart, and at least 3 after
+       an error block, because the shortest errored frame is its /S/ block and
+       an error block
    * - coding
      - 1 a cycle
      - drops of one cycle are one event, and a burst can hold any blocks
@@ -746,13 +748,31 @@ Fast lanes never wait and have no queue. Each slow lane has a 4-entry queue
 (``bat_fifo``), and the slow RAM takes one entry a cycle in turn from its
 lanes, in every cycle in which it has no host operation. Host operations
 take at most 2 of every 8 cycles of a slow RAM (a read and a snapshot), so
-the queues get at least 3 of 4 cycles. The heaviest load is half a cycle a
-cycle (sent at 1 in 2, outcome and delivered at 1 in 4 each, three
-``bat_us_sync`` lanes at 1 in 6 each). The worst backlog is all lanes of
-a group pulsing in one cycle with two host operations waiting, which leaves
-at most two entries in a queue and a wait of at most 6 cycles. An assertion
-in ``bat_stats_group`` and the queue's own check stop the simulation on an
-event offered to a full queue.
+the queues get at least 3 of 4 cycles.
+
+The sent lane is the only slow lane of the DS group and the heaviest one.
+Client frames of an /S/ block and an error block, each with a 12-byte gap,
+end every 3 blocks, so their events come 2 in 3 cycles, and a /T/ in lanes 0
+to 3 lets the first of them end 2 blocks after it. The worst run is a /T/
+in slot 0 followed by such frames, with events in cycles 0, 1, 2, 4, 5, 7,
+8 and so on. We bound the queue over a busy period of ``n`` cycles that
+starts with the queue empty. It takes at most ``floor(2n / 3) + 1`` events
+and pops in every cycle after the first except those of the ``h`` host
+operations, so an event offered at its end finds at most
+``floor(2n / 3) + 2 - n + h`` entries. With ``h <= 2`` for ``n <= 8``, and 2
+more for every further 8 cycles, this is at most 3 (``n <= 3`` with both
+host operations), so the queue never overflows. An exhaustive search over
+these event and host patterns gives at most 2 entries and a wait of at most
+3 cycles. The long-run load is below 2 in 3 because of the FEC holds, and
+the host takes at most 1 in 4, so the queue drains.
+
+The other groups carry half a cycle a cycle at most (outcome and delivered
+at 1 in 4 each, three ``bat_us_sync`` lanes at 1 in 6 each). Their worst
+backlog is all lanes of a group pulsing in one cycle with two host
+operations waiting, which leaves at most two entries in a queue and a wait
+of at most 6 cycles. An assertion in ``bat_stats_group`` and the queue's own
+check stop the simulation on an event offered to a full queue, and
+``bat_ds_mac`` checks the block spacing of its frame events.
 
 Pipeline and forwarding
 ~~~~~~~~~~~~~~~~~~~~~~~

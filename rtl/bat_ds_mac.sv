@@ -299,10 +299,53 @@ module bat_ds_mac
       ended3_r.valid && held_valid_r |-> client_end)
   else $error("bat_ds_mac: frame end overwrites one still waiting for its block");
 
-  a_sent_rate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_link_evt[DS_LANE_SENT].valid |=> !o_link_evt[DS_LANE_SENT].valid)
-  else $error("bat_ds_mac: frame events in two cycles running");
+  // Frame event rate, by blocks. A frame event's terminating block comes at
+  // least 2 blocks after the one of the event before, and at least 3 after an
+  // error block, because its gap then starts in the next block. The sent lane
+  // of bat_stats is sized on this.
+  logic [1:0] sent_space_r;  // blocks since the last event's block, up to 3
+  logic sent_error_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [1:0] space;
+    logic error;
+    logic found;
+    logic term;
+    logic err_block;
+    if (!i_rst_n) begin
+      sent_space_r <= 2'd3;
+      sent_error_r <= 1'b0;
+    end else begin
+      space = sent_space_r;
+      error = sent_error_r;
+      found = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        err_block = o_xgmii[s].ctrl == '1 && o_xgmii[s].data == {8{XC_ERROR}};
+        term = err_block;
+        for (int k = 0; k < 8; k++) begin
+          if (o_xgmii[s].ctrl[k] && o_xgmii[s].data[8*k+:8] == XC_TERM) term = 1'b1;
+        end
+        if (o_link_evt[DS_LANE_SENT].valid && term && !found) begin
+          a_sent_space :
+          assert (space >= (error ? 2'd2 : 2'd1))
+          else
+            $error(
+                "bat_ds_mac: frame event %0d blocks after the last one, error block before %0d",
+                space + 2'd1,
+                error
+            );
+          found = 1'b1;
+          space = '0;
+          error = err_block;
+        end else if (space != 2'd3) space = space + 1'b1;
+      end
+      a_sent_block :
+      assert (!o_link_evt[DS_LANE_SENT].valid || found)
+      else $error("bat_ds_mac: frame event without a terminating block");
+      sent_space_r <= space;
+      sent_error_r <= error;
+    end
+  end
 
   a_mpcp_slot0 :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
