@@ -9,6 +9,7 @@ module tb_stats;
 
   // Lane spacing at the stated worst-case rates, cycles between pulses
   localparam int GAP_DS_SENT = 2;
+  localparam int LONG_FRAME_BLOCKS = 10;  // shortest client frame with /T/, /S/ block to /T/ block
   localparam int GAP_US_FRAME = 4;
   localparam int GAP_SYNC = 6;
 
@@ -198,6 +199,11 @@ module tb_stats;
   int fast_pct;
   int slow_pct;
   bit traffic_on;
+  bit sent_frames;  // sent lane paced by frame blocks, not by GAP_DS_SENT
+  int sent_block;  // blocks to the next terminating block
+  bit sent_tight;  // the last one was a /T/, so an errored frame can end 2 blocks on
+  int sent_runs[4];  // cycles that end a run of 1, 2, 3 or more sent events
+  int sent_run;
   int gap_ds_sent;
   int gap_us_outcome;
   int gap_us_deliver;
@@ -218,6 +224,36 @@ module tb_stats;
     e.inc = 3'(inc);
     return e;
   endfunction
+
+  // Sent lane at the frame rules' worst case, two blocks a cycle. Errored
+  // frames of an /S/ block and an error block end every 3 blocks. Now and
+  // then a shortest good frame ends with /T/ in lanes 0 to 3, and the next
+  // errored frame then ends 2 blocks after it.
+  task automatic drive_sent_frames();
+    bit fire;
+    fire = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      sent_block--;
+      if (sent_block == 0) begin
+        fire = 1'b1;
+        if (sent_tight) begin
+          sent_block = 2;
+          sent_tight = 1'b0;
+        end else if (rnd() % 6 == 0) begin
+          sent_block = LONG_FRAME_BLOCKS + int'(rnd() % 3);
+          sent_tight = 1'b1;
+        end else sent_block = 3;
+      end
+    end
+    if (fire) begin
+      ds_link[DS_LANE_SENT] = one(MIB_DS_FRAMES, 1);
+      ds_link[DS_LANE_SENT].bytes = FRAME_BYTES_W'(rnd() % (FRAME_MAX + 1));
+      sent_run++;
+    end else if (sent_run != 0) begin
+      sent_runs[sent_run > 3 ? 3 : sent_run-1]++;
+      sent_run = 0;
+    end
+  endtask
 
   // Pulses change one time unit after an edge and count at the next edge
   task automatic drive_cycle();
@@ -245,7 +281,8 @@ module tb_stats;
     if (rnd() % 100 < fast_pct) begin
       ds_link[DS_LANE_INGRESS] = one(mib_e'(MIB_DS_UNREG_DROP + rnd() % 5), 1);
     end
-    if (gap_ds_sent >= GAP_DS_SENT && rnd() % 100 < slow_pct) begin
+    if (sent_frames) drive_sent_frames();
+    else if (gap_ds_sent >= GAP_DS_SENT && rnd() % 100 < slow_pct) begin
       ds_link[DS_LANE_SENT] = one(MIB_DS_FRAMES, 1);
       ds_link[DS_LANE_SENT].bytes = FRAME_BYTES_W'(FRAME_MIN + rnd() % (FRAME_MAX - FRAME_MIN + 1));
       gap_ds_sent = 0;
@@ -599,6 +636,32 @@ module tb_stats;
     final_check(0, LLID_N - 1);
   endtask
 
+  // The sent lane at the frame rules' worst case, with random and then
+  // repeated links, under MIB reads and snapshots
+  task automatic test_sent_rate();
+    logic [31:0] value;
+    longint asked;
+    fast_pct = 100;
+    slow_pct = 100;
+    sent_frames = 1'b1;
+    traffic_on = 1'b1;
+    link_mode = LINKS_ALL;
+    repeat (1500) check_read_bounds(int'(rnd() % LLID_N), int'(rnd() % MIB_WORDS));
+    link_mode = LINKS_FEW;
+    repeat (400) begin
+      take_snapshot(int'(few[rnd()%2]), 1'b1);
+      mib_read(int'(few[rnd()%2]), int'(rnd() % MIB_WORDS), value, asked);
+      check_read_bounds(int'(few[rnd()%2]), int'(rnd() % MIB_N));
+    end
+    final_check(0, LLID_N - 1);
+    $display("tb_stats: sent events in runs of 1, 2, 3 and more cycles: %0d %0d %0d %0d",
+             sent_runs[0], sent_runs[1], sent_runs[2], sent_runs[3]);
+    if (sent_runs[1] == 0 || sent_runs[2] == 0 || sent_runs[3] != 0) begin
+      errors++;
+      $display("ERROR tb_stats: the sent lane missed the worst-case pattern");
+    end
+  endtask
+
   initial begin
     longint seed;
     string name;
@@ -616,6 +679,11 @@ module tb_stats;
     link_mode = LINKS_ALL;
     fast_pct = 0;
     slow_pct = 0;
+    sent_frames = 1'b0;
+    sent_block = 1;
+    sent_tight = 1'b0;
+    sent_runs = '{default: 0};
+    sent_run = 0;
     gap_ds_sent = 0;
     gap_us_outcome = 0;
     gap_us_deliver = 0;
@@ -639,6 +707,7 @@ module tb_stats;
       "snapshot": test_snapshot();
       "clear":    test_clear();
       "reset":    test_reset();
+      "sent_rate": test_sent_rate();
       default: begin
         errors++;
         $display("ERROR tb_stats: no test %s", name);
