@@ -672,6 +672,67 @@ task automatic test_stats_back_to_back();
            mib.total(link, LINK_DS_FRAMES), mib.total(link, LINK_US_FRAMES), group_tq);
 endtask
 
+// ONE-BEAT ERRORED FRAMES AT THE SENT LANE'S WORST CASE
+
+// Runs of consecutive cycles with a frame event of the downstream MAC, to
+// show that the stream reached the rate that the statistics unit is sized on
+int  sent_runs[4];  // runs of 1, 2, 3 and more cycles
+int  sent_run;
+bit  sent_watch;
+
+always @(posedge clk) begin
+  if (sent_watch && dut.u_ds_mac.o_link_evt[DS_LANE_SENT].valid) sent_run++;
+  else if (sent_run != 0) begin
+    sent_runs[sent_run > 3 ? 3 : sent_run - 1]++;
+    sent_run = 0;
+  end
+end
+
+task automatic test_stats_err_rate();
+  bit done;
+  int link, reads;
+  logic [31:0] value;
+  set_limit(3_000_000);
+  stats_setup();
+  cfg_disc_period = 30_000;
+  start_up(400_000);
+  poll_on = 1'b1;
+  bring_up(1, 1, 2000, 3000, 1000, 800_000, done);
+  apb.write(A_CTRL, 32'h0);
+  stats_mark_registered();
+  link = bm_dpi_onu_link_llid(0, 0);
+  poll_llid[link] = 1'b0;
+  stats_wait_link_quiet(link, 100_000);
+
+  // One-beat frames with TUSER error back to back, and now and then a
+  // 64-byte frame, whose /T/ lets the next errored frame end 2 blocks on
+  sent_watch = 1'b1;
+  src.gap_max = 0;
+  for (int i = 0; i < 1500; i++) begin
+    if (rng.range(0, 7) == 0) src.send(random_frame(64, 64), link, 1'b0);
+    else src.send(random_frame(14, 16), link, 1'b0, 1'b1);
+  end
+
+  // MIB reads and snapshots of the link while the stream runs
+  reads = 0;
+  while (!src.idle() && reads < 400) begin
+    if (reads % 8 == 7) stats_snapshot(link);
+    else mib_read(link, rng.range(0, 2), value);
+    reads++;
+  end
+  check(reads >= 8, $sformatf("only %0d MIB reads and snapshots while the stream ran", reads));
+  stats_quiesce(1'b0);
+  sent_watch = 1'b0;
+  stats_check_all("stats_err_rate");
+  check_reads("stats_err_rate");
+  check(mib.total(link, LINK_DS_FRAMES) == 1500, $sformatf("%0d frames of link %0d counted by the model, 1500 sent",
+                                                         mib.total(link, LINK_DS_FRAMES), link));
+  check(sent_runs[1] > 0 && sent_runs[2] > 0, "the stream never sent frame events in 2 and 3 cycles running");
+  stats_bench_checks("stats_err_rate");
+  $display("RESULT: stats_err_rate link=%0d ds_frames=%0d runs_1_2_3_more=%0d,%0d,%0d,%0d reads=%0d", link,
+           mib.total(link, LINK_DS_FRAMES), sent_runs[0], sent_runs[1], sent_runs[2], sent_runs[3], reads);
+endtask
+
 // DATAPATH AND APB RESETS
 
 task automatic test_stats_rst();
@@ -849,6 +910,7 @@ task automatic run_test_stats(string name, output bit found);
     "stats_mib": test_stats_mib();
     "stats_snapshot": test_stats_snapshot();
     "stats_back_to_back": test_stats_back_to_back();
+    "stats_err_rate": test_stats_err_rate();
     "stats_rst": test_stats_rst();
     "stats_window_bound": test_stats_window_bound();
     default: found = 1'b0;
