@@ -249,6 +249,13 @@ means that the test is not the main cover for any finding.
        faults.
      - events of one link close together at the top level
      - \-
+   * - ``top_stats_err_rate``
+     - One-beat downstream frames with TUSER error back to back to one link,
+       one in eight a 64-byte frame, with MIB reads and snapshots of the link
+       while they run. Frame events must come in 2 and in 3 cycles running,
+       and every counter is checked against the per-link model.
+     - sent lane at its worst-case rate at the top level
+     - \-
    * - ``top_stats_rst``
      - ``i_rst_n`` inside a unicast frame with bursts on the fiber. A MIB
        read in the first cycle after it ends with PSLVERR, ``SNAP`` and
@@ -467,7 +474,8 @@ means that the test is not the main cover for any finding.
      - \-
      - \-
    * - ``stats_rate``
-     - ``bat_stats`` with every lane at its worst-case rate and random links,
+     - ``bat_stats`` with every lane at its worst-case rate (the sent lane at
+       1 in 2 cycles) and random links,
        MIB reads back to back checked between the events before and after
        them, the answer time, the port counters every cycle, and every
        counter of every link exact once traffic stops. The testbench keeps
@@ -494,6 +502,14 @@ means that the test is not the main cover for any finding.
      - ``i_rst_n`` during a snapshot and during CLEAR_ALL with traffic
        running through the sweep. No count from before the reset is read.
      - reset in mid-traffic
+     - \-
+   * - ``stats_sent_rate``
+     - The sent lane paced by frame blocks at its worst case. Errored
+       frames end every 3 blocks, and one frame in six is a short good one
+       (10 to 12 blocks) whose /T/ is followed 2 blocks later by the next
+       end, so that events come in 3 cycles running. Random links, then two
+       links with snapshots and MIB reads, checked as in ``stats_rate``.
+     - sent queue at its worst-case load
      - \-
    * - ``stats_rate_rinit``
      - As ``stats_rate`` from random initial state.
