@@ -698,6 +698,8 @@ int  sent_runs[4];  // runs of 1, 2, 3 and more cycles
 int  sent_run;
 bit  sent_watch;
 
+// A read-only probe of bat_ds_mac's event port, absent from a netlist run
+`ifndef BAT_NETLIST
 always @(posedge clk) begin
   if (sent_watch && dut.u_ds_mac.o_link_evt[DS_LANE_SENT].valid) sent_run++;
   else if (sent_run != 0) begin
@@ -705,6 +707,7 @@ always @(posedge clk) begin
     sent_run = 0;
   end
 end
+`endif
 
 task automatic test_stats_err_rate();
   bit done;
