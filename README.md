@@ -86,8 +86,8 @@ not shipped or tested. The unit testbenches read the units' own file lists.
 
 ## Measured results
 
-Figures are from the reduced build. Each names the make target that measured
-it.
+Each figure names the make target that measured it and the build it was
+measured on.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
@@ -98,8 +98,11 @@ it.
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
 | upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of the MAC data rate times 27/31 (79.5% if the 66-bit line rate is taken instead), allocator build | `make test` (dba_efficiency) |
-| setup slack at 12.8 ns, slow corner, synthesis estimate | at least zero | +4.28 ns | `make synth` (outside CI) |
-| line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before) | `make coverage` (outside CI, see known issues) |
+| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +4.15 ns (+1.35 ns in the netlist before repair), full build | `make synth` (outside CI) |
+| size of the full build | none | 455,357 cells, 61,322 registers, 57 SRAM macros, 12.31 mm2 of cells and macros | `make synth` (outside CI) |
+| netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
+| gate-level run of `full_ds_bcast` from unknown state | passes | SYNTH_SIM_RESULT | `make synth-sim` (outside CI) |
+| line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before), measured before the allocator and the statistics were added and not measured since | `make coverage` (outside CI, see known issues) |
 | mutants | every one killed | 24 of 25 killed, 1 proved equivalent | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | both proved by induction for the PCS and for placement; the MAC side checked to 24 cycles | `make formal` |
 
