@@ -101,17 +101,13 @@ measured on.
 | setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +4.15 ns (+1.35 ns in the netlist before repair), full build | `make synth` (outside CI) |
 | size of the full build | none | 455,357 cells, 61,322 registers, 57 SRAM macros, 12.31 mm2 of cells and macros | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
-| gate-level run of `full_ds_bcast` from unknown state | passes | SYNTH_SIM_RESULT | `make synth-sim` (outside CI) |
+| gate-level run of `full_ds_bcast` on the netlist in four-state simulation | passes | passes | `make synth-sim` (outside CI) |
 | line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before), measured before the allocator and the statistics were added and not measured since | `make coverage` (outside CI, see known issues) |
-| mutants | every one killed | 24 of 25 killed, 1 proved equivalent | `make mutants` |
+| mutants | every one killed | 27 of 30 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | both proved by induction for the PCS and for placement; the MAC side checked to 24 cycles | `make formal` |
 
 ## Known issues
 
-- The allocator and the per-LLID statistics were joined into the full build
-  in this release. Until their top-level tests are in the list, the upstream
-  efficiency target and the allocator's review cases (R2, R4, S3, S4 in
-  `doc/design_review.rst`) are open.
 - A burst whose end delimiter is lost and whose window closes two or more
   blocks after its last codeword is cut with a shortened last codeword's
   parity marked as data, so the decoder fails that codeword. Only a cut in or
@@ -137,17 +133,22 @@ measured on.
 - `dba_time_wrap` fails on seed 1: LLIDs 0 and 1 get no grant from the
   pass over the `localTime` wrap, where the test expects one each. The cause
   is not settled.
-- `make coverage` is not in CI. It reaches the 90% figures, but 5 of its 119
-  cover points are never hit (listed in `doc/test_plan.rst`). Verilator 5.052
-  has no separate branch coverage, so branches are the arms of each `if` and
-  `case` that its line coverage records.
+- `make coverage` is not in CI, although every unit now runs at the top.
+  Before the allocator and the statistics were added it reached 98.9% of
+  lines and 98.7% of branches, but 5 of its 119 cover points were never hit
+  (listed in `doc/test_plan.rst`). It has not been run since, the two new
+  units have no cover points of their own yet, and the Verilator build of the
+  full-build bench took over 30 minutes. Verilator 5.052 has no separate
+  branch coverage, so branches are the arms of each `if` and `case` that its
+  line coverage records.
 - The formal check of `bat_ds_mac`'s sideband rule is bounded at 24 cycles
   from reset, which is shorter than a maximum frame. Induction did not close.
-- After the timing changes, `make synth-eq` (equivalence) and `make synth-sim`
-  (gate-level simulation) were not rerun. `make pnr` (layout) is not provided,
-  so hold time and the fast corner are unchecked.
-- The equivalent mutant's proof (`dv/mutants/equivalent.txt`) was run once and
-  is not rerun in CI.
+- `make pnr` (layout) is not provided, so hold time, the fast corner and the
+  routed netlist are unchecked. `make synth-sim` runs one test on the
+  netlist in four-state simulation but does not check on its own that every
+  control output is known when reset ends.
+- The equivalence proofs of mutants 1 and 30 (`dv/mutants/equivalent.txt`)
+  were run by hand and are not rerun in CI.
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
@@ -155,6 +156,11 @@ measured on.
 - `bat_disc` takes the missed-window report from the burst receiver but does
   not use it, because a missing REGISTER_ACK is found by its deadline.
 
+- A grant that the allocator splits at the 16-bit length is sent as two
+  requests with the GATE group left open between them. A discovery or
+  REGISTER_ACK request taken between the two closes the group, so the halves
+  then go in two GATEs. This follows from the grouping rule of `bat_grant`
+  and has no test.
 ## Build and test
 
 The tools and the step each one runs are listed in `tools/README.rst`. The
