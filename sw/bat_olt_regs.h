@@ -133,6 +133,7 @@
 #define BAT_WIN_TOL_MASK              0x000000FFu
 #define BAT_BD_TOL_MASK               0x0000000Fu
 #define BAT_BD_TOL_MAX                8u
+#define BAT_SYNC_TIME_MIN             5u    /* a smaller SYNC_TIME write stores this */
 
 /* HGRANT */
 #define BAT_HGRANT_LEN_SHIFT          0u
@@ -167,7 +168,7 @@
 #define BAT_DBA_STATUS_BUSY_SHIFT     1u
 #define BAT_DBA_STATUS_BUSY_MASK      0x00000002u
 
-/* LLID_CFG[n], rates in 16 bytes per allocation cycle */
+/* LLID_CFG[n], rates in 128 bytes per allocation cycle */
 #define BAT_LLID_CFG_GUAR_SHIFT       0u
 #define BAT_LLID_CFG_GUAR_MASK        0x00007FFFu
 #define BAT_LLID_CFG_MAX_SHIFT        16u
