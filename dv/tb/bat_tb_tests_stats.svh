@@ -341,6 +341,11 @@ task automatic stats_backpressure(int stretches);
   end
 endtask
 
+// Polled, because Verilator does not wake a wait on a function call
+task automatic wait_source_idle();
+  while (!src.idle()) @(posedge clk);
+endtask
+
 // Waits until every window is closed or answered and every burst has landed
 task automatic stats_wait_windows(int limit_cycles);
   int waited = 0;
@@ -720,7 +725,7 @@ task automatic test_stats_rst();
   // i_rst_n inside a unicast frame, with bursts on the fiber
   poll_on = 1'b0;
   wait (!poll_busy);
-  wait (src.idle());
+  wait_source_idle();
   wait_cycles(3000);
   link = llids[1];
   long_frame = random_frame(1500, 1996);
@@ -757,7 +762,7 @@ task automatic test_stats_rst();
 
   // The client finishes its cut frame after the sweep, which discards it for its link
   void'(mib.add(link, LINK_DS_RESET_DISCARD, 1, released + 250, released + 300));
-  wait (src.idle());
+  wait_source_idle();
   wait_cycles(200);
   sb.ds_cut_allowed = 1'b0;
   apb.read(A_STATUS, value);
