@@ -929,7 +929,12 @@ module tb_dba;
   endtask
 
   task automatic wait_pass_end();
-    while (!(pass_open && pass_ended)) @(posedge clk);
+    longint started;
+    started = cycle;
+    while (!(pass_open && pass_ended)) begin
+      @(posedge clk);
+      if (cycle - started > WATCHDOG_CYCLES) $fatal(1, "tb_dba: watchdog, pass running for %0d cycles", cycle - started);
+    end
   endtask
 
   // Directed inputs are written and every REPORT taken before the boundary
@@ -957,7 +962,7 @@ module tb_dba;
     ahead  = u - now.tq[26:11];
     target = {now.tq[31:11], 11'd0} + (tq_t'(ahead) << 11) + tq_t'(1000);
     if (tq_diff(target, next_target) < 0 || tq_diff(target, now.tq) < 16) begin
-      fail($sformatf("unit %0d is not reachable by a jump from cycle boundary %0d", u, next_target));
+      fail($sformatf("unit %0d cannot be reached by a jump past the next boundary time %0d", u, next_target));
       return;
     end
     jump_to <= target;
