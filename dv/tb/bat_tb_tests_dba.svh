@@ -408,8 +408,8 @@ endtask
 // rounded up behind the 10-block REPORT.
 task automatic test_dba_rates();
   localparam int GROUPS = 4;
-  int guaranteed[GROUPS] = '{6152, 2040, 200, 0};
-  int maximum[GROUPS] = '{6152, 32767, 1200, 32767};
+  int guaranteed[GROUPS] = '{769, 255, 25, 0};  // 128-byte units
+  int maximum[GROUPS] = '{769, 32767, 150, 32767};
   int length[GROUPS] = '{1514, 996, 296, 508};  // without FCS
   int depth[GROUPS] = '{140, 160, 130, 260};
   bit done;
@@ -454,8 +454,8 @@ task automatic test_dba_rates();
   for (int k = 0; k < onus; k++) begin
     llid = bm_dpi_onu_link_llid(k, 0);
     group = group_of[llid];
-    gb = 16 * (guaranteed[group] < maximum[group] ? guaranteed[group] : maximum[group]);
-    mb = 16 * maximum[group];
+    gb = 128 * (guaranteed[group] < maximum[group] ? guaranteed[group] : maximum[group]);
+    mb = 128 * maximum[group];
     for (int i = 0; i < pma.grant_log[llid].size(); i++) begin
       grant_log_t entry = pma.grant_log[llid][i];
       if (entry.ack) continue;

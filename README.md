@@ -126,10 +126,6 @@ measured on.
   `WIN_TOL`, as the specification requires of the host, but nothing checks
   the host's setting. Below it, some codewords are marked bad instead of
   decoded, never decoded wrongly.
-- `dba_rates` fails: the test still sets and checks its rates in 16-byte
-  units, so with the 128-byte units of `LLID_CFG` its bounds on T(Mb) and on
-  the bytes of a grant are eight times too low. Every LLID is served in all
-  24 measured passes and carries the guarantee the test expects.
 - `dba_time_wrap` fails on seed 1: LLIDs 0 and 1 get no grant from the
   pass over the `localTime` wrap, where the test expects one each. The cause
   is not settled.
