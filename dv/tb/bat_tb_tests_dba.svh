@@ -899,7 +899,7 @@ endtask
 
 // localTime starts 600,000 TQ short of 2^32. Passes are timed from DBA_STATUS,
 // and one cycle is stretched so that a boundary falls half a pass before the
-// wrap. Three LLIDs are backlogged, with a maximum of 8,000 bytes a pass that
+// wrap. Three LLIDs are backlogged, with a maximum of 7,936 bytes a pass that
 // keeps their queues from emptying, and one is idle and polled.
 task automatic test_dba_time_wrap();
   localparam longint WRAP_FIFTHS = 64'd5 << 32;
@@ -911,7 +911,7 @@ task automatic test_dba_time_wrap();
   set_limit(2_500_000);
   cfg_disc_period = 20_000;
   pma.strict_time = 1'b1;
-  dba_start(400_000, llid_cfg(1'b1, 500, 500), 32'hFFF6_D840);
+  dba_start(400_000, llid_cfg(1'b1, 62, 62), 32'hFFF6_D840);
   set_dba(15_625, 50_000);
 
   // The first boundary latched the reset cycle before localTime was moved

@@ -126,9 +126,6 @@ measured on.
   `WIN_TOL`, as the specification requires of the host, but nothing checks
   the host's setting. Below it, some codewords are marked bad instead of
   decoded, never decoded wrongly.
-- `dba_time_wrap` fails on seed 1: LLIDs 0 and 1 get no grant from the
-  pass over the `localTime` wrap, where the test expects one each. The cause
-  is not settled.
 - `make coverage` is not in CI, although every unit now runs at the top.
   Before the allocator and the statistics were added it reached 98.9% of
   lines and 98.7% of branches, but 5 of its 119 cover points were never hit
