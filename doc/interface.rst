@@ -413,7 +413,7 @@ that still reaches the table is applied the same way.
    becomes ``localTime[26:11]`` at the boundary. An LLID left out keeps its
    credit plus ``Gb``, up to ``3 Gb``. Every other LLID's credit becomes
    zero. The REPORT of an LLID that is not REGISTERED at the boundary becomes
-   zero, so a new owner of the LLID never inherits it.
+   zero when the pass reads it, so a new owner of the LLID never inherits it.
 
 A REPORT is not used up by a grant. Every pass takes the latest REPORT of
 each LLID, because the REPORT of a grant's burst arrives a whole schedule
@@ -739,7 +739,8 @@ only.
      - DBA_STATUS
      - RO
      - 0
-     - [0] OVERLOAD: the last pass left an LLID out; [1] BUSY: a pass is
+     - [0] OVERLOAD: the last pass left an LLID out or trimmed its first
+       LLID; [1] BUSY: a pass is
        running
    * - 0x008C
      - DBA_PASSES
@@ -1083,7 +1084,8 @@ The octet counters count bytes from DA to FCS: a padded frame counts its
 padded length, and a downstream frame ended with an error block counts the
 whole 16-byte beats sent before that block and no FCS. ``DS_RESET_DISCARD``
 belongs to the link in TUSER of the first discarded beat, and an error
-inside a downstream frame to the link of its first beat. A frame delivered
+inside a downstream frame to the link of its first beat, each to no link when
+that beat has the broadcast bit set. A frame delivered
 with TUSER error counts in ``US_FRAMES`` and ``US_FEC_MARKED``. An MPCP
 frame with a decoder mark counts in ``US_FEC_MARKED`` and not in
 ``MPCP_DROP``.

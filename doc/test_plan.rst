@@ -654,7 +654,7 @@ A pass offers its last request within 4,096 cycles of its boundary and the
 GATE queue drains in 200 TQ, so the tests take every GATE of a pass to leave
 within 3,576 TQ of the boundary and bin GATEs to passes by their timestamps.
 A poll is due at the first boundary at which the age reaches
-``P = min(DBA_POLL >> 11, ONU_TIMEOUT >> 13)`` units of 2,048 TQ, so the
+``P = min(DBA_POLL >> 11, min(ONU_TIMEOUT, 2^27 - 2^14) >> 13)`` units of 2,048 TQ, so the
 boundaries of two polls are more than ``P - 1`` units and at most ``P`` units
 plus one cycle apart, and their GATEs that much and the pass spread.
 

@@ -45,8 +45,16 @@ function automatic int gap_tq();
   return cfg_laser_off + cfg_guard;
 endfunction
 
+// H0: the largest RTT plus the 4,096 cycles a pass may take
 function automatic int earliest_arrival_tq();
-  return pma.gate_lead + 200 + 12_509;
+  return pma.gate_lead + 200 + 12_509 + 3_277;
+endfunction
+
+// Poll threshold in units of 2,048 TQ, the timeout clamped as discovery does
+function automatic int poll_threshold(int unsigned poll_tq, int unsigned timeout_tq);
+  int unsigned clamped;
+  clamped = timeout_tq < 32'h07FF_C000 ? timeout_tq : 32'h07FF_C000;
+  return (poll_tq >> 11) < (clamped >> 13) ? int'(poll_tq >> 11) : int'(clamped >> 13);
 endfunction
 
 // localTime in fifths since its zero, not wrapped
@@ -788,7 +796,7 @@ endtask
 
 // Every poll of an idle LLID is a grant of T(0) that returns a REPORT of zero.
 // A poll is due once the age since the last grant's boundary reaches
-// P = min(DBA_POLL >> 11, ONU_TIMEOUT >> 13) units of 2,048 TQ, so two polls'
+// P = min(DBA_POLL >> 11, min(ONU_TIMEOUT, 2^27 - 2^14) >> 13) units of 2,048 TQ, so two polls'
 // boundaries are more than (P - 1) units and at most P units plus one cycle
 // apart. Their GATEs leave up to PASS_SPREAD_TQ after each boundary.
 task automatic check_poll_intervals(int llid, longint from_cycle, longint to_cycle, int units, string phase,
@@ -846,7 +854,7 @@ task automatic test_dba_polling();
   for (int phase = 0; phase < 2; phase++) begin
     if (phase == 1) set_onu_timeout(timeout[1]);
     set_dba(15_625, poll_tq[phase]);
-    units[phase] = (poll_tq[phase] >> 11) < (timeout[phase] >> 13) ? poll_tq[phase] >> 11 : timeout[phase] >> 13;
+    units[phase] = poll_threshold(poll_tq[phase], timeout[phase]);
     // Polls stamped before the change are not counted
     wait_cycles((units[phase] + 2) * POLL_UNIT_TQ * 5 / 4 + 2 * dba_cycle * 5 / 4);
     from_cycle[phase] = cycle;

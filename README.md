@@ -136,6 +136,11 @@ measured on.
   line coverage records.
 - The formal check of `bat_ds_mac`'s sideband rule is bounded at 24 cycles
   from reset, which is shorter than a maximum frame. Induction did not close.
+- Under Verilator (`make coverage`), `dba_exact_fit` and `dba_random_init`
+  fail: a poll grant is seen carrying a REPORT of 132 bytes where 84 are
+  expected. They pass on the simulator, and `dba_exact_fit` failed the same
+  way under Verilator before the last allocator change, so the testbench is
+  suspected. The cause is not settled.
 - `make pnr` (layout) is not provided, so hold time, the fast corner and the
   routed netlist are unchecked. `make synth-sim` runs one test on the
   netlist in four-state simulation but does not check on its own that every
