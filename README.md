@@ -180,9 +180,6 @@ defaults to the number of cores.
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make coverage` | the tests under Verilator with line and branch coverage and the cover points; each testbench is built once for all its tests and seeds |
 
-We timed the CI targets once in one clone with `JOBS=8`, on a machine of 8
-cores that others were using at the same time (load average 8 to 19), with
-the Python environment already in place. `make lint elab test` took 3 minutes
-40 seconds and `make mutants formal` 3 minutes 6 seconds, so the test command
-takes about 7 minutes after the environment is set up. It was not timed on 2
-cores.
+A clean run of `.ci/run` (a fresh clone, an empty `HOME`, the Python
+environment built by the run) took 7 minutes 57 seconds on a machine of 8
+cores, with `make test` running 98 tests. It was not timed on 2 cores.
