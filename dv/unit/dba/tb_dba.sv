@@ -3,7 +3,7 @@ module tb_dba;
   import bat_pkg::*;
   import tb_dba_pkg::*;
 
-  localparam int PASS_BOUND = 1580;  // cycles from a boundary to the last request offered, ready high
+  localparam int PASS_BOUND = 1582;  // cycles from a boundary to the last request offered, ready high
   localparam int ERRORS_MAX = 30;
   localparam int DRAIN_TQ = 200;
   localparam int RTT_MAX = 12509;

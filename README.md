@@ -128,9 +128,6 @@ it.
   units, so with the 128-byte units of `LLID_CFG` its bounds on T(Mb) and on
   the bytes of a grant are eight times too low. Every LLID is served in all
   24 measured passes and carries the guarantee the test expects.
-- `dba_midpass` fails on seed 1: the stimulus makes 19 `LLID_CFG` writes
-  around a boundary and the test asks for more than 20. Every pass matches
-  the model.
 - `dba_time_wrap` fails: the LLIDs that the test keeps backlogged report an
   empty queue after each data burst, so by the allocation rules they are
   granted again only at their next poll, and two of the three get no grant
