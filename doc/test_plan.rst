@@ -101,6 +101,18 @@ means that the test is not the main cover for any finding.
      - Registration of 2 ONUs from random initial state of every flop.
      - nothing relies on initial values
      - \-
+   * - ``full_reset_x``
+     - The full build started from X with idle inputs and one edge of both
+       resets, then ``i_rst_n`` alone and ``i_presetn`` alone, each followed
+       by an ID read in the first cycle and a RAM window read. Every control
+       output and the transmit blocks must be known at every edge from the
+       first reset edge on. ``o_ds_tready`` and the laser enable are low from
+       a datapath reset edge through the sweep, ``o_us_tvalid``, the receiver
+       reset and ``o_irq`` stay low, and the APB outputs are zero outside the
+       completing cycle. Verilator has no X, so there only the values are
+       checked. The gate-level run repeats the test on the netlist.
+     - control state is reset, reset alone, first-cycle access
+     - \-
    * - ``top_dereg_inflight``
      - DEREG of three LLIDs with a grant just written, with the GATE on the
        line and with the burst on the fiber. Each grant ends cancelled,
