@@ -18,11 +18,12 @@ synth-eq: builds
 	SYNTH_THREADS=$(JOBS) tools/synth_eq.sh $(SYNTH_DIR) $(TOP) $(SYNTH_LIST) \
 	  "$(SYNTH_PARAMS)" "$(SYNTH_BLACKBOXES)"
 
-# Runs one top-level test on the netlist of the last make synth, with the
-# kit's cell models and no timing.
-SYNTH_SIM_TEST ?= full_ds_bcast
+# Runs tests of the list on the netlist of the last make synth, with the
+# kit's cell models and no timing: a top-level test, and the reset check from
+# unknown state. The target fails if any of them fails.
+SYNTH_SIM_TEST ?= full_ds_bcast full_reset_x
 SYNTH_SIM_EXTRA ?=
 
 synth-sim: venv
-	tools/synth_sim.sh $(SYNTH_DIR) $(TOP) $(SYNTH_LIST) $(SYNTH_SIM_TEST) $(PYTHON) \
+	tools/synth_sim.sh $(SYNTH_DIR) $(TOP) $(SYNTH_LIST) "$(SYNTH_SIM_TEST)" $(PYTHON) \
 	  "$(SYNTH_SIM_EXTRA)"
