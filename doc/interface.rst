@@ -154,6 +154,10 @@ that frame is dropped and counted. A frame is never truncated.
 Resets
 ~~~~~~
 
+Both resets are sampled on the rising edge of ``i_clk``, and one edge that
+samples a reset low is enough. At power-up both must be asserted together, so
+that every output is known when they end.
+
 ``i_rst_n`` resets the datapath, the control plane and the configuration. After
 it is released the RAM-held tables are cleared by a 256-cycle sweep. Until the
 sweep ends ``o_ds_tready`` is low, ``o_us_tvalid`` is low, the transmitter
