@@ -1,7 +1,10 @@
 // Discovery, registration, LLID table, MPCP timeout and deregistration.
 module bat_disc
   import bat_pkg::*;
-(
+#(
+    // LLIDs in the tables, a power of two. Fewer than LLID_N only in proofs.
+    parameter int LLIDS = LLID_N
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     input cfg_t  i_cfg,
@@ -87,8 +90,11 @@ module bat_disc
 
   typedef logic [UNIT_W-1:0] unit_t;
 
+  localparam int TABLE_W = $clog2(LLIDS);
+  localparam int LEVEL_W = $clog2(LLIDS + 1);
+
   // LLID STATE
-  llid_state_e                                state_r           [LLID_N];
+  llid_state_e                                state_r           [LLIDS];
   logic                                       state_we;
   llid_t                                      state_wllid;
   llid_state_e                                state_wdata;
@@ -121,7 +127,7 @@ module bat_disc
   logic                                       free_valid;
   llid_t                                      free_head;
   logic                                       free_pop;
-  logic        [                    LLID_W:0] free_level;
+  logic        [                 LEVEL_W-1:0] free_level;
 
   // QUARANTINE
   logic                                       dereg_fire;
@@ -162,7 +168,7 @@ module bat_disc
   logic                                       wait_full;
 
   // SWEEPER AND READS
-  llid_t                                      sweep_ptr_r;
+  logic        [                 TABLE_W-1:0] sweep_ptr_r;
   logic                                       sweep_rd_r;
   llid_t                                      sweep_llid_r;
   llid_state_e                                sweep_state;
@@ -282,7 +288,7 @@ module bat_disc
 
   bat_fifo #(
       .WIDTH(LLID_W),
-      .DEPTH(LLID_N)
+      .DEPTH(LLIDS)
   ) u_free_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -315,7 +321,7 @@ module bat_disc
     end else begin
       sweep_rd_r <= slot_r == SLOT_READ && !i_sweep_busy;
       if (slot_r == SLOT_READ && !i_sweep_busy) begin
-        sweep_llid_r <= sweep_ptr_r;
+        sweep_llid_r <= llid_t'(sweep_ptr_r);
         sweep_ptr_r  <= sweep_ptr_r + 1'b1;
       end
     end
@@ -358,6 +364,7 @@ module bat_disc
   assign dereg_llid = sweep_dereg ? sweep_llid_r : (slot_r == SLOT_MSG ? msg.llid : i_hdereg_llid);
 
   bat_disc_quar #(
+      .LLIDS (LLIDS),
       .UNIT_W(UNIT_W)
   ) u_quar (
       .i_clk         (i_clk),
@@ -415,7 +422,7 @@ module bat_disc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int i = 0; i < LLID_N; i++) state_r[i] <= ST_FREE;
+      for (int i = 0; i < LLIDS; i++) state_r[i] <= ST_FREE;
     end else begin
       if (state_we) state_r[state_wllid] <= state_wdata;
       if (release_fire) state_r[quar_head_llid] <= ST_FREE;
@@ -423,9 +430,15 @@ module bat_disc
   end
 
   for (genvar i = 0; i < LLID_N; i++) begin : g_state_out
-    assign o_llid_registered[i] = state_r[i] == ST_REGISTERED;
-    assign o_llid_active[i] = state_r[i] == ST_REGISTERING || state_r[i] == ST_REGISTERED;
-    assign registering[i] = state_r[i] == ST_REGISTERING;
+    if (i < LLIDS) begin : g_table
+      assign o_llid_registered[i] = state_r[i] == ST_REGISTERED;
+      assign o_llid_active[i] = state_r[i] == ST_REGISTERING || state_r[i] == ST_REGISTERED;
+      assign registering[i] = state_r[i] == ST_REGISTERING;
+    end else begin : g_none
+      assign o_llid_registered[i] = 1'b0;
+      assign o_llid_active[i] = 1'b0;
+      assign registering[i] = 1'b0;
+    end
   end
 
   // LAST-SEEN RAM
@@ -435,7 +448,7 @@ module bat_disc
   always_comb begin
     ls_en    = 1'b0;
     ls_we    = 1'b0;
-    ls_addr  = sweep_ptr_r;
+    ls_addr  = llid_t'(sweep_ptr_r);
     ls_wdata = now_unit;
     if (!i_rst_n) begin
       ls_en = 1'b0;
@@ -472,13 +485,13 @@ module bat_disc
   end
 
   bat_ram_1p #(
-      .DEPTH(LLID_N),
+      .DEPTH(LLIDS),
       .WIDTH(UNIT_W)
   ) u_last_seen (
       .i_clk  (i_clk),
       .i_en   (ls_en),
       .i_we   (ls_we),
-      .i_addr (ls_addr),
+      .i_addr (ls_addr[TABLE_W-1:0]),
       .i_wdata(ls_wdata),
       .o_rdata(ls_rdata)
   );
@@ -514,13 +527,13 @@ module bat_disc
   end
 
   bat_ram_1p #(
-      .DEPTH(LLID_N),
+      .DEPTH(LLIDS),
       .WIDTH(MAC_W)
   ) u_onu_mac (
       .i_clk  (i_clk),
       .i_en   (mac_en),
       .i_we   (mac_we),
-      .i_addr (mac_addr),
+      .i_addr (mac_addr[TABLE_W-1:0]),
       .i_wdata(mac_wdata),
       .o_rdata(mac_rdata)
   );
@@ -622,16 +635,16 @@ module bat_disc
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [LLID_W:0] free_count;
-  logic [LLID_W:0] quar_count;
+  logic [LEVEL_W-1:0] free_count;
+  logic [LEVEL_W-1:0] quar_count;
   logic [2:0] host_wait_r;
 
   always_comb begin
     free_count = '0;
     quar_count = '0;
-    for (int i = 0; i < LLID_N; i++) begin
-      free_count += (LLID_W + 1)'(state_r[i] == ST_FREE);
-      quar_count += (LLID_W + 1)'(state_r[i] == ST_QUARANTINE);
+    for (int i = 0; i < LLIDS; i++) begin
+      free_count += LEVEL_W'(state_r[i] == ST_FREE);
+      quar_count += LEVEL_W'(state_r[i] == ST_QUARANTINE);
     end
   end
 

@@ -2,6 +2,7 @@
 module bat_disc_quar
   import bat_pkg::*;
 #(
+    parameter int LLIDS  = LLID_N,  // a power of two
     parameter int UNIT_W = 16
 ) (
     input logic i_clk,
@@ -24,14 +25,15 @@ module bat_disc_quar
     input  logic               i_pop
 );
 
-  localparam int COUNT_W = LLID_W + 1;
-  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(LLID_N);
+  localparam int PTR_W = $clog2(LLIDS);
+  localparam int COUNT_W = $clog2(LLIDS + 1);
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(LLIDS);
 
-  llid_t               llid_mem                                                   [LLID_N];
-  logic  [ UNIT_W-1:0] release_mem                                                [LLID_N];
-  llid_t               wr_ptr_r;
-  llid_t               build_ptr_r;
-  llid_t               rd_ptr_r;
+  llid_t               llid_mem                                                   [LLIDS];
+  logic  [ UNIT_W-1:0] release_mem                                                [LLIDS];
+  logic  [  PTR_W-1:0] wr_ptr_r;
+  logic  [  PTR_W-1:0] build_ptr_r;
+  logic  [  PTR_W-1:0] rd_ptr_r;
   logic  [COUNT_W-1:0] count_r;  // entries held
   logic  [COUNT_W-1:0] built_r;  // entries from the head whose REGISTER is queued
 
@@ -90,8 +92,8 @@ module bat_disc_quar
 
   a_pointers_agree :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      rd_ptr_r + llid_t'(built_r) == build_ptr_r
-      && rd_ptr_r + llid_t'(count_r) == wr_ptr_r)
+      rd_ptr_r + PTR_W'(built_r) == build_ptr_r
+      && rd_ptr_r + PTR_W'(count_r) == wr_ptr_r)
   else $error("bat_disc_quar: pointers disagree with the counts");
 `endif
 
