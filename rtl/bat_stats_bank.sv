@@ -5,6 +5,8 @@ module bat_stats_bank
 #(
     parameter  int FIELDS = 1,
     parameter  bit OCTETS = 1'b0,
+    // Links in the RAM, a power of two. Fewer than LLID_N only in proofs.
+    parameter  int LINKS  = LLID_N,
     localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0)
 ) (
     input logic  i_clk,
@@ -34,6 +36,8 @@ module bat_stats_bank
 
   typedef logic [WIDTH-1:0] word_t;
 
+  localparam int ADDR_W = $clog2(LINKS);
+
   // An operation reads in stage 0, takes the forwarded or RAM word in stage 1,
   // adds in stage 2 and writes in stage 3. Writes of the three operations
   // ahead of it are forwarded: the one writing now and the one written last
@@ -61,7 +65,7 @@ module bat_stats_bank
   llid_t wb_link_r;
   word_t wb_word_r;
 
-  logic [LLID_N-1:0] stale_r;  // cleared by CLEAR_ALL, read as zero until written
+  logic [LINKS-1:0] stale_r;  // cleared by CLEAR_ALL, read as zero until written
 
   logic rd_en;
   word_t rd_word;
@@ -79,15 +83,15 @@ module bat_stats_bank
   assign rd_en = i_rst_n && i_op_valid && !(wr_en && wr_addr == i_op.link);
 
   bat_ram_2p #(
-      .DEPTH(LLID_N),
+      .DEPTH(LINKS),
       .WIDTH(WIDTH)
   ) u_ram (
       .i_clk    (i_clk),
       .i_wr_en  (wr_en),
-      .i_wr_addr(wr_addr),
+      .i_wr_addr(wr_addr[ADDR_W-1:0]),
       .i_wr_data(wr_word),
       .i_rd_en  (rd_en),
-      .i_rd_addr(i_op.link),
+      .i_rd_addr(i_op.link[ADDR_W-1:0]),
       .o_rd_data(rd_word)
   );
 
@@ -290,8 +294,8 @@ module bat_stats_bank
 
   // Forwarding reference: the newest write to the link of the operation in
   // stage 2 must be what it adds to, unless CLEAR_ALL reached the link.
-  word_t model_r[LLID_N];
-  logic [LLID_N-1:0] model_known_r;
+  word_t model_r[LINKS];
+  logic [LINKS-1:0] model_known_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
