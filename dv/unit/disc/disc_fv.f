@@ -1,0 +1,10 @@
+rtl/bat_pkg.sv
+rtl/bat_ram_1p.sv
+rtl/bat_fifo.sv
+rtl/bat_disc_quar.sv
+rtl/bat_disc_req.sv
+rtl/bat_disc.sv
+formal/bat_fv_disc_chk.sv
+formal/bat_fv_disc_bind.sv
+dv/unit/disc/tb_disc.sv
+dv/tb/bat_cover.sv

@@ -1,0 +1,37 @@
+// Simulation binding of the LLID ownership checks.
+bind bat_disc bat_fv_disc_chk #(
+    .LLIDS(LLIDS)
+) u_fv_chk (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_sweep_busy  (i_sweep_busy),
+    .i_sweep_addr  (i_sweep_addr),
+    .free_push     (free_push),
+    .free_push_llid(free_push_llid),
+    .free_room     (free_room),
+    .free_pop      (free_pop),
+    .free_head     (free_head),
+    .free_level    (free_level),
+    .free_mem      (u_free_fifo.mem),
+    .free_rd_ptr   (u_free_fifo.rd_ptr_r),
+    .free_wr_ptr   (u_free_fifo.wr_ptr_r),
+    .registering   (registering),
+    .registered    (o_llid_registered),
+    .dereg_fire    (dereg_fire),
+    .dereg_llid    (dereg_llid),
+    .release_fire  (release_fire),
+    .quar_head_llid(quar_head_llid),
+    .quar_mem      (u_quar.llid_mem),
+    .quar_rd_ptr   (u_quar.rd_ptr_r),
+    .quar_build_ptr(u_quar.build_ptr_r),
+    .quar_wr_ptr   (u_quar.wr_ptr_r),
+    .quar_count    (u_quar.count_r),
+    .quar_built    (u_quar.built_r),
+    .build_rd_r    (build_rd_r),
+    .build_llid_r  (build_llid_r),
+    .sweep_llid_r  (sweep_llid_r),
+    .slot_r        (slot_r),
+    .reg_push      (reg_push),
+    .reg_push_desc (reg_push_desc),
+    .reg_room      (reg_room)
+);
