@@ -4,6 +4,8 @@ Formal proofs
 We prove with SymbiYosys the two invariants of the requirements that random
 simulation is least likely to break: the downstream FEC buffer never holds more
 than the bound MAC Control computed, and placed upstream windows never overlap.
+Two more proofs show that ``bat_disc`` never hands out an LLID twice or loses
+one, and that ``bat_stats`` counts every event exactly once.
 Each proof is a harness in ``formal/`` that instantiates the unit, constrains
 its inputs with assumptions and binds a checker module into it. ``make formal``
 runs every ``formal/*.sby`` in ``build/formal``, with each proof's log in
@@ -143,6 +145,266 @@ The environment keeps to these rules:
 The cover task reaches a window placed exactly at the previous end plus gap, a
 discovery window placed behind an earlier window, and the whole GATE FIFO
 credit in use.
+
+LLID ownership
+--------------
+
+``disc_free.sby`` takes ``bat_disc`` with its tables cut to four LLIDs by the
+``LLIDS`` parameter (``LLID_N`` in the design) and proves that an LLID is never
+handed out twice and never lost. It is a full proof by k-induction at depth 4.
+
+The environment keeps to these rules, and every other input is free:
+
+- Reset comes first, and later resets may come in any cycle. The sweep
+  follows every reset, one LLID a cycle, as ``bat_time`` drives it, and no
+  host read comes during it.
+- Every LLID at an input is inside the table.
+
+Time, configuration, horizon, MPCP messages, placements, sent REGISTERs, host
+deregistrations and every ready are free. The proof therefore covers every
+timeout and every order in which messages, the sweeper and the host meet in
+the slot rotation, and also time that jumps or runs backwards.
+
+``bat_fv_disc_chk`` keeps a shadow owner for each LLID: none (not yet swept
+since reset), the free list, a link (REGISTERING or REGISTERED) or quarantine.
+A second bit records that the LLID's deregister REGISTER has been pushed into
+the REGISTER FIFO. The shadow follows the list's pushes and pops, the
+deregistrations and the deregister REGISTER pushes, and the properties compare
+it with the unit's own state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``a_pop_listed``
+     - an LLID taken from the free list was in it
+   * - ``a_push_source``
+     - during the sweep the list takes only LLIDs that it has not taken since
+       reset, and after it only the quarantine head as that is released
+   * - ``a_push_room``
+     - the list is never full at a push
+   * - ``a_dereg_linked``
+     - every deregistration (sweeper, MPCP message or host) takes an LLID
+       that a link holds
+   * - ``a_release_built``
+     - a released LLID is in quarantine and its deregister REGISTER is queued
+   * - ``a_build_once``
+     - one deregister REGISTER is queued for each quarantine, into a
+       REGISTER FIFO with room
+   * - ``a_counts``
+     - after the sweep every LLID has an owner, the list level equals the
+       shadow's listed LLIDs and the quarantine count its quarantined LLIDs
+   * - ``a_link_states``
+     - an LLID is REGISTERING or REGISTERED exactly when the shadow gives it
+       to a link
+   * - ``a_sweep_fill``
+     - during the sweep the list holds exactly the LLIDs below the sweep
+       address
+   * - ``a_free_exact``, ``a_quar_exact``, ``a_pointers``,
+       ``a_build_pending``, ``a_llid_range``
+     - lemmas: each LLID is in the list's slots once when the shadow lists it
+       and never otherwise, and the same holds for the quarantine FIFO and its
+       built part. The pointers agree with the counts, the deregister REGISTER
+       read in slot 3 is the entry at the build pointer, and the sweeper's
+       LLID is inside the table.
+
+The harness adds two lemmas of its own (``a_msg_queue``, ``a_reg_queue``):
+queued messages name LLIDs of the table, and the REGISTER FIFO holds at most
+its depth. Without them the induction step starts from queue contents that
+the inputs cannot produce.
+
+The cover task runs at two LLIDs, where the sweeper comes back to an LLID
+soon enough. Within 20 cycles it reaches a deregistration by each route (host,
+ONU request, refused REGISTER_ACK, MPCP timeout, missing REGISTER_ACK), two
+LLIDs in quarantine with one deregister REGISTER queued, and a release back
+to the list.
+
+The proof also passed by hand at eight LLIDs, by k-induction at depth 4 with
+bitwuzla in 90 s. Boolector did not finish that size within 10 minutes.
+
+The checker sees REGISTERING and REGISTERED but does not tell FREE from
+QUARANTINE in the state flops, which only the host's LLID_STATE read shows.
+How long quarantine and the reset hold last is outside this proof. The MPCP
+models and the unit testbench check those.
+
+Statistics read-modify-write
+----------------------------
+
+``stats_rmw.sby`` takes one ``bat_stats_bank`` at four links, set by the
+``LINKS`` parameter (``LLID_N`` in the design), and proves that every event is
+counted exactly once, whatever the distance to the operations ahead of it on
+its link, and that snapshots and clears meet it as the unit note says
+(bat_stats, Pipeline and forwarding, Host read, Snapshot and clear). The
+counters keep their full widths of 32 bits and 48 bits for the octets, so the
+wrap is inside the proof. Two tasks prove the two bank shapes, each by
+k-induction at depth 2:
+
+- ``prove_slow``: two counters and the octet counter, which also covers the
+  extra count of ``US_FEC_MARKED``.
+- ``prove_fast``: one counter and no octets, as in the fast banks.
+
+The environment offers one operation a cycle after the sweep (an event, a
+read or a snapshot) on any link, and a clear of any link in any cycle. This
+includes every order that ``bat_stats_group`` and the CLEAR_ALL sweep can
+produce. Events count in fields that the bank holds, and a read may name any
+counter.
+
+``bat_fv_stats_chk`` stages the operations again on its own and keeps a
+shadow word for each link in the bank's layout. In an event's add cycle its
+field grows by ``inc``, its extra field by one and the octets by its bytes. A
+snapshot zeroes the word in its add cycle, and a clear in the same cycle
+comes after both. The sweep zeroes each link. A read expects the word that
+its stage 1 sees, which leaves out the operation adding in that cycle, and a
+snapshot expects the word that it adds to.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``a_read_in_time``, ``a_read_count``
+     - every read is answered two cycles after it is offered, and only then,
+       with the shadow count
+   * - ``a_snap_in_time``, ``a_snap_word``
+     - every snapshot hands out its word three cycles after it is offered,
+       and only then, equal to the shadow word
+   * - ``a_stage2_base``
+     - the word that stage 2 adds to is the shadow word of its link
+   * - ``a_values``, ``a_pipeline``, ``a_forward_regs``, ``a_link_range``
+     - lemmas: the RAM word of each link, or the stage 3 word that is about to
+       replace it, is the shadow word, and a cleared link's shadow word is
+       zero. The bank's stages hold the operations offered, the write-back
+       register is in the RAM, the RAM read of stage 1 is current unless the
+       write-back register covers it, stage 2's cleared flag is the flag of
+       its link, and every staged link is inside the RAM.
+
+The cover task reaches within 16 cycles each forwarding distance (the
+operation one, two and three ahead on the same link), an event after three
+events on its link, a clear in the add cycle of an event on its link, and a
+read of a cleared link while a write to it is pending. The slow task also
+passed by hand at eight links (k-induction at depth 2, 37 s).
+
+The queues, command slots and the split of fast counters over two banks in
+``bat_stats_group``, and the sums into ``SNAP`` and the MIB answer in
+``bat_stats``, are outside this proof. The unit testbench checks them against
+its own model.
+
+Results of the ownership and counting proofs
+--------------------------------------------
+
+Each proof file was run on its own with its tasks in sequence, on the shared
+development machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - task
+     - engine
+     - depth
+     - result
+     - seconds
+   * - ``disc_free``
+     - prove
+     - smtbmc boolector
+     - k-induction, 4
+     - PASS
+     - 16
+   * - ``disc_free``
+     - cover, at two LLIDs
+     - smtbmc boolector
+     - 20
+     - PASS, 7 of 7 reached
+     - 30
+   * - ``stats_rmw``
+     - prove_slow
+     - smtbmc bitwuzla
+     - k-induction, 2
+     - PASS
+     - 24
+   * - ``stats_rmw``
+     - prove_fast
+     - smtbmc bitwuzla
+     - k-induction, 2
+     - PASS
+     - 7
+   * - ``stats_rmw``
+     - cover
+     - smtbmc bitwuzla
+     - 16
+     - PASS, 6 of 6 reached
+     - 3
+
+The two files took 48 s and 37 s in all.
+
+As for the other proofs, the scripts read the units' files as a separate
+compilation unit with ``SYNTHESIS`` defined (``disc_rtl.units``,
+``stats_rtl.units``), which drops the units' own assertions. The RAMs at
+these sizes stay in flops.
+
+``formal/bat_fv_disc_bind.sv`` binds the ownership checker into every
+``bat_disc``, and ``formal/bat_fv_stats_bind.sv`` binds the bank checker into
+every ``bat_stats_bank``, nine of them in ``bat_stats``. Both run at full size
+with the unit testbenches. Their file lists are ``dv/unit/disc/disc_fv.f`` and
+``dv/unit/stats/stats_fv.f``, and these rows of ``dv/tests/tests.txt`` use
+them:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - seeds
+     - result
+   * - ``disc_smoke_fv``
+     - 1, 2, 3
+     - pass
+   * - ``disc_smoke_fv_rinit`` (random start state)
+     - 3
+     - pass
+   * - ``stats_repeat_fv``, ``stats_snapshot_fv``, ``stats_clear_fv``,
+       ``stats_reset_fv``
+     - 1, 2
+     - pass
+
+With the bank checker bound, a ``tb_stats`` run takes five to ten times as
+long on the simulator, because every cycle compares all 256 links of nine
+banks. All six rows also pass under Verilator.
+
+We planted one-line faults in a copy of the RTL and ran the proof tasks and
+the rows above against each, on the simulator. Every proof failed. The last
+column names the first checker assertion that fired.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - fault
+     - proof
+     - simulation
+   * - host deregistration also taken for a quarantined LLID
+     - induction fails on ``a_dereg_linked``
+     - both ``disc_smoke_fv`` rows fail on ``a_dereg_linked``
+   * - quarantine head released before its deregister REGISTER is queued
+     - induction fails on ``a_release_built``
+     - both rows pass, because every quarantine in the bench outlasts its
+       REGISTER
+   * - sweep pushes LLID 1 in place of LLID 0
+     - fails at step 3 on ``a_push_source`` and ``a_sweep_fill``
+     - both rows fail on ``a_push_source``
+   * - write-back forwarding (three ahead) removed
+     - both tasks fail on ``a_forward_regs`` and ``a_stage2_base``
+     - the four ``stats_*_fv`` rows fail on ``a_stage2_base``
+   * - snapshot does not zero the word it reads
+     - both tasks fail on ``a_values``
+     - the four rows fail on ``a_values``
+   * - clear in stage 1's cycle not carried into stage 2
+     - both tasks fail on ``a_forward_regs``, and a bounded run of 14 cycles
+       from reset fails at step 8
+     - ``stats_clear_fv`` and ``stats_reset_fv`` fail on ``a_stage2_base``.
+       The other two rows send no clear.
 
 How the RTL is read
 -------------------
