@@ -501,9 +501,9 @@ leading symbols are zero.
 The 32 parity symbols follow the data blocks as four parity blocks. Parity
 block ``q`` (0 to 3) has sync header 2'b00, 2'b11, 2'b11, 2'b00 for ``q`` = 0
 to 3, and its bits ``2 + 8i + b`` carry bit ``b`` of parity symbol
-``8q + i``. Leading zero symbols and pad bits are never transmitted. A receiver
-finds codeword boundaries from the parity headers, which no data or control
-block carries.
+``8q + i``. Leading zero symbols and pad bits are never transmitted. No data
+or control block carries the parity headers, so a receiver can find a
+codeword's end from them (Upstream burst reception).
 
 Downstream codeword stream
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -527,18 +527,65 @@ Upstream burst reception
 
 A burst is accepted when its delimiter's arrival is within ``WIN_TOL`` TQ of a
 window's expected delimiter arrival, measured to the line bit with both ends
-included (``|arrival - expected| <= 165 WIN_TOL`` line bits). An end delimiter
-that ends exactly at the window end plus ``WIN_TOL`` does not cut the burst. A discovery window accepts any delimiter
-from its start less ``WIN_TOL`` to its end plus ``WIN_TOL``, and any number of
-them. A delimiter outside every window is an unexpected burst: it is discarded
-and counted. A unicast window that ends (``localTime`` past its end plus
-``WIN_TOL``) without a delimiter is a missed burst, counted and reported to
-discovery, unless its GATE was cancelled. A burst with no end delimiter by its
-window's end plus ``WIN_TOL`` is cut there and counted. A burst in the window of
-an LLID that is neither REGISTERING nor REGISTERED is discarded and counted.
-Two bursts that overlap in a discovery window are counted as a collision when
-they show as a delimiter inside a burst or as signal detect without a
-delimiter.
+included (``|arrival - expected| <= 165 WIN_TOL`` line bits). A discovery
+window accepts any delimiter from its start less ``WIN_TOL`` to its end plus
+``WIN_TOL``, and any number of them. A delimiter outside every window is an
+unexpected burst: it is discarded and counted. A unicast window that ends
+(``localTime`` past its end plus ``WIN_TOL``) without a delimiter is a missed
+burst, counted and reported to discovery, unless its GATE was cancelled. A
+burst in the window of an LLID that is neither REGISTERING nor REGISTERED is
+discarded and counted. Two bursts that overlap in a discovery window are
+counted as a collision when they show as a delimiter inside a burst or as
+signal detect without a delimiter.
+
+The blocks of an accepted burst follow its delimiter back to back, and their
+codeword positions count 0 to 30 from the first of them. A full codeword has
+its data at positions 0 to 26 and its parity at 27 to 30. A burst's last
+codeword of ``k`` data blocks has its parity at positions ``k`` to ``k + 3``
+and its end delimiter at ``k + 4`` (position 0 when ``k`` is 27). The burst's
+limit is its window's end plus ``WIN_TOL``. A line bit is within the limit
+when it arrives no later than that time, and a block is within the limit when
+its first bit is.
+
+The receiver examines the burst block by block, in line order. Let N be a
+block at codeword position 5 to 30, or at position 0 other than the burst's
+first block, and let P0 to P3 be the four blocks before it. The first N that
+meets either rule below ends the burst's last codeword, with P0 to P3 as its
+parity:
+
+- End delimiter. N is the end delimiter within ``BD_TOL`` bit errors, and P3
+  is within the limit.
+- Parity headers. P0 to P3 have the sync headers 00, 11, 11 and 00, P0 is at
+  position 1 to 26, P3 is within the limit, and the sync header of N is not
+  11.
+
+That codeword goes to the decoder whole, as at an end delimiter, and nothing
+from N on is passed on. The burst ends normally when N is an end delimiter
+whose last bit is within the limit. Otherwise the burst stays open, with no
+end delimiter looked for, until it is cut at the limit and counted in
+``BURST_CUT``, or a new delimiter ends it first. An end delimiter that ends 1
+to 131 line bits past the limit therefore delivers the whole burst but counts
+as a cut. A burst with no such N is cut at the limit and counted in
+``BURST_CUT``. It passes on only its blocks within the limit, and a codeword
+that these leave unfinished is passed on marked and counted in
+``FEC_CW_FAIL``.
+
+The parity headers are not covered by the code, so their rule is written to
+need four header bit errors before it ends a burst early. The header of N is
+checked because three errors in the data blocks before a first parity block
+would otherwise complete the pattern with it. At a line bit error ratio ``p``
+about ``25 p^4`` of codewords are ended early in this way, one in 4 x 10^10 at
+10^-3 (about every two hours of full upstream traffic) and one in 4 x 10^14 at
+10^-4. The blocks after such a codeword are lost and the burst shows as cut. A burst whose end delimiter is lost keeps its last codeword only when its
+fourth parity block is within the limit, its four parity headers are intact
+and N does not read 11.
+
+A full last codeword's parity is known by its position. When its end
+delimiter is lost, the blocks after it are passed on as further codewords
+until a parity-header end or the limit. They hold whatever the line carried
+after the burst, which the OLT does not rely on, so they normally fail and
+their count in ``FEC_CW_FAIL`` and the drop counts of what the MAC finds in
+them depend on the line.
 
 Every codeword is decoded when its first block arrives at least 34 line
 blocks (17 cycles) after the first block of the codeword two places before it

@@ -139,44 +139,87 @@ bat_us_sync
 The unit searches all 132 windows that start in the newest 132 bits for the
 burst delimiter within ``BD_TOL`` bit errors, takes the first (earliest)
 match, locks the bit offset and emits two aligned blocks per cycle. It holds
-blocks back far enough that every block leaves with its final kind: the four
-blocks before the end delimiter are ``BK_PARITY``, the block before them is
-``BK_LAST_DATA``, and in a full codeword the 27th data block is
-``BK_LAST_DATA`` and the next four are parity. ``cw_start`` marks the first
-block of each codeword, ``burst_start`` the first block after the delimiter,
-and ``burst_end`` the last parity block. The end delimiter itself is not
-passed on. A burst cut at its window end ends either on a whole codeword or
-with ``burst_end`` on a data block, and the decoder treats that unfinished
-codeword as uncorrectable. ``o_tag`` is valid with the
-``burst_start`` slot and holds the window's LLID, the discovery flag, the
-delimiter's arrival time to the line bit and the seed.
+blocks back far enough that every block leaves with its final kind. Up to the
+end of the burst's last codeword the kind follows the codeword position:
+``BK_LAST_DATA`` at position 26, ``BK_PARITY`` at 27 to 30 and ``BK_DATA``
+elsewhere. ``cw_start`` marks the first block of each codeword,
+``burst_start`` the first block after the delimiter, and ``burst_end`` the
+last block passed on. ``o_tag`` is valid with the ``burst_start`` slot and
+holds the window's LLID, the discovery flag, the delimiter's arrival time to
+the line bit and the seed.
 
 The arrival time is the ``localTime`` of the cycle in which the delimiter's
 first bit was on ``i_pma_data``, plus its bit offset in that word. The first
 block after the delimiter leaves on ``o_slot`` 11 cycles after that cycle.
 
-Special cases are settled as follows:
+Burst end
+~~~~~~~~~
 
-- A cut burst keeps only blocks that started no later than the window end
-  plus ``WIN_TOL``. When the latest of them, or the one before it, is the
-  last of four blocks with the parity sync headers 00, 11, 11, 00 whose first
-  does not open a codeword, the burst ends on that block. The four are
-  ``BK_PARITY`` and the block before them ``BK_LAST_DATA``, as at an end
-  delimiter, so the decoder gets the codeword whole. The headers are read
-  because a shortened codeword's parity is data by position until its end
-  delimiter arrives.
-- Otherwise a cut burst ends on its latest kept block that is not parity by
-  its codeword position, and the codeword is unfinished. A codeword that ends
-  two or more blocks before the latest kept block is not looked for, so a
-  shortened last codeword cut there fails in the decoder.
-- A delimiter inside an active discovery burst truncates the old burst on its
-  latest block that is not parity by position, without the header check,
-  counts ``EV_COLLISION`` and starts the new burst. Let ``W`` be the start of
-  the 132-bit word that carried the new delimiter's first bit. The old burst
-  keeps each pair of its blocks (blocks ``2i`` and ``2i + 1``) whose first
-  block starts before ``W`` plus 66 bits, and drops the rest. Every old block
-  that ends before the delimiter is therefore kept, and a kept block can
-  overlap the delimiter or the new burst's first block.
+The block N that ends a burst's last codeword, and the limit, are those of
+the interface specification (Upstream burst reception). At such an N the four
+blocks before it leave as ``BK_PARITY`` with ``burst_end`` on the fourth, and
+the block before them as ``BK_LAST_DATA``, whatever their positions. N and
+every later block of the burst are dropped. A burst cut at its limit with no
+such N ends on its latest block within the limit that is not at positions 27
+to 30. That block keeps its positional kind and carries ``burst_end``, and
+the decoder treats the unfinished codeword as uncorrectable.
+
+An end delimiter with its last bit ``d`` line bits past the limit gives:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - ``d``
+     - end
+     - blocks passed on
+   * - 0 or less
+     - normal
+     - every block up to the fourth parity block, ending as above
+   * - 1 to 131
+     - ``BURST_CUT``
+     - the same
+   * - 132 to 197
+     - ``BURST_CUT``
+     - the fourth parity block started past the limit, so the burst ends on
+       the third parity block when ``k`` is 24 or less, on the second when
+       ``k`` is 25, on the first when ``k`` is 26 and on the 27th data block
+       when ``k`` is 27, each with its positional kind
+   * - 198 or more
+     - ``BURST_CUT``
+     - the blocks within the limit, ending as a cut burst with no N
+
+When the end delimiter is lost, a last codeword of 1 to 26 data blocks ends at
+its parity headers wherever the limit falls, provided its fourth parity block
+is within it. The burst then passes nothing on but stays open, and holds the
+receiver reset off, until the limit. A last codeword of 27 data blocks is
+complete by position. The blocks after it leave as codewords with positional
+kinds until a parity-header end or the limit, whatever the line carries.
+
+N is examined when it enters the first look-ahead stage, where the five
+blocks before it are still held. The window check reports the limit only for
+a word it has passed, which can be two cycles after N is examined. An end
+found at N is therefore taken at once, and a close of the same window in the
+next two cycles that falls before the end delimiter's last bit turns it into
+a cut. The cut is counted, the receiver reset hold is stretched to the cut's
+end cycle, and when even the fourth parity block started past the limit the
+burst's blocks, still in the look-ahead stages, are cut back as if N had not
+been found. Only a close in the very next cycle can do that.
+
+Special cases
+~~~~~~~~~~~~~
+
+- A delimiter accepted while an older burst is open starts the new burst.
+  It counts ``EV_COLLISION`` when both are in one discovery window, and
+  ``EV_BURST_CUT`` for the older burst otherwise. Let ``W`` be the start of the 132-bit word that carried the new
+  delimiter's first bit. The old burst keeps each pair of its blocks (blocks
+  ``2i`` and ``2i + 1``) whose first block starts before ``W`` plus 66 bits,
+  and drops the rest. Every old block that ends before the delimiter is
+  therefore kept, and a kept block can overlap the delimiter or the new
+  burst's first block. Each kept block has already been examined as N. When
+  none of them ended the last codeword, the old burst ends on its latest kept
+  block that is not at positions 27 to 30, and otherwise it loses nothing
+  more.
 - A second delimiter in a unicast window, or one in a cancelled window, is
   unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
   Delimiters during the sweep are ignored.
