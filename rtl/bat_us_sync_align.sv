@@ -32,13 +32,16 @@ module bat_us_sync_align
   localparam logic [POS_W-1:0] POS_LAST = POS_W'(CW_BLKS - 1);
   localparam logic [POS_W-1:0] POS_LAST_DATA = POS_W'(CW_DATA - 1);
   localparam logic [POS_W-1:0] POS_EBD_MIN = POS_W'(CW_PAR + 1);
+  localparam logic [1:0] PAR_HEADER[CW_PAR] = '{SH_PAR0, SH_PAR1, SH_PAR1, SH_PAR0};
 
   typedef struct packed {
-    logic           live;   // latest pair of a burst that has not ended
-    logic           first;  // pair 0 of its burst
-    logic [1:0]     bid;
-    logic [1:0]     wid;
-    us_slot_t [1:0] slot;
+    logic                  live;   // pair of a burst that has not ended
+    logic                  first;  // pair 0 of its burst
+    logic                  drain;  // burst open after its last codeword
+    logic [1:0]            bid;
+    logic [1:0]            wid;
+    blk_kind_e [SLOTS-1:0] pkind;  // kind by codeword position
+    us_slot_t [SLOTS-1:0]  slot;
   } pair_t;
 
   function automatic logic [POS_W-1:0] pos_step(input logic [POS_W-1:0] pos);
@@ -66,12 +69,14 @@ module bat_us_sync_align
   logic [PMA_W-1:0] hist1_r;
   logic [PMA_W-1:0] hist2_r;
   logic lock_r;
+  logic drain_r;
   logic [7:0] shift_r;
   logic [1:0] bid_r;
   logic [1:0] wid_r;
   logic [POS_W-1:0] pos_r;
 
   logic lock;
+  logic drain;
   logic [7:0] shift;
   logic [1:0] bid;
   logic [1:0] wid;
@@ -80,8 +85,10 @@ module bat_us_sync_align
   logic [3*PMA_W-1:0] window;
   logic [PMA_W-1:0] aligned;
   logic kill;
+  logic drain_start;
 
   assign lock = i_start || lock_r;
+  assign drain = !i_start && (drain_r || drain_start);
   assign shift = i_start ? i_start_shift : shift_r;
   assign bid = i_start ? bid_r + 1'b1 : bid_r;
   assign wid = i_start ? i_start_wid : wid_r;
@@ -95,6 +102,7 @@ module bat_us_sync_align
       hist1_r <= '0;
       hist2_r <= '0;
       lock_r  <= 1'b0;
+      drain_r <= 1'b0;
       shift_r <= '0;
       bid_r   <= '0;
       wid_r   <= '0;
@@ -103,6 +111,7 @@ module bat_us_sync_align
       hist1_r <= i_word;
       hist2_r <= hist1_r;
       lock_r  <= lock && !kill;
+      drain_r <= lock && !kill && drain;
       shift_r <= shift;
       bid_r   <= bid;
       wid_r   <= wid;
@@ -119,12 +128,14 @@ module bat_us_sync_align
 
   always_comb begin
     entering = '0;
-    entering.live = 1'b1;
+    entering.live = lock && !kill;
     entering.first = i_start;
+    entering.drain = drain;
     entering.bid = bid;
     entering.wid = wid;
     for (int j = 0; j < SLOTS; j++) begin
-      entering.slot[j].valid = lock && !kill;
+      entering.pkind[j] = count_kind(j == 0 ? pos0 : pos1);
+      entering.slot[j].valid = lock && !kill && !drain;
       entering.slot[j].blk = aligned[j*BLK_W+:BLK_W];
       entering.slot[j].kind = count_kind(j == 0 ? pos0 : pos1);
       entering.slot[j].cw_start = (j == 0 ? pos0 : pos1) == '0;
@@ -133,30 +144,7 @@ module bat_us_sync_align
     end
   end
 
-  // END DELIMITER
-  // It can follow only a whole last codeword of at least one data block, so
-  // codeword positions 1 to 4 and the first block of a burst are never tested.
-  /* verilator lint_off UNUSEDSIGNAL */
-  pair_t head;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [1:0] ebd_at;
-  logic ebd;
-  logic ebd_slot;
-
-  assign head = stage_r[0];
-
-  always_comb begin
-    for (int j = 0; j < SLOTS; j++) begin
-      ebd_at[j] = head.slot[j].valid && (apos_r[j] >= POS_EBD_MIN || (apos_r[j] == '0 && !head.first))
-          && popcount(head.slot[j].blk ^ BURST_END_DELIM) <= 7'(tol);
-    end
-  end
-
-  // TRUNCATION
-  // A burst is cut when its window closes, and an unfinished burst is
-  // truncated when the next one reaches stage 0. It then ends on its latest
-  // data block that started by the close, so the decoder sees an unfinished
-  // codeword. Ages count blocks in stages 0 to 4, oldest first.
+  // Ages count blocks in stages 0 to 4, oldest first
   function automatic int age(input int stage, input int slot);
     return 2 * (LOOK - 1 - stage) + slot;
   endfunction
@@ -165,32 +153,70 @@ module bat_us_sync_align
   localparam int AGE_W = 4;
 
   /* verilator lint_off UNUSEDSIGNAL */
+  pair_t head;
   pair_t older;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign head  = stage_r[0];
+  assign older = stage_r[1];
+
+  // LAST CODEWORD END
+  // Each head block N that may follow a last codeword is tested as the end
+  // delimiter and as the block after four parity headers. The five blocks
+  // before N are still in stages 0 to 3.
+  logic [1:0] header[2*LOOK];
+  logic [2*LOOK-1:0] own;
+  logic [SLOTS-1:0] ebd_at;
+  logic [SLOTS-1:0] hdr_at;
+  logic [SLOTS-1:0] end_at;
+  logic end_any;
+  logic end_slot;
+  logic end_ebd;
+  logic [AGE_W-1:0] p3_age;  // fourth parity block of the found codeword
+
+  always_comb begin
+    for (int k = 0; k < LOOK; k++) begin
+      for (int j = 0; j < SLOTS; j++) begin
+        own[age(k, j)] = stage_r[k].slot[j].valid && stage_r[k].bid == head.bid;
+        header[age(k, j)] = stage_r[k].slot[j].blk[1:0];
+      end
+    end
+    for (int j = 0; j < SLOTS; j++) begin
+      ebd_at[j] = head.slot[j].valid && (apos_r[j] >= POS_EBD_MIN || (apos_r[j] == '0 && !head.first))
+          && popcount(head.slot[j].blk ^ BURST_END_DELIM) <= 7'(tol);
+      hdr_at[j] = head.slot[j].valid && apos_r[j] >= POS_EBD_MIN && header[AGE_HEAD+j] != SH_PAR1;
+      for (int q = 0; q < CW_PAR; q++) begin
+        hdr_at[j] = hdr_at[j] && own[AGE_HEAD+j-CW_PAR+q] && header[AGE_HEAD+j-CW_PAR+q] == PAR_HEADER[q];
+      end
+    end
+  end
+
+  assign end_at   = ebd_at | hdr_at;
+  assign end_any  = end_at != '0;
+  assign end_slot = !end_at[0];
+  assign end_ebd  = ebd_at[end_slot];
+  assign p3_age   = AGE_W'(AGE_HEAD - 1) + AGE_W'(end_slot);
+
+  // WINDOW CLOSE
+  // A close cuts the head's burst. Bits from the start of the head's first
+  // block to the close give the oldest age that may still be kept.
   logic cut_pending_r;
   logic [1:0] cut_bid_r;
   logic [AGE_W-1:0] cut_limit_r;
-  logic old_open;
   logic close_head;
   logic cut_head;
-  logic trunc;
-  logic [1:0] trunc_bid;
+  logic cut_drained;
   logic signed [9:0] close_room;
   logic [AGE_W-1:0] close_limit;
-  logic [AGE_W-1:0] trunc_limit;
+  logic [AGE_W-1:0] cut_limit;
+  logic end_take;
+  logic ebd_end;
 
-  assign older = stage_r[1];
-  assign old_open = head.first && older.live && (older.slot[0].valid || older.slot[1].valid);
   assign close_head = i_close && head.slot[0].valid && head.wid == i_close_wid;
   assign cut_head = head.slot[0].valid && !head.first
       && (close_head || (cut_pending_r && head.bid == cut_bid_r));
-  assign trunc = old_open || cut_head;
-  assign trunc_bid = old_open ? older.bid : head.bid;
-  assign ebd = ebd_at != '0 && !cut_head;
-  assign ebd_slot = !ebd_at[0];
+  assign cut_drained = i_close && head.live && head.drain && head.wid == i_close_wid;
 
-  // Bits from the start of the head's first block to the close, and from it
-  // the oldest age that may still be kept
   assign close_room = 10'sd132 - 10'sd33 * $signed(
       {7'd0, i_close_over}
   ) - $signed(
@@ -204,10 +230,90 @@ module bat_us_sync_align
     else close_limit = AGE_W'(AGE_HEAD - 3);
   end
 
+  assign cut_limit = close_head ? close_limit : cut_limit_r;
+
+  // A codeword found at the close still ends the burst when its fourth
+  // parity block is kept
+  assign end_take = end_any && (!cut_head || p3_age <= cut_limit);
+  assign ebd_end = end_take && end_ebd && !cut_head;
+  assign drain_start = end_take && !end_ebd && !cut_head;
+
+  // LATE CLOSE
+  // A close is known up to two cycles after an end was taken in front of it.
+  // One before the end delimiter's last bit makes the end a cut, and one
+  // before the fourth parity block also cuts the blocks back. Offsets count
+  // bits from the start of the oldest word under the head when the end was
+  // taken.
+  localparam int OFFSET_W = 10;
+
+  logic [1:0] late_cycles_r;  // 2 in the cycle after the end, then 1
+  logic [1:0] late_bid_r;
+  logic [1:0] late_wid_r;
+  logic late_ebd_r;
+  logic [OFFSET_W-1:0] late_ebd_last_r;  // end delimiter's last bit
+  logic [OFFSET_W-1:0] late_p3_first_r;  // fourth parity block's first bit
+  logic [AGE_W-1:0] late_limit_r;  // latest age kept when the fourth goes
+  logic late_close;
+  logic [OFFSET_W-1:0] close_offset;
+  logic late_cut;
+  logic late_trunc;
+
+  assign late_close = late_cycles_r != '0 && i_close && i_close_wid == late_wid_r;
+  assign close_offset = ((late_cycles_r == 2'd2) ? OFFSET_W'(2 * PMA_W) : OFFSET_W'(3 * PMA_W))
+      - OFFSET_W'(BITS_PER_FIFTH) * OFFSET_W'(i_close_over);
+  assign late_cut = late_close && late_ebd_r && close_offset < late_ebd_last_r;
+  assign late_trunc = late_close && close_offset < late_p3_first_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_cycles_r   <= '0;
+      late_bid_r      <= '0;
+      late_wid_r      <= '0;
+      late_ebd_r      <= 1'b0;
+      late_ebd_last_r <= '0;
+      late_p3_first_r <= '0;
+      late_limit_r    <= '0;
+    end else if (end_take && !cut_head) begin
+      late_cycles_r <= 2'd2;
+      late_bid_r <= head.bid;
+      late_wid_r <= head.wid;
+      late_ebd_r <= end_ebd;
+      late_ebd_last_r <= OFFSET_W'(ashift_r) + (end_slot ? OFFSET_W'(BLK_W) : '0) + OFFSET_W'(BLK_W - 1);
+      late_p3_first_r <= OFFSET_W'(ashift_r) - (end_slot ? '0 : OFFSET_W'(BLK_W));
+      late_limit_r <= p3_age - AGE_W'(SLOTS + 1);
+    end else if (late_cycles_r != '0) begin
+      late_cycles_r <= late_cycles_r - 1'b1;
+    end
+  end
+
+  // TRUNCATION
+  // An unfinished burst is truncated when the next one reaches stage 0, cut
+  // when its window closes, or cut back by a late close. It then ends on its
+  // latest block that is not parity by position within the limit, so the
+  // decoder sees an unfinished codeword.
+  logic old_open;
+  logic old_trunc;
+  logic cut_trunc;
+  logic trunc;
+  logic [1:0] trunc_bid;
+  logic [AGE_W-1:0] trunc_limit;
+
+  assign old_open = head.first && older.live;
+  assign old_trunc = old_open && !older.drain;
+  assign cut_trunc = cut_head && !end_take;
+  assign trunc = old_trunc || cut_trunc || late_trunc;
+
   always_comb begin
-    if (old_open) trunc_limit = AGE_W'(age(1, 1));
-    else if (close_head) trunc_limit = close_limit;
-    else trunc_limit = cut_limit_r;
+    if (old_trunc) begin
+      trunc_bid   = older.bid;
+      trunc_limit = AGE_W'(age(1, 1));
+    end else if (late_trunc) begin
+      trunc_bid   = late_bid_r;
+      trunc_limit = late_limit_r;
+    end else begin
+      trunc_bid   = head.bid;
+      trunc_limit = cut_limit;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -221,44 +327,8 @@ module bat_us_sync_align
       cut_pending_r   <= head.first && close_head;
       cut_bid_r       <= head.bid;
       cut_limit_r     <= close_limit - AGE_W'(SLOTS);
-      o_evt_cut       <= trunc && !(old_open && older.wid == head.wid);
+      o_evt_cut       <= (old_open && older.wid != head.wid) || cut_head || cut_drained || late_cut;
       o_evt_collision <= old_open && older.wid == head.wid;
-    end
-  end
-
-  // CODEWORD END AT A CUT
-  // A shortened last codeword's parity reads as data by position until the
-  // end delimiter marks it. A cut in or just after its fourth parity block
-  // finds it by the four parity headers instead, so the whole codeword is kept.
-  logic [2*LOOK-1:0] own;
-  logic [2*LOOK-1:0] opens;
-  logic [1:0] header[2*LOOK];
-  logic [2*LOOK-1:0] cw_end;
-  logic cw_found;
-  logic [AGE_W-1:0] cw_age;
-
-  always_comb begin
-    for (int k = 0; k < LOOK; k++) begin
-      for (int j = 0; j < SLOTS; j++) begin
-        own[age(k, j)] = stage_r[k].slot[j].valid && stage_r[k].bid == trunc_bid;
-        opens[age(k, j)] = stage_r[k].slot[j].cw_start;
-        header[age(k, j)] = stage_r[k].slot[j].blk[1:0];
-      end
-    end
-    cw_end = '0;
-    for (int i = CW_PAR; i < 2 * LOOK; i++) begin
-      cw_end[i] = (&own[i-CW_PAR+:CW_PAR+1]) && !opens[i-3] && header[i-3] == SH_PAR0
-          && header[i-2] == SH_PAR1 && header[i-1] == SH_PAR1 && header[i] == SH_PAR0;
-    end
-
-    // The latest block that started by the close, or the one before it
-    cw_found = 1'b0;
-    cw_age   = '0;
-    for (int i = CW_PAR; i < 2 * LOOK; i++) begin
-      if (cut_head && cw_end[i] && (AGE_W'(i) == trunc_limit || AGE_W'(i + 1) == trunc_limit)) begin
-        cw_found = 1'b1;
-        cw_age   = AGE_W'(i);
-      end
     end
   end
 
@@ -271,7 +341,7 @@ module bat_us_sync_align
     for (int k = 0; k < LOOK; k++) begin
       for (int j = 0; j < SLOTS; j++) begin
         cand[age(k, j)] = stage_r[k].slot[j].valid && stage_r[k].bid == trunc_bid &&
-            stage_r[k].slot[j].kind != BK_PARITY && age(k, j) <= int'(trunc_limit);
+            stage_r[k].pkind[j] != BK_PARITY && age(k, j) <= int'(trunc_limit);
       end
     end
     last_keep  = '0;
@@ -282,17 +352,15 @@ module bat_us_sync_align
         keep_found = 1'b1;
       end
     end
-    if (cw_found) begin
-      last_keep  = cw_age;
-      keep_found = 1'b1;
-    end
   end
 
   // REWRITE
+  // A found codeword is rewritten from N back, a truncation from its last kept
+  // block, which takes back its positional kind after a late close.
   pair_t rewritten[LOOK];
-  logic [AGE_W-1:0] ebd_age;
+  logic [AGE_W-1:0] end_age;
 
-  assign ebd_age = AGE_W'(AGE_HEAD) + AGE_W'(ebd_slot);
+  assign end_age = AGE_W'(AGE_HEAD) + AGE_W'(end_slot);
 
   always_comb begin
     int a;
@@ -303,8 +371,8 @@ module bat_us_sync_align
       rewritten[k] = stage_r[k];
       for (int j = 0; j < SLOTS; j++) begin
         a = age(k, j);
-        if (ebd && stage_r[k].bid == head.bid) begin
-          d = int'(ebd_age) - a;
+        if (end_take && stage_r[k].bid == head.bid) begin
+          d = int'(end_age) - a;
           if (d <= 0) begin
             rewritten[k].slot[j] = '0;
           end else if (d <= CW_PAR) begin
@@ -316,17 +384,20 @@ module bat_us_sync_align
         end
         if (trunc && stage_r[k].bid == trunc_bid) begin
           d = int'(last_keep) - a;
-          if (!keep_found || d < 0) rewritten[k].slot[j] = '0;
-          else if (d == 0) rewritten[k].slot[j].burst_end = 1'b1;
-          if (cw_found && d >= 0 && d < CW_PAR) rewritten[k].slot[j].kind = BK_PARITY;
-          if (cw_found && d == CW_PAR) rewritten[k].slot[j].kind = BK_LAST_DATA;
+          if (!keep_found || d < 0) begin
+            rewritten[k].slot[j] = '0;
+          end else begin
+            rewritten[k].slot[j].kind = stage_r[k].pkind[j];
+            rewritten[k].slot[j].burst_end = d == 0;
+          end
         end
       end
     end
-    rewritten[0].live = !(ebd || (trunc && trunc_bid == head.bid));
+    rewritten[0].live  = head.live && !(ebd_end || cut_head || cut_drained);
+    rewritten[0].drain = head.drain || drain_start;
   end
 
-  assign kill = lock_r && !i_start && ((ebd && bid_r == head.bid) || (cut_head && bid_r == head.bid));
+  assign kill = lock_r && !i_start && bid_r == head.bid && (ebd_end || cut_head || cut_drained);
 
   // BURST END
   // o_busy holds the receiver reset off and must fall exactly 7 cycles after
@@ -335,17 +406,26 @@ module bat_us_sync_align
   // bit offset, so it is held one or two cycles longer to make up the count.
   logic [1:0] hold;
   logic [1:0] hold_r;
+  logic [1:0] hold_nxt;
 
   always_comb begin
-    if (cut_head) hold = close_head ? 2'd1 : 2'd0;
-    else if (ebd_slot) hold = (ashift_r > 8'(PMA_W)) ? 2'd2 : 2'd1;
+    if (cut_drained) hold = 2'd1;
+    else if (cut_head) hold = close_head ? 2'd1 : 2'd0;
+    else if (end_slot) hold = (ashift_r > 8'(PMA_W)) ? 2'd2 : 2'd1;
     else hold = (ashift_r == 8'(BLK_W)) ? 2'd0 : 2'd1;
+  end
+
+  // A late cut ends the hold one cycle after the close, like any cut
+  always_comb begin
+    if (kill) hold_nxt = hold;
+    else if (hold_r != '0) hold_nxt = hold_r - 1'b1;
+    else hold_nxt = '0;
+    if (late_cut && hold_nxt == '0) hold_nxt = 2'd1;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) hold_r <= '0;
-    else if (kill) hold_r <= hold;
-    else if (hold_r != '0) hold_r <= hold_r - 1'b1;
+    else hold_r <= hold_nxt;
   end
 
   assign o_busy = lock_r || hold_r != '0;
@@ -428,6 +508,20 @@ module bat_us_sync_align
   a_truncation_keeps_block :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trunc && !start_inside |-> keep_found)
   else $error("bat_us_sync_align: truncated burst has no block to end on");
+
+  a_one_truncation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {old_trunc, cut_trunc, late_trunc}
+  ))
+  else $error("bat_us_sync_align: two truncations in one cycle");
+
+  a_late_trunc_next_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) late_trunc |-> late_cycles_r == 2'd2)
+  else $error("bat_us_sync_align: fourth parity block cut back after it left the look-ahead");
+
+  a_drain_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_r |-> lock_r)
+  else $error("bat_us_sync_align: drained burst without a lock");
 
   a_no_kill_of_new_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !kill)
