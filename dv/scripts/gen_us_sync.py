@@ -11,6 +11,7 @@ BITS_PER_TQ = 165
 BITS_PER_FIFTH = 33
 CW_DATA = 27
 CW_PAR = 4
+CW_BLKS = CW_DATA + CW_PAR
 SWEEP_CYCLES = 256
 DISC_SPAN = 12500  # a discovery window also covers the largest RTT
 
@@ -93,7 +94,7 @@ def codeword_lengths(data_blocks):
 
 
 def positional_kind(index):
-    position = index % (CW_DATA + CW_PAR)
+    position = index % CW_BLKS
     if position < CW_DATA - 1:
         return BK_DATA, position == 0
     if position == CW_DATA - 1:
@@ -317,27 +318,31 @@ class Line:
         self.sd_ranges.append((bd_bit - sync_bits - laser_bits, end + tail))
         return {"bd_bit": bd_bit, "blocks": blocks, "end": end, "data_blocks": data_blocks}
 
-    def output(self, window, bd_bit, blocks, low=None, high=None, cut=None):
+    def output(self, window, bd_bit, blocks, low=None, high=None, cut=False, want=None):
         """A burst leaving the receiver: exactly the given blocks, or with low and high any prefix of them of that
-        many blocks. The first block leaves a fixed time after the delimiter's first bit."""
+        many blocks. The first block leaves a fixed time after the delimiter's first bit. A cut burst's end is
+        settled from the line once it is built, and want names the end that the scenario means to reach."""
         tq, fifth, lbit = self.arrival(bd_bit)
         first = self.cycle_of(bd_bit) + FIRST_BLOCK_OUT
         tag = f"{window['llid']:x} {int(window['disc'])} {tq:x} {fifth} {lbit} {self.cfg['us_seed']:x}"
-        record = {"first": first, "low": low, "high": high, "tag": tag, "blocks": blocks, "cut": cut}
+        record = {"first": first, "low": low, "high": high, "tag": tag, "blocks": blocks, "cut": cut,
+                  "bd_bit": bd_bit, "limit": self.bit_at(window["stop"] + self.cfg["win_tol"]),
+                  "tol": self.tol_value, "want": want}
         self.expect.append(("S", first, record))
 
-    def expect_burst(self, window, burst, cut_at=None):
-        """Records a burst that must leave with its tag, or, with cut_at, leave cut at that line bit."""
+    def expect_burst(self, window, burst, cut_at=None, ebd_guard=None, want=None):
+        """Records a burst that must leave with its tag, or, with cut_at, leave cut at that line bit. Blocks before
+        the burst's end (ebd_guard of them for a cut burst, all by default) must not read as an end delimiter."""
         bd_bit = burst["bd_bit"]
         blocks = burst["blocks"]
         self.found_bd.add(bd_bit)
         self.found_in(window, bd_bit)
         if cut_at is None:
+            assert cut_at is None and want in (None, "normal")
             self.ebd_checks.append((bd_bit + BLK, len(blocks)))
             done = self.cycle_of(burst["end"] - 1)
             self.hold_off(bd_bit, done)
             self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), done + EVENT_SLACK)
-            cut = None
         else:
             # Without an end delimiter the blocks run on until the cut, and their kinds and the last block are
             # settled from the line once it is built
@@ -347,13 +352,13 @@ class Line:
             for index in range(last + 1):
                 kind, start = positional_kind(index)
                 blocks.append([None, kind, start, index == 0, False, bd_bit + BLK * (index + 1)])
-            self.ebd_checks.append((bd_bit + BLK, last + 8))
+            assert cut_at == self.bit_at(window["stop"] + self.cfg["win_tol"])
+            self.ebd_checks.append((bd_bit + BLK, last + 8 if ebd_guard is None else ebd_guard))
             close = self.close_cycle(window)
             self.hold_off(bd_bit, close)
             self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), close + EVENT_SLACK)
             self.event(EV_BURST_CUT, close - 1, close + EVENT_SLACK)
-            cut = last
-        self.output(window, bd_bit, blocks, cut=cut)
+        self.output(window, bd_bit, blocks, cut=cut_at is not None, want=want)
 
     def expect_truncated(self, window, burst, later_bd_bit):
         """Records a discovery burst that a later delimiter truncates. Where it ends is left to the design, within
@@ -749,11 +754,202 @@ def plan_cut(line, rng, args):
                     llid = llid + 1 if llid < 0x7F else 0x50
 
 
+# BURST END SCENARIOS
+
+SYMBOL_ERRORS_MAX = 16
+LONGEST_GRANT = 0xFFFF  # the grant length field is 16 bits of TQ
+
+
+def set_block(line, burst, index, value):
+    burst["blocks"][index][0] = value
+    line.lay(burst["blocks"][index][5], value)
+
+
+def set_header(line, burst, index, header):
+    set_block(line, burst, index, (burst["blocks"][index][0] & ~0b11) | header)
+
+
+def symbol_bits(k, symbol):
+    """Line bits of one transmitted symbol of a codeword of k data blocks, as (block in the codeword, bit in the
+    block). Data symbols count from the first transmitted bit, and the 32 parity symbols follow them."""
+    sent = -(-65 * k // 8)
+    if symbol >= sent:
+        q, i = divmod(symbol - sent, 8)
+        return [(k + q, 2 + 8 * i + b) for b in range(8)]
+    result = []
+    for b in range(8):
+        stream = 8 * symbol + b
+        if stream < 65 * k:  # pad bits are never sent
+            block, bit = divmod(stream, 65)
+            result.append((block, 0 if bit == 0 else bit + 1))
+    return result
+
+
+def symbol_errors(line, burst, k, count, where, rng):
+    """Flips count symbols of the burst's last codeword, in its data, its parity or both."""
+    first = len(burst["blocks"]) - k - CW_PAR
+    sent = -(-65 * k // 8)
+    pool = {"data": range(sent), "parity": range(sent, sent + 32), "both": range(sent + 32)}[where]
+    values = {}
+    for symbol in rng.sample(list(pool), min(count, len(pool))):
+        bits = symbol_bits(k, symbol)
+        mask = 0
+        while mask == 0:
+            mask = rng.getrandbits(len(bits))
+        for n, (block, bit) in enumerate(bits):
+            if (mask >> n) & 1:
+                index = first + block
+                values[index] = values.get(index, burst["blocks"][index][0]) ^ (1 << bit)
+    for index, value in values.items():
+        set_block(line, burst, index, value)
+
+
+def lose_end_delimiter(line, burst, rng, header=None):
+    """Lays the end delimiter with more errors than tolerated, none of them in its sync header, or with the given
+    header."""
+    value = BURST_END_DELIM
+    for position in rng.sample(range(2, BLK), line.cfg["bd_tol"] + 3):
+        value ^= 1 << position
+    if header is not None:
+        value = (value & ~0b11) | header
+    line.lay(burst["end"] - BLK, value)
+
+
+def placed_window(line, rng, reach, llid, phase=None):
+    """A unicast window whose limit falls reach line bits after a delimiter that lands within the tolerance.
+    With phase, the limit takes that one of its four places in a 132-bit word."""
+    cfg = line.cfg
+    tol = cfg["win_tol"]
+    length = round(reach / BITS_PER_TQ) + cfg["laser_on"] + cfg["sync_time"] - tol
+    gap = 0 if line.tight else 4 * rng.randrange(0, 8)
+    if phase is not None:
+        gap += (phase - (line.cursor + length + tol)) % 4
+    window = line.window(length, llid, gap=gap)
+    return window, line.bit_at(window["stop"] + tol)
+
+
+def plan_late_ebd(line, rng, args):
+    """Intact end delimiters whose last bit lands d line bits past the limit, from both slots, at the four places
+    the limit has in a word, so at four bit offsets of the delimiter for each d and slot."""
+    bd_tol = line.cfg["bd_tol"]
+    llid = 0x60
+    for d in (-1, 0, 1, 65, 66, 131, 132, 197, 198):
+        for k in (1, 2, 13, 24, 25, 26, 27):
+            for phase in range(4):
+                codewords = 1 + phase // 2
+                data_blocks = CW_DATA * (codewords - 1) + k
+                ebd_index = data_blocks + CW_PAR * codewords
+                reach = BLK * ebd_index + 2 * BLK - 1 - d  # delimiter's first bit to the limit
+                window, limit = placed_window(line, rng, reach, llid, phase)
+                ebd_errors = 0 if phase % 2 == 0 else rng.randrange(bd_tol + 1)
+                burst = line.burst(limit - reach, data_blocks, rng.randrange(bd_tol + 1), ebd_errors)
+                assert burst["end"] - 1 == limit + d
+                if d <= 0:
+                    line.expect_burst(window, burst, want="normal")
+                elif d < 2 * BLK:
+                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=ebd_index, want=("ebd", ebd_index))
+                else:
+                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=ebd_index, want=("limit", None))
+                llid = llid + 1 if llid < 0x7F else 0x60
+
+
+def lost_burst(line, rng, llid, codewords, k, after, errors=0, where="both", header=None):
+    """A burst whose end delimiter is lost and whose limit falls in the block that many blocks past its last
+    parity block (0: in the last parity block, -1: in the one before)."""
+    data_blocks = CW_DATA * (codewords - 1) + k
+    last_parity = data_blocks + CW_PAR * codewords - 1
+    reach = BLK * (last_parity + after + 1) + rng.randrange(BLK)
+    window, limit = placed_window(line, rng, reach, llid)
+    burst = line.burst(limit - reach, data_blocks, rng.randrange(line.cfg["bd_tol"] + 1), 0)
+    lose_end_delimiter(line, burst, rng, header)
+    if errors:
+        symbol_errors(line, burst, k, errors, where, rng)
+    return window, burst, limit, last_parity + 1
+
+
+def plan_lost_ebd(line, rng, args):
+    """Bursts whose end delimiter is lost, with the limit 0 to 10 blocks past the last parity block, a grant of the
+    largest length, symbol errors in the last codeword, and header errors that must not end a burst early."""
+    bd_tol = line.cfg["bd_tol"]
+    llid = 0x10
+    variants = [(0, "both"), (rng.randint(1, SYMBOL_ERRORS_MAX), "data"),
+                (rng.randint(1, SYMBOL_ERRORS_MAX), "parity"), (SYMBOL_ERRORS_MAX, "both")]
+    for codewords, k in ((1, 1), (1, 2), (1, 13), (1, 24), (1, 25), (1, 26), (1, 27), (2, 1), (2, 26), (2, 27)):
+        for after in (-1, 0, 1, 2, 3, 10, 11):
+            for errors, where in variants:
+                window, burst, limit, n = lost_burst(line, rng, llid, codewords, k, after, errors, where)
+                if after < 0:
+                    want = ("limit", None)
+                elif k == CW_DATA:
+                    want = ("after", n)
+                else:
+                    want = ("headers", n)
+                line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=want)
+                llid = llid + 1 if llid < 0x3F else 0x10
+
+    # the block after the parity reads 11, or a parity header is hit: the codeword is left unfinished. The limit
+    # falls in that block, so that no block of the noise after it can complete the headers of a later end.
+    for k in (1, 13, 26):
+        window, burst, limit, n = lost_burst(line, rng, llid, 1, k, 1, header=0b11)
+        line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=("limit", None))
+        window, burst, limit, n = lost_burst(line, rng, llid, 1, k, 1)
+        set_header(line, burst, k + 1, rng.choice([0b01, 0b10]))
+        line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=("limit", None))
+
+    # header errors in bursts with an intact end delimiter: one in a data block, three that complete the pattern
+    # with the first parity block, and those three with a fourth in the second parity block, which ends the burst
+    # early so that it shows as cut
+    for codewords, k in ((1, 4), (1, 13), (1, 26), (2, 13)):
+        data_blocks = CW_DATA * (codewords - 1) + k
+        for errors in (1, 3, 4):
+            window = line.window(window_length(line, data_blocks), llid, gap=rng.randrange(0, 30))
+            burst = line.burst(unicast_offset(line, window, rng), data_blocks, 0, rng.randrange(bd_tol + 1))
+            # in a two-codeword burst the full codeword's own first parity block completes the pattern
+            p0 = CW_DATA if codewords == 2 else k
+            if errors == 1:
+                set_header(line, burst, rng.randrange(p0), rng.choice([0b00, 0b11]))
+            else:
+                for offset, header in zip((3, 2, 1), (0b00, 0b11, 0b11)):
+                    set_header(line, burst, p0 - offset, header)
+            if errors == 4:
+                set_header(line, burst, p0 + 1, rng.choice([0b01, 0b10]))
+                limit = line.bit_at(window["stop"] + line.cfg["win_tol"])
+                line.expect_burst(window, burst, cut_at=limit, ebd_guard=len(burst["blocks"]),
+                                  want=("headers", p0 + 1))
+            else:
+                line.expect_burst(window, burst, want="normal")
+            llid = llid + 1 if llid < 0x3F else 0x10
+
+    # grants of the largest length with a one-codeword burst at the earliest arrival, so the limit falls as far
+    # past the last parity block as a window allows
+    for tol in (2, 255):
+        line.quiet_change(win_tol=tol)
+        line.gap(4 * tol + 100)
+        for k, errors in ((1, 0), (26, SYMBOL_ERRORS_MAX), (27, 0), (27, SYMBOL_ERRORS_MAX), (13, 5), (1, 16)):
+            if tol == 255 and k != 13:
+                continue
+            # the window is in the list before it is popped, 4 TQ plus the tolerance ahead of its earliest delimiter
+            window = line.window(LONGEST_GRANT, llid, gap=rng.randrange(0, 30), lead=2 * tol + 600)
+            bd_bit = line.bit_at(window["bd"] - tol)
+            burst = line.burst(bd_bit, k, rng.randrange(bd_tol + 1), 0)
+            lose_end_delimiter(line, burst, rng)
+            if errors:
+                symbol_errors(line, burst, k, errors, "both", rng)
+            limit = line.bit_at(window["stop"] + tol)
+            n = len(burst["blocks"])
+            print(f"lost_ebd: limit in the block {(limit - burst['end']) // BLK + 1} blocks past the last parity "
+                  f"block (k {k}, WIN_TOL {tol})")
+            want = ("after", n) if k == CW_DATA else ("headers", n)
+            line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=want)
+            llid = llid + 1 if llid < 0x3F else 0x10
+        line.quiet_change(win_tol=2)
+
+
 PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke,
-         "cut": plan_cut}
+         "cut": plan_cut, "late_ebd": plan_late_ebd, "lost_ebd": plan_lost_ebd}
 PLAN_CFG = {"smoke": SMOKE_CFG}
 # Each mode keeps its own random stream, so a new mode does not change the others' stimulus
-MODES = ["delim", "tolerance", "windows", "smoke", "cut"]
+MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd"]
 
 
 # CHECKS
@@ -769,7 +965,8 @@ def distances(line_bits, pattern):
 
 
 def check_line(line, bits):
-    """The only delimiters within tolerance must be those the test lays on purpose."""
+    """The only delimiters within tolerance must be those the test lays on purpose. Returns the distance of every
+    66-bit window from the end delimiter."""
     zones = line.tol_zones + [(line.tol_start, len(bits), line.tol_value)]
     bd = distances(bits, BURST_DELIM)
     tolerance = np.zeros(len(bd), dtype=np.uint8)
@@ -787,6 +984,7 @@ def check_line(line, bits):
             at = first + index * BLK
             if at < len(ebd):
                 assert ebd[at] > tolerance[at], f"a block at line bit {at} reads as an end delimiter"
+    return ebd
 
 
 def build(line, rng, pad_cycles):
@@ -809,32 +1007,51 @@ def read_block(bits, at):
     return value
 
 
-def codeword_end(blocks, index):
-    """The last of four blocks with the parity headers, after at least one data block of their codeword."""
-    if index < CW_PAR:
-        return False
-    headers = [blocks[i][0] & 0b11 for i in range(index - CW_PAR + 1, index + 1)]
-    return headers == list(PARITY_HEADERS) and not blocks[index - CW_PAR + 1][2]
+def block_header(bits, at):
+    return int(bits[at]) | (int(bits[at + 1]) << 1)
 
 
-def end_cut(blocks):
-    """A cut burst ends on a whole codeword when the latest block that started by the close, or the one before
-    it, ends one. Otherwise it ends on its latest block that is not parity by its codeword position."""
-    latest = len(blocks) - 1
-    for last in (latest, latest - 1):
-        if codeword_end(blocks, last):
-            for index in range(last - CW_PAR + 1, last + 1):
-                blocks[index][1] = BK_PARITY
-            blocks[last - CW_PAR][1] = BK_LAST_DATA
-            break
+def find_end(bits, ebd, record):
+    """The block N that ends the burst's last codeword, as the interface specification states it: the first block
+    at codeword position 5 to 30, or 0 after a whole codeword, that is an end delimiter or follows four parity
+    headers without carrying 11 itself, while the block before it is within the limit. Returns its index and
+    whether it is an end delimiter."""
+    bd_bit = record["bd_bit"]
+    within = (record["limit"] - bd_bit) // BLK  # blocks that start no later than the limit
+    for index in range(1, within + 1):
+        position = index % CW_BLKS
+        if 0 < position <= CW_PAR:
+            continue
+        at = bd_bit + BLK * (index + 1)
+        if ebd[at] <= record["tol"]:
+            return index, True
+        headers = [block_header(bits, at - BLK * (CW_PAR - q)) for q in range(CW_PAR)]
+        if position > CW_PAR and headers == list(PARITY_HEADERS) and block_header(bits, at) != 0b11:
+            return index, False
+    return None, False
+
+
+def settle(record, bits, ebd):
+    """Cuts a burst at its limit. It ends on the codeword that N closes, or else on its latest block within the limit
+    that is not parity by its codeword position."""
+    blocks = record["blocks"]
+    end, is_ebd = find_end(bits, ebd, record)
+    if end is not None:
+        assert end <= len(blocks)
+        del blocks[end:]
+        for index in range(end - CW_PAR, end):
+            blocks[index][1] = BK_PARITY
+        blocks[end - CW_PAR - 1][1] = BK_LAST_DATA
     else:
         last = max(index for index, block in enumerate(blocks) if block[1] != BK_PARITY)
-    del blocks[last + 1 :]
-    blocks[last][4] = True
+        del blocks[last + 1 :]
+    blocks[-1][4] = True
+    return end, is_ebd
 
 
-def fill_blocks(line, bits):
-    """Cut bursts run on into whatever the line holds, so their blocks are read back from it."""
+def fill_blocks(line, bits, ebd):
+    """Cut bursts run on into whatever the line holds, so their blocks are read back from it. Each burst with an
+    intended end is checked against the end that the line gives, so that a scenario cannot drift from its purpose."""
     for item in line.expect:
         if item[0] != "S":
             continue
@@ -842,8 +1059,26 @@ def fill_blocks(line, bits):
         for block in record["blocks"]:
             if block[0] is None:
                 block[0] = read_block(bits, block[5])
-        if record["cut"] is not None:
-            end_cut(record["blocks"])
+        want = record["want"]
+        if not record["cut"]:
+            if want is not None:
+                end, is_ebd = find_end(bits, ebd, record)
+                assert end == len(record["blocks"]) and is_ebd, f"burst at {record['bd_bit']} does not end normally"
+            continue
+        count = len(record["blocks"])
+        end, is_ebd = settle(record, bits, ebd)
+        if want is None:
+            continue
+        kind, at = want
+        if kind == "ebd":
+            assert end == at and is_ebd, f"burst at {record['bd_bit']}: end {end}, expected the end delimiter at {at}"
+        elif kind == "headers":
+            assert end == at and not is_ebd, f"burst at {record['bd_bit']}: end {end}, expected headers at {at}"
+        elif kind == "limit":
+            assert end is None, f"burst at {record['bd_bit']}: ends at {end}, expected at its limit"
+        elif kind == "after":
+            assert end is None or end > at, f"burst at {record['bd_bit']}: ends at {end}, within its first {at}"
+            assert count >= at
 
 
 def write(folder, line, cycles, bits, sd, mode):
@@ -919,8 +1154,8 @@ def main():
     line.end_bit = max(line.end_bit, end * WORD)
     line.pulses()
     cycles, bits, sd = build(line, rng, 8)
-    check_line(line, bits)
-    fill_blocks(line, bits)
+    ebd = check_line(line, bits)
+    fill_blocks(line, bits, ebd)
     write(args.out, line, cycles, bits, sd, args.mode)
     counts = ", ".join(f"{kind}:{count}" for kind, count in sorted(line.counts.items()))
     print(f"{args.mode}: {cycles} cycles, {line.windows} windows, events {counts}")
