@@ -423,6 +423,26 @@ means that the test is not the main cover for any finding.
        of 1, 2, 13 and 22 to 27 blocks in bursts of one and two codewords.
      - a burst cut after a complete codeword
      - \-
+   * - ``us_sync_late_ebd``
+     - Intact end delimiters whose last bit lands 1 bit before the window's
+       limit, on it, and 1, 65, 66, 131, 132, 197 and 198 bits past it, in
+       both slots and at the four places of the limit in a word, for last
+       codewords of 1, 2, 13 and 24 to 27 blocks in bursts of one and two
+       codewords. Each burst is checked for its blocks, kinds, ``BURST_CUT``
+       and the receiver reset hold.
+     - a burst cut after a complete codeword
+     - \-
+   * - ``us_sync_lost_ebd``
+     - Lost end delimiters with the limit in the third or fourth parity
+       block or 1, 2, 3, 10 and 11 blocks past it, for last codewords of 1,
+       2, 13 and 24 to 27 blocks in bursts of one and two codewords, without
+       errors and with up to 16 symbol errors in data, parity or both. Grants
+       of the largest length put the limit over 163,000 blocks past the last
+       codeword. Header errors: the block after the parity reading 11, a hit
+       parity header, and one, three and four header errors in bursts that
+       keep their end delimiter.
+     - a shortened last codeword with errors only in parity
+     - \-
    * - ``us_sync_smoke``
      - Every scenario kind above on one short line, with the whole window
        list written at reset: each bit offset, the tolerance edges, lost
