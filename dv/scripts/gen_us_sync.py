@@ -338,7 +338,7 @@ class Line:
         self.found_bd.add(bd_bit)
         self.found_in(window, bd_bit)
         if cut_at is None:
-            assert cut_at is None and want in (None, "normal")
+            assert want in (None, "normal")
             self.ebd_checks.append((bd_bit + BLK, len(blocks)))
             done = self.cycle_of(burst["end"] - 1)
             self.hold_off(bd_bit, done)
@@ -655,6 +655,15 @@ def smoke_scenario(line, rng):
         placed = window(window_length(line, data_blocks) + 6, 201)
         burst = line.burst(line.bit_at(placed["bd"]) + rng.randint(0, WORD - 1), data_blocks, 0, bd_tol + 3)
         line.expect_burst(placed, burst, cut_at=line.bit_at(placed["stop"] + tol))
+
+    # bursts that run past their window and are cut inside their data, at each place of the limit in a word
+    for index in range(12):
+        data_blocks = rng.randint(40, 60)
+        line.gap((index + 4 - (line.cursor + window_length(line, 20) + tol) % 4) % 4)
+        placed = window(window_length(line, 20), 203)
+        burst = line.burst(unicast_offset(line, placed, rng), data_blocks, 0, 0)
+        line.expect_burst(placed, burst, cut_at=line.bit_at(placed["stop"] + tol), ebd_guard=len(burst["blocks"]),
+                          want=("limit", None))
 
     # windows that close before the second block after the delimiter starts, in a discovery window and in a
     # unicast window that ends at its expected delimiter, the close at each place a TQ boundary has in a word
