@@ -311,3 +311,42 @@ are the rows L1 to L5.
      - The interface specification gives the spacing decoded in full in
        line blocks and refers closer codewords to the lane rule.
      - ``top_collision_in_burst`` and ``top_deny``
+
+Two faults of the grant placement were found after its RTL was written. Their
+fixes changed the specification and are the rows G1 and G2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - G1
+     - The allocator splits a grant above 65,535 TQ into two requests, the
+       first with ``last`` clear. A discovery or REGISTER_ACK request taken
+       between them, or 8 cycles with no request while the list was full,
+       closed the GATE group, so the halves went out in two GATEs.
+     - medium
+     - A GATE group is served alone until it closes. A group's first request
+       waits for list room for 4 windows and GATE FIFO room for one, its
+       other grants reuse its RTT read, and an allocator group closes only
+       when the allocator stops offering. Other sources wait at most 24
+       cycles, and an assertion checks it.
+     - ``grant_split`` (split pair against discovery and REGISTER_ACK
+       requests before, between and after the halves, with a full list and
+       more than 8 cycles between the halves), ``full_split_gate``
+   * - G2
+     - With ``LASER_ON + SYNC_TIME + LASER_OFF + GUARD`` below
+       ``WIN_TOL + 4`` TQ (for example 0, 5, 0, 0 with ``WIN_TOL`` 2), the
+       codewords of neighbouring bursts came closer than the decoder's lanes
+       allow and were marked instead of decoded. Nothing held the host to
+       the rule.
+     - medium
+     - The placement leaves ``G = max(LASER_OFF + GUARD,
+       WIN_TOL + 4 - LASER_ON - SYNC_TIME)`` after every window, from a
+       registered value that cannot underflow.
+     - ``grant_gap`` (register settings below and above the rule, the
+       spacing of every pair of listed windows), ``top_min_overhead``

@@ -342,6 +342,23 @@ discovery grant is sent with start ``A`` and its window ends at
 ``A + length + 12512`` because the ONU's RTT is not known yet. The 12,512 TQ
 cover the longest fiber round trip (12,500 TQ), Lds and rounding.
 
+Every window, unicast or discovery, is followed by the gap
+
+    ``G = max(LASER_OFF + GUARD, WIN_TOL + 4 - LASER_ON - SYNC_TIME)`` TQ,
+
+with the second term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
+``WIN_TOL + 4``, and the next window starts no earlier than the end plus
+``G``. The first term gives the ONU's laser time to go off. The second makes up
+any shortfall of burst overhead below ``WIN_TOL + 4`` TQ, the least that the
+upstream decoder needs to decode every codeword of neighbouring bursts
+(`Upstream burst reception`_). The gap holds at every register setting, and
+with the reset values it is ``LASER_OFF + GUARD`` (36 TQ). A write of
+``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``, ``GUARD`` or ``WIN_TOL`` applies
+to the windows of requests taken from the second cycle after the write
+completes, and never moves a window already placed. Two bursts that land at
+opposite ends of their tolerance can still overlap when ``G`` is less than
+``2 WIN_TOL``.
+
 Allocation
 ~~~~~~~~~~
 
@@ -432,12 +449,21 @@ pass with their credit.
 The allocator's requests are placed by the grant placement rule, which also
 places discovery windows, REGISTER_ACK grants and host grants. Requests are
 taken one per cycle, discovery and REGISTER_ACK requests first, then the
-allocator's, then the host's. A request is placed at
+allocator's, then the host's. A request with ``last`` clear opens a GATE
+group, and only its source is served until the group closes, so the two
+halves of a split grant always go out together in one GATE (unit notes,
+bat_grant). A request is placed at
 ``A = max(next_free, now + GATE_LEAD + RTT + 200)`` (RTT zero for discovery),
 where ``now`` is ``localTime`` one cycle after the request is taken. Its
 window ends at ``A + length`` (``A + length + 12512`` for discovery), and
-``next_free`` becomes that end plus ``OG``. Whenever ``next_free`` falls
-behind ``localTime`` it is moved up to it.
+``next_free`` becomes that end plus the gap ``G`` of `Grant arithmetic`_.
+Whenever ``next_free`` falls behind ``localTime`` it is moved up to it.
+
+A footprint charges ``OG`` after each grant. When ``G`` is larger than
+``OG``, each window takes ``G - OG`` more of the schedule than its footprint.
+The difference shows in the schedule horizon and is charged by the next pass,
+and the horizon bound below grows by ``n (G - OG)`` for a pass of ``n``
+requests.
 
 These bounds hold while the other sources place at most ``DBA_CYCLE`` of
 footprint in each allocation cycle (so ``DISC_PERIOD`` must be at least
@@ -532,8 +558,8 @@ that ends exactly at the window end plus ``WIN_TOL`` does not cut the burst. A d
 from its start less ``WIN_TOL`` to its end plus ``WIN_TOL``, and any number of
 them. A delimiter outside every window is an unexpected burst: it is discarded
 and counted. A unicast window that ends (``localTime`` past its end plus
-``WIN_TOL``) without a delimiter is a missed burst, counted and reported to
-discovery, unless its GATE was cancelled. A burst with no end delimiter by its
+``WIN_TOL``) without a delimiter is a missed burst, counted unless its GATE
+was cancelled. A burst with no end delimiter by its
 window's end plus ``WIN_TOL`` is cut there and counted. A burst in the window of
 an LLID that is neither REGISTERING nor REGISTERED is discarded and counted.
 Two bursts that overlap in a discovery window are counted as a collision when
@@ -543,8 +569,8 @@ delimiter.
 Every codeword is decoded when its first block arrives at least 34 line
 blocks (17 cycles) after the first block of the codeword two places before it
 and fewer than 8 bursts started in the 54 cycles before its burst. Bursts in
-separate windows keep to this whenever ``LASER_OFF + GUARD`` is at least twice
-``WIN_TOL``. Cut, truncated and colliding bursts can bring codewords closer.
+separate windows always keep to this, because of the gap between windows
+(`Grant arithmetic`_). Cut, truncated and colliding bursts can bring codewords closer.
 Whether such a codeword is decoded, or passed on marked and counted in
 ``FEC_CW_FAIL``, then follows the decoder's lane rule in the unit notes
 (bat_us_fec, Lanes). The frames of a marked codeword are delivered with TUSER
@@ -1141,7 +1167,7 @@ Numbers
    * - RTT field
      - 16 bits, TQ
    * - arrival tolerance default
-     - 2 TQ, and ``LASER_OFF + GUARD`` must be at least twice it
+     - 2 TQ
    * - frame sizes with FCS
      - 64 to 2,000 bytes
    * - downstream average gap

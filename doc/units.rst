@@ -192,7 +192,8 @@ Special cases are settled as follows:
   ``o_missed_valid`` follows ``localTime`` by about 5 cycles. The window
 check pops ``i_win`` in time order as described in the interface
 specification, Upstream burst reception. ``o_missed_valid`` pulses with the
-LLID of each missed unicast window.
+LLID of each missed unicast window. It drives the unit's own link event, and
+no other unit takes it.
 
 bat_us_fec
 ----------
@@ -268,21 +269,18 @@ Every codeword gets a lane, and every burst a tag entry, when each codeword
 starts at least 34 blocks after the codeword two places before it. When that
 codeword starts in slot 0, 33 blocks are enough.
 
-Bursts in separate windows keep to this spacing when
+Bursts in separate windows always keep to this spacing, because
+``bat_grant`` leaves the gap ``G`` after every window and chooses it so that
 
-    ``LASER_ON + SYNC_TIME + LASER_OFF + GUARD >= WIN_TOL + 4`` TQ.
+    ``LASER_ON + SYNC_TIME + G >= WIN_TOL + 4`` TQ.
 
 The tightest case is three bursts of one shortened codeword each. A grant for
-such a burst covers 7 line blocks in 3 TQ, the next delimiter comes the
-overhead sum after that, and each burst may land up to ``WIN_TOL`` from its
-expected time. The first and third delimiters are then at least 14 TQ (17.5
-cycles) apart, and each burst's first block reaches the decoder a fixed time
-after its delimiter. The reset values of the registers give 118 TQ. The
-register file keeps ``SYNC_TIME`` at 5 TQ or more, so the rule holds whenever
-``LASER_OFF + GUARD`` is at least twice ``WIN_TOL``, which the interface
-specification (Numbers) requires of the host. Nothing checks the host's
-setting, and below the rule the codewords of neighbouring bursts can be
-marked instead of decoded, never decoded with another codeword's results.
+such a burst covers 7 line blocks in 3 TQ, the next delimiter comes
+``LASER_ON + SYNC_TIME + G`` after that, and each burst may land up to
+``WIN_TOL`` from its expected time. The first and third delimiters are then at
+least 14 TQ (17.5 cycles) apart, and each burst's first block reaches the
+decoder a fixed time after its delimiter. The reset values of the registers
+give 118 TQ of overhead between bursts.
 
 Discovery bursts that meet in one window, and bursts cut short by a delimiter
 inside them, can come as close as one cycle. Their codewords are then marked
@@ -369,8 +367,8 @@ rules:
   REGISTER_ACK, or one that echoes another port, deregisters the LLID at once.
   ``ONU_TIMEOUT`` values above 2^27 - 2^14 TQ act as that maximum.
 - A REGISTER_REQ during the reset hold is dropped without a count.
-- ``i_missed_valid`` is counted by the port counters only. A missed
-  REGISTER_ACK window is found by its deadline.
+- A missed REGISTER_ACK window is found by its deadline, which also covers
+  an ACK lost inside a burst, so the unit takes no missed-window report.
 
 bat_dba
 -------
@@ -551,26 +549,91 @@ bat_grant takes requests from bat_disc first, then the allocator, then the host
 FIFO, and places each at ``A = max(next_free, now + GATE_LEAD + RTT + 200)``
 (RTT zero for discovery). 200 TQ bounds the GATE queue's drain time. The window
 ends at ``A + len`` (``A + len + 12512`` for discovery) and ``next_free``
-becomes that end plus ``LASER_OFF + GUARD``. Whenever ``next_free`` falls
-behind ``now`` it is moved up to ``now``, so a stale value never looks like a
-future time after a long idle period. Requests with ``last`` clear are grouped,
-up to four for one LLID, into one GATE. ``o_horizon`` is ``next_free - now``.
-
-A request with ``last`` clear opens or extends a GATE group. The group closes
-with the request that has ``last`` set, with its fourth grant, when the next
-request is a discovery request or for another LLID, or when no request joins
-it for 8 cycles. A discovery request always has a GATE of its own. One request
-is taken per cycle, and ``now`` in the placement rule is ``localTime`` one
-cycle after the request is taken. ``o_horizon`` is registered and zero when
-``next_free`` is not ahead of ``now``.
+becomes that end plus the gap ``G`` below. Whenever ``next_free`` falls behind
+``now`` it is moved up to ``now``, so a stale value never looks like a future
+time after a long idle period. ``o_horizon`` is ``next_free - now``. One
+request is taken per cycle, and ``now`` in the placement rule is ``localTime``
+one cycle after the request is taken. ``o_horizon`` is registered and zero
+when ``next_free`` is not ahead of ``now``.
 
 Each window is appended to the expected-arrival list (512 entries in RAM) in
 placement order, which is time order. When the list is full no request is
 taken. A cancelled GATE marks its windows cancelled before ``bat_us_sync`` pops
 them. A cancel that arrives after its windows were popped is ignored. The RTT
 RAM (256 x 16, single port) serves the sweep, then ``i_rtt_wr``, then a host
-read, then a placement read. A host read is answered 2 cycles after the
-request, or 3 when an RTT write meets it.
+read, then a placement read. Only the first request of a GATE group reads it,
+and the other grants of the group are placed with that RTT. A host read is
+answered 2 cycles after the request, or 3 when an RTT write meets it.
+
+Gap
+~~~
+
+The gap after every window, unicast or discovery, is
+
+    ``G = max(LASER_OFF + GUARD, WIN_TOL + 4 - LASER_ON - SYNC_TIME)``
+
+with the second term taken as zero when ``LASER_ON + SYNC_TIME`` is at least
+``WIN_TOL + 4``. The unit compares the two sums before it subtracts, so no
+register setting makes it underflow. With the 16-bit burst overheads and the
+8-bit ``WIN_TOL`` of ``cfg_t`` the first term is at most 131,070 TQ and the
+second at most 259 TQ (254 TQ once the register file has kept ``SYNC_TIME`` at
+5 or more), so ``G`` fits 17 bits. The second term makes up the burst overhead
+that the upstream decoder needs between neighbouring bursts (bat_us_fec,
+Spacing decoded in full). With the reset values ``G`` is ``LASER_OFF + GUARD``.
+
+``G`` is a register formed in two stages: the sums ``LASER_OFF + GUARD``,
+``LASER_ON + SYNC_TIME`` and ``WIN_TOL + 4`` in the first, the compare,
+difference and maximum in the second. The delimiter offset
+``LASER_ON + SYNC_TIME`` of the window entry is delayed with it. A request
+taken in cycle ``c`` is therefore placed with the values that ``LASER_ON``,
+``SYNC_TIME``, ``LASER_OFF``, ``GUARD`` and ``WIN_TOL`` held in cycle
+``c - 1``. After a host write that completes in cycle ``w`` the requests taken
+in cycles ``w`` and ``w + 1`` still use the old values, and those taken from
+``w + 2`` use the new ones. A window's gap is added when that window is
+placed, so a write never moves a window already placed, and the first window
+placed with the new values follows the last one placed with the old values by
+the old gap. ``GATE_LEAD`` is read in the cycle after the request is taken,
+with ``now``.
+
+GATE groups
+~~~~~~~~~~~
+
+A request with ``last`` clear opens a GATE group. From the next cycle the
+arbiter takes requests only from the source that opened the group, until the
+group closes. A request from that source joins the group when it is for the
+same LLID and is not a discovery request. The group closes with the first of:
+
+- the request that has ``last`` set, or the group's fourth grant,
+- a request from its source that cannot join, which is not taken in that cycle,
+- for a group of the allocator or of bat_disc, a cycle in which that source
+  offers no request,
+- for a group of the host, the 8th cycle after its latest request when no
+  request has joined in those 8 cycles.
+
+A discovery request always has a GATE of its own. A request with ``last``
+clear is taken only while the expected-arrival list has room for 4 windows and
+the GATE FIFO has room for one GATE. No other source is served while the group
+is open, so every request that joins it is taken in the cycle it is offered,
+and a close never waits for FIFO room.
+
+The allocator offers the second half of a split grant from the cycle after
+the first half is taken and holds it until it is taken, unless it withdraws
+it because the LLID's REGISTERED bit fell (bat_dba, Requests). Both halves
+therefore go out in one GATE, taken in consecutive cycles, whatever bat_disc or
+the host offers around them and however full the list is. A withdrawn second
+half closes the group with the first half alone, and that GATE then follows
+the cancel rule of ``bat_ds_mac``. bat_disc always sets ``last``. The host
+writes the grants of a group one APB access at a time, so its groups keep the
+8-cycle timeout, and a host group cut by the timeout goes out as what it has.
+
+A group is open from the cycle after its first request is taken up to and
+including the cycle in which it closes. That is at most 3 cycles for a group
+of the allocator or of bat_disc (1 cycle for a split grant) and at most 24
+cycles for a group of the host (three joins, each within 8 cycles). A request
+from bat_disc therefore waits at most 24 cycles for an open group, the
+allocator at most 24 and the host at most 3, besides the waits for list and
+GATE FIFO room and for higher sources that apply to every request. An
+assertion at the end of the unit checks both limits.
 
 bat_regs
 --------
