@@ -199,5 +199,7 @@ bind bat_grant bat_fv_grant_chk #(
     .list_credit_r    (list_credit_r),
     .list_count       (list_count),
     .gate_credit_r    (gate_credit_r),
-    .gate_level       (gate_level)
+    .gate_level       (gate_level),
+    .group_open_r     (group_open_r),
+    .group_count_r    (group_count_r)
 );

@@ -5,7 +5,8 @@ module bat_fv_grant_chk
     parameter tq_t DRAIN = 32'd200,  // GATE queue drain bound of the unit
     parameter tq_t DISC_SPAN = 32'd12512,  // added to a discovery window
     localparam int CNT_W = $clog2(WIN_LIST_DEPTH + 1),
-    localparam int GCREDIT_W = $clog2(GATE_FIFO_DEPTH + 1)
+    localparam int GCREDIT_W = $clog2(GATE_FIFO_DEPTH + 1),
+    localparam int GCNT_W = $clog2(GATE_GRANTS_MAX + 1)
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -32,17 +33,48 @@ module bat_fv_grant_chk
     input logic [    CNT_W-1:0] list_credit_r,
     input logic [    CNT_W-1:0] list_count,
     input logic [GCREDIT_W-1:0] gate_credit_r,
-    input logic [GCREDIT_W-1:0] gate_level
+    input logic [GCREDIT_W-1:0] gate_level,
+    input logic                 group_open_r,
+    input logic [   GCNT_W-1:0] group_count_r
 );
+
+  // GAP
+  // The gap after a window, max(LASER_OFF + GUARD, WIN_TOL + 4 - LASER_ON -
+  // SYNC_TIME), from the configuration of the cycle before its request was
+  // taken. That is three cycles before stage 2 and four before the append.
+  cfg_t cfg_q1;
+  cfg_t cfg_q2;
+  cfg_t cfg_q3;
+  cfg_t cfg_q4;
+  tq_t  gap_s2;
+  tq_t  gap;
+
+  function automatic tq_t rule_gap(input cfg_t cfg);
+    tq_t off_guard;
+    tq_t overhead;
+    tq_t need;
+    off_guard = tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
+    overhead  = tq_t'(cfg.laser_on) + tq_t'(cfg.sync_time);
+    need      = tq_t'(cfg.win_tol) + 32'd4;
+    if (need > overhead && need - overhead > off_guard) return need - overhead;
+    return off_guard;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    cfg_q1 <= i_cfg;
+    cfg_q2 <= cfg_q1;
+    cfg_q3 <= cfg_q2;
+    cfg_q4 <= cfg_q3;
+  end
+
+  assign gap_s2 = rule_gap(cfg_q3);
+  assign gap = rule_gap(cfg_q4);
 
   // LAST WINDOW
   // The latest appended window, forgotten once now has passed its end plus
-  // laser off and guard, because nothing can then be placed against it.
-  tq_t  gap;
+  // gap, because nothing can then be placed against it.
   tq_t  prev_free_r;
   logic prev_valid_r;
-
-  assign gap = tq_t'(i_cfg.laser_off) + tq_t'(i_cfg.guard);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -90,7 +122,7 @@ module bat_fv_grant_chk
         (tq_diff(s2_earliest_r, now_q) >= $signed(DRAIN) &&
          tq_diff(s2_earliest_r, now_q) <= $signed(EARLIEST_MAX));
     span_range = !s2_place || (s2_span_stop_r <= SPAN_MAX
-        && s2_span_free_r == s2_span_stop_r + gap);
+        && s2_span_free_r == s2_span_stop_r + gap_s2);
     unit_reference = !unit_prev_valid_r || unit_prev_end_r == next_free_r;
   end
 
@@ -101,6 +133,7 @@ module bat_fv_grant_chk
   logic not_in_past;
   logic list_credit;
   logic gate_credit;
+  logic group_room;
 
   always_comb begin
     list_inflight = (CNT_W + 1)'(s1_valid_r && !s1_flush_r) + (CNT_W + 1)'(s2_place)
@@ -113,6 +146,13 @@ module bat_fv_grant_chk
         == (CNT_W + 1)'(WIN_LIST_DEPTH);
     gate_credit = (GCREDIT_W + 1)'(gate_credit_r) + gate_inflight + (GCREDIT_W + 1)'(gate_level)
         == (GCREDIT_W + 1)'(GATE_FIFO_DEPTH);
+    // An open group has one to three grants and holds list room for the rest
+    // and a GATE FIFO slot
+    if (!group_open_r) group_room = group_count_r == '0;
+    else
+      group_room = group_count_r != '0 && group_count_r < GCNT_W'(GATE_GRANTS_MAX)
+          && gate_credit_r != '0 && (CNT_W + 1)'(list_credit_r) + (CNT_W + 1)'(group_count_r)
+          >= (CNT_W + 1)'(GATE_GRANTS_MAX);
   end
 
 `ifdef FORMAL
@@ -122,6 +162,7 @@ module bat_fv_grant_chk
       a_not_in_past : assert (not_in_past);
       a_list_credit : assert (list_credit);
       a_gate_credit : assert (gate_credit);
+      a_group_room : assert (group_room);
       a_free_ahead : assert (free_ahead);
       a_free_after_prev : assert (free_after_prev);
       a_free_after_append : assert (free_after_append);
@@ -155,6 +196,10 @@ module bat_fv_grant_chk
   a_gate_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) gate_credit)
   else $error("grant check: GATE FIFO credit lost or duplicated");
+
+  a_group_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_room)
+  else $error("grant check: open GATE group without room for the rest of its grants");
 
   a_free_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_ahead)

@@ -55,7 +55,13 @@ module bat_grant
 
   localparam tq_t DRAIN_TQ = 32'd200;  // GATE queue drain bound
   localparam tq_t DISC_SPAN_TQ = 32'd12512;  // longest RTT with Lds and rounding
-  localparam int GROUP_WAIT = 8;  // cycles an open GATE group waits for its next request
+  localparam int GROUP_WAIT = 8;  // cycles an open host group waits for its next request
+  localparam int GROUP_ROOM = GATE_GRANTS_MAX;  // list entries a group's first request needs
+  localparam int HOLD_HOST = (GATE_GRANTS_MAX - 1) * GROUP_WAIT;  // longest host group, cycles
+  localparam int HOLD_PORT = GATE_GRANTS_MAX - 1;  // longest allocator or discovery group
+  localparam int WIN_TOL_MARGIN = 4;  // TQ of burst overhead beyond WIN_TOL for the decoder
+  localparam int OVH_W = 17;  // sum of two 16-bit burst overheads
+  localparam int NEED_W = 9;  // WIN_TOL plus its margin
   localparam int IDX_W = $clog2(WIN_LIST_DEPTH);
   localparam int CNT_W = $clog2(WIN_LIST_DEPTH + 1);
   localparam int GCNT_W = $clog2(GATE_GRANTS_MAX + 1);
@@ -74,29 +80,44 @@ module bat_grant
   logic req_valid;
   logic req_fits;
   logic req_closes;
+  logic req_opens;
+  logic list_room;
   logic run;
   logic rtt_free;
   logic accept;
   logic flush;
   logic group_open_r;
+  src_e group_src_r;
   llid_t group_llid_r;
+  logic [15:0] group_rtt_r;  // RTT read for the group's first request
   logic [GCNT_W-1:0] group_count_r;
   logic [$clog2(GROUP_WAIT)-1:0] group_wait_r;
   logic group_wait_done;
+  logic group_stop;
   logic [CNT_W-1:0] list_credit_r;
   logic [GCREDIT_W-1:0] gate_credit_r;
   logic list_popped;
   logic gate_popped;
 
+  // GAP
+  logic [OVH_W-1:0] cfg_off_guard_r;
+  logic [OVH_W-1:0] cfg_bd_off_r;
+  logic [NEED_W-1:0] cfg_need_r;
+  logic [OVH_W-1:0] shortfall;
+  logic [OVH_W-1:0] gap_r;
+  logic [OVH_W-1:0] bd_off_r;
+
   // PIPELINE
   logic s1_valid_r;
   logic s1_flush_r;
   logic s1_close_r;
+  logic s1_join_r;
   src_e s1_src_r;
   logic s1_disc_r;
   llid_t s1_llid_r;
   logic [15:0] s1_len_r;
   logic [15:0] ram_rtt;
+  logic [15:0] s1_rtt_read;
   tq_t s1_rtt;
 
   logic s2_valid_r;
@@ -148,31 +169,55 @@ module bat_grant
 
   assign run = i_rst_n && !i_sweep_busy;
 
+  // An open group is served alone, so no other request can come between its grants
   always_comb begin
-    req_valid = 1'b1;
-    if (i_disc_valid) begin
-      req     = i_disc_req;
-      req_src = SRC_DISC;
-    end else if (i_dba_valid) begin
-      req     = i_dba_req;
-      req_src = SRC_DBA;
-    end else begin
-      req       = i_host_req;
-      req_src   = SRC_HOST;
-      req_valid = i_host_valid;
-    end
+    if (group_open_r) req_src = group_src_r;
+    else if (i_disc_valid) req_src = SRC_DISC;
+    else if (i_dba_valid) req_src = SRC_DBA;
+    else req_src = SRC_HOST;
+
+    case (req_src)
+      SRC_DISC: begin
+        req       = i_disc_req;
+        req_valid = i_disc_valid;
+      end
+      SRC_DBA: begin
+        req       = i_dba_req;
+        req_valid = i_dba_valid;
+      end
+      default: begin
+        req       = i_host_req;
+        req_valid = i_host_valid;
+      end
+    endcase
   end
 
-  // A discovery window always has a GATE of its own. A unicast request joins
-  // the open group only when it is for the same LLID.
+  // A discovery window always has a GATE of its own. A request joins the open
+  // group only when it is for the same LLID.
   assign req_fits = !group_open_r || (!req.disc && req.llid == group_llid_r);
   assign req_closes = req.disc || req.last || group_count_r == GCNT_W'(GATE_GRANTS_MAX - 1);
+  assign req_opens = !group_open_r && !req_closes;
   assign group_wait_done = group_wait_r == $bits(group_wait_r)'(GROUP_WAIT - 1);
 
-  assign accept = run && req_valid && req_fits && (req.disc || rtt_free) && list_credit_r != '0
-      && (!req_closes || gate_credit_r != '0);
-  assign flush = run && group_open_r && !accept && gate_credit_r != '0
-      && ((req_valid && !req_fits) || group_wait_done);
+  // A group's first request takes list room for the whole group and one GATE
+  // FIFO slot. Nothing else is taken while the group is open, so its later
+  // grants and its close never wait.
+  assign list_room = req_opens ? list_credit_r >= CNT_W'(GROUP_ROOM) : list_credit_r != '0;
+
+  assign accept = run && req_valid && req_fits && (req.disc || group_open_r || rtt_free)
+      && list_room && gate_credit_r != '0;
+
+  // The allocator offers the second half of a split grant in the cycle after
+  // the first, so a group of the allocator or of discovery ends as soon as its
+  // source stops offering. The host writes one grant per APB access and keeps
+  // the timeout.
+  always_comb begin
+    if (!req_valid) group_stop = group_src_r != SRC_HOST || group_wait_done;
+    else if (!req_fits) group_stop = 1'b1;
+    else group_stop = group_src_r == SRC_HOST && group_wait_done;
+  end
+
+  assign flush = run && group_open_r && !accept && group_stop && gate_credit_r != '0;
 
   assign o_disc_ready = accept && req_src == SRC_DISC;
   assign o_dba_ready = accept && req_src == SRC_DBA;
@@ -181,11 +226,13 @@ module bat_grant
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_open_r  <= 1'b0;
+      group_src_r   <= SRC_DISC;
       group_llid_r  <= '0;
       group_count_r <= '0;
       group_wait_r  <= '0;
     end else if (accept) begin
       group_open_r  <= !req_closes;
+      group_src_r   <= req_src;
       group_llid_r  <= req.llid;
       group_count_r <= req_closes ? '0 : group_count_r + 1'b1;
       group_wait_r  <= '0;
@@ -223,7 +270,7 @@ module bat_grant
       .i_wr_valid  (i_rtt_wr_valid),
       .i_wr        (i_rtt_wr),
       .o_rd_free   (rtt_free),
-      .i_rd_en     (accept && !req.disc),
+      .i_rd_en     (accept && !req.disc && !group_open_r),
       .i_rd_llid   (req.llid),
       .o_rd_rtt    (ram_rtt),
       .i_hwin_valid(i_hwin_valid),
@@ -237,10 +284,12 @@ module bat_grant
       s1_valid_r <= 1'b0;
       s1_flush_r <= 1'b0;
       s1_close_r <= 1'b0;
+      s1_join_r  <= 1'b0;
     end else begin
       s1_valid_r <= accept || flush;
       s1_flush_r <= flush;
       s1_close_r <= flush || req_closes;
+      s1_join_r  <= accept && group_open_r;
     end
   end
 
@@ -253,8 +302,32 @@ module bat_grant
     end
   end
 
+  // GAP AFTER EACH WINDOW
+  // Two stages from the configuration: the sums, then the shortfall of burst
+  // overhead below WIN_TOL + 4 and the larger of it and LASER_OFF + GUARD.
+  // The compare comes before the subtraction, so nothing underflows.
+  always_ff @(posedge i_clk) begin
+    cfg_off_guard_r <= OVH_W'(i_cfg.laser_off) + OVH_W'(i_cfg.guard);
+    cfg_bd_off_r    <= OVH_W'(i_cfg.laser_on) + OVH_W'(i_cfg.sync_time);
+    cfg_need_r      <= NEED_W'(i_cfg.win_tol) + NEED_W'(WIN_TOL_MARGIN);
+  end
+
+  assign shortfall = (cfg_bd_off_r < OVH_W'(cfg_need_r)) ? OVH_W'(cfg_need_r) - cfg_bd_off_r : '0;
+
+  always_ff @(posedge i_clk) begin
+    gap_r    <= (shortfall > cfg_off_guard_r) ? shortfall : cfg_off_guard_r;
+    bd_off_r <= cfg_bd_off_r;
+  end
+
   // EARLIEST ARRIVAL AND SPANS
-  assign s1_rtt = s1_disc_r ? '0 : tq_t'(ram_rtt);
+  // Every grant of a group is placed with the RTT of its first one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) group_rtt_r <= '0;
+    else if (s1_valid_r && !s1_flush_r && !s1_join_r) group_rtt_r <= s1_disc_r ? '0 : ram_rtt;
+  end
+
+  assign s1_rtt_read = s1_join_r ? group_rtt_r : ram_rtt;
+  assign s1_rtt = s1_disc_r ? '0 : tq_t'(s1_rtt_read);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -277,9 +350,8 @@ module bat_grant
       s2_rtt_r <= s1_rtt;
       s2_earliest_r <= i_now.tq + tq_t'(i_cfg.gate_lead) + s1_rtt + DRAIN_TQ;
       s2_span_stop_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0);
-      s2_span_free_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0)
-          + tq_t'(i_cfg.laser_off) + tq_t'(i_cfg.guard);
-      s2_bd_off_r <= tq_t'(i_cfg.laser_on) + tq_t'(i_cfg.sync_time);
+      s2_span_free_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0) + tq_t'(gap_r);
+      s2_bd_off_r <= tq_t'(bd_off_r);
     end
   end
 
@@ -448,7 +520,7 @@ module bat_grant
   // ASSERTIONS
 `ifndef SYNTHESIS
   // Reference for the non-overlap check: the end of the previous window plus
-  // laser off and guard, dropped once now passes it.
+  // its gap, dropped once now passes it.
   tq_t  prev_end_r;
   logic prev_valid_r;
   logic overlap_ok;
@@ -532,6 +604,72 @@ module bat_grant
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       gate_push |-> gate_push_desc.count >= 3'd1 && gate_push_desc.count <= 3'(GATE_GRANTS_MAX))
   else $error("bat_grant: GATE with a bad grant count");
+
+  // GROUP HOLD
+  // Cycles the open group has been open, counted from 1, and cycles each
+  // source has waited behind a group of another source.
+  localparam int AGE_W = $clog2(HOLD_HOST + 2);
+
+  logic [AGE_W-1:0] group_age_r;
+  logic [AGE_W-1:0] disc_wait_r;
+  logic [AGE_W-1:0] dba_wait_r;
+  logic [AGE_W-1:0] host_wait_r;
+  logic disc_blocked;
+  logic dba_blocked;
+  logic host_blocked;
+  logic hold_ok;
+
+  assign disc_blocked = i_disc_valid && group_open_r && group_src_r != SRC_DISC;
+  assign dba_blocked = i_dba_valid && group_open_r && group_src_r != SRC_DBA;
+  assign host_blocked = i_host_valid && group_open_r && group_src_r != SRC_HOST;
+  assign hold_ok = group_age_r <= AGE_W'(group_src_r == SRC_HOST ? HOLD_HOST : HOLD_PORT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !group_open_r) group_age_r <= AGE_W'(1);
+    else if (group_age_r != '1) group_age_r <= group_age_r + 1'b1;
+
+    if (!i_rst_n || !disc_blocked) disc_wait_r <= '0;
+    else if (disc_wait_r != '1) disc_wait_r <= disc_wait_r + 1'b1;
+
+    if (!i_rst_n || !dba_blocked) dba_wait_r <= '0;
+    else if (dba_wait_r != '1) dba_wait_r <= dba_wait_r + 1'b1;
+
+    if (!i_rst_n || !host_blocked) host_wait_r <= '0;
+    else if (host_wait_r != '1) host_wait_r <= host_wait_r + 1'b1;
+  end
+
+  a_group_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_open_r |-> hold_ok)
+  else $error("bat_grant: GATE group of source %0d open for %0d cycles", group_src_r, group_age_r);
+
+  a_disc_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      disc_blocked |-> disc_wait_r < AGE_W'(HOLD_HOST))
+  else $error("bat_grant: discovery request held by a GATE group past its bound");
+
+  a_dba_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dba_blocked |-> dba_wait_r < AGE_W'(HOLD_HOST))
+  else $error("bat_grant: allocator request held by a GATE group past its bound");
+
+  a_host_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      host_blocked |-> host_wait_r < AGE_W'(HOLD_PORT))
+  else $error("bat_grant: host request held by a GATE group past its bound");
+
+  a_join_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_open_r && req_valid && req_fits |-> accept)
+  else $error("bat_grant: request that joins the open group was not taken");
+
+  a_group_not_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) group_open_r |-> !i_sweep_busy)
+  else $error("bat_grant: GATE group open during the sweep");
+
+  a_group_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      group_open_r |-> gate_credit_r != '0 && list_credit_r >= CNT_W'(GROUP_ROOM) - CNT_W'(group_count_r))
+  else $error("bat_grant: open GATE group without its reserved list and FIFO room");
 
   a_host_req_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
