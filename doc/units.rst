@@ -189,11 +189,11 @@ Special cases are settled as follows:
   cycles after the end at the pins.
 - A window is popped 4 TQ plus ``WIN_TOL`` before its earliest accepted
   delimiter, so ``bat_grant`` must mark a cancelled window before then.
-  ``o_missed_valid`` follows ``localTime`` by about 5 cycles. The window
+  ``EV_BURST_MISSED`` follows ``localTime`` by about 5 cycles. The window
 check pops ``i_win`` in time order as described in the interface
-specification, Upstream burst reception. ``o_missed_valid`` pulses with the
-LLID of each missed unicast window. It drives the unit's own link event, and
-no other unit takes it.
+specification, Upstream burst reception. The missed-window link event
+carries the LLID of each missed unicast window, and no other unit takes a
+missed-window report.
 
 bat_us_fec
 ----------

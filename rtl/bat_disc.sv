@@ -13,12 +13,6 @@ module bat_disc
     input  logic      i_msg_valid,
     input  mpcp_msg_t i_msg,
     output logic      o_msg_ready,
-    // A missed window changes nothing here: a missing REGISTER_ACK is found
-    // by its deadline, which also covers an ACK lost inside a burst.
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic      i_missed_valid,
-    input  llid_t     i_missed_llid,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // GRANT REQUESTS
     output logic         o_req_valid,

@@ -125,8 +125,6 @@ module bat_olt
   logic win_valid;
   win_t win;
   logic win_pop;
-  logic missed_valid;
-  llid_t missed_llid;
 
   // UPSTREAM BLOCKS
   us_slot_t [SLOTS-1:0] sync_slot;
@@ -232,8 +230,6 @@ module bat_olt
       .o_win_pop     (win_pop),
       .o_slot        (sync_slot),
       .o_tag         (sync_tag),
-      .o_missed_valid(missed_valid),
-      .o_missed_llid (missed_llid),
       .o_evt         (evt_us_sync),
       .o_link_evt    (link_sync)
   );
@@ -282,8 +278,6 @@ module bat_olt
       .i_msg_valid      (msg_valid),
       .i_msg            (msg),
       .o_msg_ready      (msg_ready),
-      .i_missed_valid   (missed_valid),
-      .i_missed_llid    (missed_llid),
       .o_req_valid      (disc_req_valid),
       .o_req            (disc_req),
       .i_req_ready      (disc_req_ready),

@@ -24,8 +24,6 @@ module bat_us_sync
     output us_slot_t   [SLOTS-1:0] o_slot,
     output burst_tag_t             o_tag,
 
-    output logic                       o_missed_valid,
-    output llid_t                      o_missed_llid,
     output evt_vec_t                   o_evt,
     output link_evt_t [SYNC_LANES-1:0] o_link_evt
 );
@@ -70,6 +68,8 @@ module bat_us_sync
   logic [1:0] close_wid;
   logic [2:0] close_over;
   logic evt_ok;
+  logic missed_valid;
+  llid_t missed_llid;
   logic evt_missed;
   logic evt_unexpected;
   logic evt_dereg;
@@ -99,8 +99,8 @@ module bat_us_sync
       .o_close         (close),
       .o_close_id      (close_wid),
       .o_close_over    (close_over),
-      .o_missed_valid  (o_missed_valid),
-      .o_missed_llid   (o_missed_llid),
+      .o_missed_valid  (missed_valid),
+      .o_missed_llid   (missed_llid),
       .o_pma_rx_reset  (o_pma_rx_reset),
       .o_evt_ok        (evt_ok),
       .o_evt_missed    (evt_missed),
@@ -188,8 +188,8 @@ module bat_us_sync
     o_link_evt[SYNC_LANE_DELIM].valid = (evt_ok && !start_tag.disc) || evt_dereg;
     o_link_evt[SYNC_LANE_DELIM].link = evt_llid;
     o_link_evt[SYNC_LANE_DELIM].cnt = evt_ok ? MIB_BURST_OK : MIB_BURST_DEREG;
-    o_link_evt[SYNC_LANE_MISSED].valid = o_missed_valid;
-    o_link_evt[SYNC_LANE_MISSED].link = o_missed_llid;
+    o_link_evt[SYNC_LANE_MISSED].valid = missed_valid;
+    o_link_evt[SYNC_LANE_MISSED].link = missed_llid;
     o_link_evt[SYNC_LANE_MISSED].cnt = MIB_BURST_MISSED;
     o_link_evt[SYNC_LANE_CUT].valid = evt_cut && !cut_burst_r.disc;
     o_link_evt[SYNC_LANE_CUT].link = cut_burst_r.llid;
@@ -199,7 +199,7 @@ module bat_us_sync
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_missed_counted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_missed_valid |-> o_evt[EV_BURST_MISSED])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) missed_valid |-> o_evt[EV_BURST_MISSED])
   else $error("bat_us_sync: missed window reported without its event");
 
   a_collision_not_lost :

@@ -76,8 +76,6 @@ module tb_disc;
       .i_msg_valid      (msg_valid),
       .i_msg            (msg),
       .o_msg_ready      (msg_ready),
-      .i_missed_valid   (1'b0),
-      .i_missed_llid    ('0),
       .o_req_valid      (req_valid),
       .o_req            (req),
       .i_req_ready      (req_ready),

@@ -58,6 +58,7 @@ module tb_us_sync;
   burst_tag_t tag;
   logic missed_valid;
   llid_t missed_llid;
+  link_evt_t [SYNC_LANES-1:0] link_evt;
   evt_vec_t evt;
 
   bat_us_sync u_dut (
@@ -75,10 +76,13 @@ module tb_us_sync;
       .o_win_pop     (win_pop),
       .o_slot        (slot),
       .o_tag         (tag),
-      .o_missed_valid(missed_valid),
-      .o_missed_llid (missed_llid),
-      .o_evt         (evt)
+      .o_evt         (evt),
+      .o_link_evt    (link_evt)
   );
+
+  // Missed windows are seen on their link event lane
+  assign missed_valid = link_evt[SYNC_LANE_MISSED].valid;
+  assign missed_llid  = link_evt[SYNC_LANE_MISSED].link;
 
   always #5 clk = ~clk;
 
@@ -372,17 +376,17 @@ module tb_us_sync;
 
   function automatic void check_missed();
     while (exp_missed.size() > 0 && exp_missed[0].hi < cycle) begin
-      fail($sformatf("o_missed_valid for LLID %0d expected in cycles %0d to %0d did not come", exp_missed[0].llid,
+      fail($sformatf("missed-window event for LLID %0d expected in cycles %0d to %0d did not come", exp_missed[0].llid,
                      exp_missed[0].lo, exp_missed[0].hi));
       void'(exp_missed.pop_front());
     end
     if (missed_valid === 1'b0) return;
-    if (missed_valid !== 1'b1) fail("o_missed_valid is unknown");
+    if (missed_valid !== 1'b1) fail("missed-window event is unknown");
     else if (exp_missed.size() == 0 || exp_missed[0].lo > cycle)
-      fail($sformatf("o_missed_valid for LLID %0d was not expected", missed_llid));
+      fail($sformatf("missed-window event for LLID %0d was not expected", missed_llid));
     else begin
       if (missed_llid !== exp_missed[0].llid)
-        fail($sformatf("o_missed_llid is %0d, expected %0d", missed_llid, exp_missed[0].llid));
+        fail($sformatf("missed-window event LLID is %0d, expected %0d", missed_llid, exp_missed[0].llid));
       void'(exp_missed.pop_front());
     end
   endfunction
@@ -496,7 +500,7 @@ module tb_us_sync;
   function automatic void check_quiet();
     for (int s = 0; s < SLOTS; s++) if (slot[s].valid !== 1'b0) fail($sformatf("o_slot[%0d] valid in reset", s));
     if (evt !== '0) fail("o_evt not zero in reset");
-    if (missed_valid !== 1'b0) fail("o_missed_valid in reset");
+    if (missed_valid !== 1'b0) fail("missed-window event in reset");
     if (rx_reset !== 1'b0) fail("o_pma_rx_reset in reset");
   endfunction
 
