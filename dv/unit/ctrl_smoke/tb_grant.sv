@@ -1,9 +1,12 @@
-// Smoke test of bat_grant against a 64-bit time model.
+// Test of bat_grant against a 64-bit time model and a cycle model of GATE grouping.
 module tb_grant;
   import bat_pkg::*;
+  import bat_dba_pkg::*;
 
   localparam int MAX_PLACED = 1 << 16;
   localparam int GROUP_WAIT = 8;
+  localparam int HOLD_HOST = 24;  // longest host group, cycles
+  localparam int HOLD_PORT = 3;  // longest allocator or discovery group
   localparam int LIST_DEPTH = WIN_LIST_DEPTH;
   localparam longint DRAIN_TQ = 200;
   localparam longint DISC_SPAN_TQ = 12512;
@@ -21,8 +24,11 @@ module tb_grant;
     longint     now64;
     int         rtt;
     longint     cycle;
-    bit         strict;  // GATE FIFO drained freely, so the group wait is exact
-    bit         clean;   // no other source was offered since the previous request
+    cfg_t       cfg;      // configuration of the cycle before it was taken
+    bit         joins;    // joined the open GATE group
+    int         group;    // GATE group number in the model
+    int         waited;   // cycles offered before it was taken
+    int         blocked;  // of those, cycles held by another source's group
   } accepted_t;
 
   // CLOCK, RESET, TIME
@@ -42,6 +48,11 @@ module tb_grant;
   int windows_checked;
   int windows_cancelled;
   int host_reads;
+  int packed_pairs;  // windows placed exactly at the previous end plus gap
+  int rule_pairs;  // window pairs checked against the decoder's spacing
+  int split_gates;  // GATEs holding both halves of an allocator split
+  int split_alone;  // GATEs of a first half whose second was withdrawn
+  int max_blocked[3];
 
   // PRNG
   logic [63:0] rng_state;
@@ -62,9 +73,20 @@ module tb_grant;
     $display("ERROR tb_grant: %s (cycle %0d)", msg, cycle);
   endtask
 
+  // Gap after a window, written from the interface specification
+  function automatic longint rule_gap(input cfg_t c);
+    longint off_guard;
+    longint shortfall;
+    off_guard = longint'(c.laser_off) + longint'(c.guard);
+    shortfall = longint'(c.win_tol) + 4 - longint'(c.laser_on) - longint'(c.sync_time);
+    return (shortfall > off_guard) ? shortfall : off_guard;
+  endfunction
+
   // DUT
   logic disc_valid, disc_ready, dba_valid, dba_ready, host_valid, host_ready;
   grant_req_t disc_req, dba_req, host_req;
+  logic dbaq_valid;
+  grant_req_t dbaq_req;
   logic place_valid;
   grant_place_t place;
   tq_t horizon;
@@ -79,6 +101,35 @@ module tb_grant;
   host_req_t hwin;
   logic [31:0] hwin_rdata;
   evt_vec_t evt;
+
+  // The allocator port is driven by a queue, or in the split cases by the
+  // allocator's own issue stage
+  bit use_issue;
+  logic issue_valid;
+  dba_grant_t issue_grant;
+  logic [CAP_W-1:0] issue_og;
+  logic [LLID_N-1:0] registered;
+  logic issue_req_valid;
+  grant_req_t issue_req;
+  logic [$clog2(8+1)-1:0] issue_level;
+  logic issue_idle;
+
+  bat_dba_issue u_issue (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_grant_valid    (issue_valid),
+      .i_grant          (issue_grant),
+      .o_level          (issue_level),
+      .i_og             (issue_og),
+      .i_llid_registered(registered),
+      .o_req_valid      (issue_req_valid),
+      .o_req            (issue_req),
+      .i_req_ready      (use_issue && dba_ready),
+      .o_idle           (issue_idle)
+  );
+
+  assign dba_valid = use_issue ? issue_req_valid : dbaq_valid;
+  assign dba_req   = use_issue ? issue_req : dbaq_req;
 
   bat_grant u_dut (
       .i_clk            (clk),
@@ -121,10 +172,13 @@ module tb_grant;
   int acc_n;
   int rtt_table[LLID_N];
   longint next_free64;
+  bit have_prev;
+  longint prev_stop64;
+  longint prev_gap;
+  cfg_t prev_cfg;
   int pop_k;
   int gate_k;  // first placement of the next GATE
   int gate_serial;
-  int gate_of[MAX_PLACED];
   longint gate_start[MAX_PLACED];
   bit gate_taken[MAX_PLACED];
   bit gate_cancel[MAX_PLACED];
@@ -234,66 +288,152 @@ module tb_grant;
   always @(posedge clk) begin
     if (!rst_n) begin
       disc_valid <= 1'b0;
-      dba_valid  <= 1'b0;
+      dbaq_valid <= 1'b0;
       host_valid <= 1'b0;
     end else begin
       if (disc_valid && disc_ready) void'(disc_q.pop_front());
-      if (dba_valid && dba_ready) void'(dba_q.pop_front());
+      if (dbaq_valid && dba_ready && !use_issue) void'(dba_q.pop_front());
       if (host_valid && host_ready) void'(host_q.pop_front());
       disc_valid <= disc_q.size() != 0;
-      dba_valid  <= dba_q.size() != 0;
+      dbaq_valid <= dba_q.size() != 0;
       host_valid <= host_q.size() != 0;
       if (disc_q.size() != 0) disc_req <= disc_q[0];
-      if (dba_q.size() != 0) dba_req <= dba_q[0];
+      if (dba_q.size() != 0) dbaq_req <= dba_q[0];
       if (host_q.size() != 0) host_req <= host_q[0];
     end
   end
 
-  // ACCEPTANCE RECORD
-  // A request of another source offered in the gap may close the open group
-  // even when a higher source then wins, so such gaps are not checked.
-  bit [2:0] gap_sources;
+  // GROUPING MODEL AND ACCEPTANCE RECORD
+  // The model follows the grouping rule cycle by cycle: an open group is
+  // served alone, a request that joins it is taken at once, and the group
+  // closes with last, its fourth grant, a request that cannot join, a cycle
+  // without a request (allocator, discovery) or 8 cycles without a join (host).
+  bit group_open;
+  src_e group_src;
+  llid_t group_llid;
+  int group_grants;
+  longint group_last;
+  int group_serial;
+  cfg_t cfg_prev;
+  int offer_age[3];  // cycles the current request has been offered
+  int blocked_total[3];  // of those, cycles held by another source's group
+  int blocked_run[3];  // consecutive such cycles, against the bound
+
+  function automatic logic src_valid(input src_e s);
+    case (s)
+      SRC_DISC: return disc_valid;
+      SRC_DBA:  return dba_valid;
+      default:  return host_valid;
+    endcase
+  endfunction
+
+  function automatic grant_req_t src_req(input src_e s);
+    case (s)
+      SRC_DISC: return disc_req;
+      SRC_DBA:  return dba_req;
+      default:  return host_req;
+    endcase
+  endfunction
+
+  function automatic logic src_ready(input src_e s);
+    case (s)
+      SRC_DISC: return disc_ready;
+      SRC_DBA:  return dba_ready;
+      default:  return host_ready;
+    endcase
+  endfunction
 
   always @(posedge clk) begin
     int taken;
     accepted_t a;
+    bit fits;
+    grant_req_t locked;
     if (!rst_n) begin
-      gap_sources = '0;
+      group_open   = 1'b0;
+      group_grants = 0;
+      for (int s = 0; s < 3; s++) begin
+        offer_age[s]     = 0;
+        blocked_total[s] = 0;
+        blocked_run[s]   = 0;
+      end
     end else begin
       taken = int'(disc_ready) + int'(dba_ready) + int'(host_ready);
       if (taken > 1) fail("more than one request taken in a cycle");
       if (disc_ready && !disc_valid || dba_ready && !dba_valid || host_ready && !host_valid)
         fail("ready without valid");
-      if (taken == 1) begin
-        if (disc_ready) begin
-          a.src = SRC_DISC;
-          a.req = disc_req;
-        end else if (dba_ready) begin
-          a.src = SRC_DBA;
-          a.req = dba_req;
-          if (disc_valid) fail("allocator taken over discovery");
+
+      // Waits of every source in this cycle
+      for (int s = 0; s < 3; s++) begin
+        if (src_valid(src_e'(s)) && group_open && group_src != src_e'(s)) begin
+          blocked_total[s]++;
+          blocked_run[s]++;
+          if (blocked_run[s] > max_blocked[s]) max_blocked[s] = blocked_run[s];
+          if (blocked_run[s] > ((s == SRC_HOST) ? HOLD_PORT : HOLD_HOST))
+            fail($sformatf("source %0d held %0d cycles by a GATE group", s, blocked_run[s]));
         end else begin
-          a.src = SRC_HOST;
-          a.req = host_req;
-          if (disc_valid || dba_valid) fail("host taken over a higher source");
+          blocked_run[s] = 0;
         end
+      end
+
+      // An open group: the locked source only, and a joining request at once
+      fits = 1'b0;
+      if (group_open) begin
+        locked = src_req(group_src);
+        fits   = src_valid(group_src) && !locked.disc && locked.llid == group_llid;
+        for (int s = 0; s < 3; s++)
+        if (src_ready(src_e'(s)) && src_e'(s) != group_src)
+          fail($sformatf("source %0d taken while a group of source %0d is open", s, group_src));
+        if (fits && !src_ready(group_src)) fail("request that joins the open group was not taken");
+        if (!fits && src_ready(group_src))
+          fail("request that cannot join the open group was taken");
+      end else if (taken == 1) begin
+        if (dba_ready && disc_valid) fail("allocator taken over discovery");
+        if (host_ready && (disc_valid || dba_valid)) fail("host taken over a higher source");
+      end
+
+      if (taken == 1) begin
+        a.src = disc_ready ? SRC_DISC : dba_ready ? SRC_DBA : SRC_HOST;
+        a.req = src_req(a.src);
+        a.joins = group_open;
         a.now64 = now64;
-        a.rtt = a.req.disc ? 0 : rtt_table[a.req.llid];
+        a.rtt = a.req.disc ? 0 : a.joins ? acc[acc_n-1].rtt : rtt_table[a.req.llid];
         a.cycle = cycle;
-        a.strict = gate_ready_pct >= 50;
-        a.clean = (gap_sources & ~(3'b001 << a.src)) == '0;
-        gap_sources = '0;
-        if (rtt_wr_valid && !a.req.disc) fail("placement read taken with an RTT write");
+        a.cfg = cfg_prev;
+        a.waited = offer_age[a.src];
+        a.blocked = blocked_total[a.src];
+        if (!a.joins) group_serial++;
+        a.group = group_serial;
+        if (rtt_wr_valid && !a.req.disc && !a.joins) fail("placement read taken with an RTT write");
         acc[acc_n] = a;
         acc_n++;
-      end else if (disc_valid) begin
-        gap_sources[SRC_DISC] = 1'b1;
-      end else if (dba_valid) begin
-        gap_sources[SRC_DBA] = 1'b1;
-      end else if (host_valid) begin
-        gap_sources[SRC_HOST] = 1'b1;
+        if (a.joins) begin
+          group_grants++;
+          if (a.req.last || group_grants == GATE_GRANTS_MAX) group_open = 1'b0;
+        end else if (!a.req.disc && !a.req.last) begin
+          group_open   = 1'b1;
+          group_src    = a.src;
+          group_llid   = a.req.llid;
+          group_grants = 1;
+        end
+        group_last = cycle;
+      end else if (group_open) begin
+        if (!src_valid(group_src)) begin
+          if (group_src != SRC_HOST || cycle - group_last >= GROUP_WAIT) group_open = 1'b0;
+        end else if (!fits) begin
+          group_open = 1'b0;
+        end
+      end
+
+      for (int s = 0; s < 3; s++) begin
+        if (!src_valid(src_e'(s)) || src_ready(src_e'(s))) begin
+          offer_age[s]     = 0;
+          blocked_total[s] = 0;
+        end else begin
+          offer_age[s]++;
+        end
       end
     end
+    cfg_prev = cfg;
   end
 
   // RTT WRITES AND HOST READS
@@ -386,6 +526,7 @@ module tb_grant;
     end
   end
 
+  // A GATE holds exactly the requests of one group of the model
   task automatic check_gate();
     int count;
     accepted_t a;
@@ -400,8 +541,12 @@ module tb_grant;
     end
     if (int'(gate.win_idx) != gate_k % LIST_DEPTH)
       fail($sformatf("GATE list index %0d, expected %0d", gate.win_idx, gate_k % LIST_DEPTH));
+    if (acc[gate_k].joins) fail($sformatf("GATE starts inside group %0d", acc[gate_k].group));
+    if (gate_k + count < acc_n && acc[gate_k+count].joins)
+      fail($sformatf("GATE of %0d grants leaves out the rest of its group", count));
     for (int i = 0; i < count; i++) begin
       a = acc[gate_k+i];
+      if (a.group != acc[gate_k].group) fail("GATE holds requests of two groups");
       if (gate.llid != a.req.llid || gate.disc != a.req.disc)
         fail("GATE LLID or discovery flag differs from its requests");
       if (gate.grants[i].len != a.req.len) fail("GATE grant length differs from its request");
@@ -409,7 +554,11 @@ module tb_grant;
       if (i < count - 1 && a.req.last) fail("request with last set did not close its GATE");
       gate_start[gate_k+i] = longint'(gate.grants[i].start);
       gate_taken[gate_k+i] = 1'b1;
-      gate_of[gate_k+i] = gate_serial;
+    end
+    if (use_issue && acc[gate_k].src == SRC_DBA && !acc[gate_k].req.last) begin
+      if (count == 2 && acc[gate_k+1].req.last) split_gates++;
+      else if (count == 1) split_alone++;
+      else fail($sformatf("allocator split went out as a GATE of %0d grants", count));
     end
     gates_by_count[count]++;
     gate_serial++;
@@ -455,8 +604,10 @@ module tb_grant;
   task automatic check_window(input int k);
     accepted_t a;
     longint a64;
+    longint stop64;
     longint earliest;
     longint span;
+    longint space;
     tq_t exp_bd;
     tq_t exp_stop;
     if (k >= acc_n) begin
@@ -467,6 +618,7 @@ module tb_grant;
     a64 = near64(win.start, a.now64);
     earliest = a.now64 + longint'(cfg.gate_lead) + longint'(a.rtt) + DRAIN_TQ;
     span = longint'(a.req.len) + (a.req.disc ? DISC_SPAN_TQ : 0);
+    stop64 = a64 + span;
     if (a64 < next_free64) fail($sformatf("window %0d overlaps the previous one", k));
     if (a64 < earliest) fail($sformatf("window %0d starts before now + lead + RTT + 200", k));
     if (a64 != next_free64 && a64 > earliest + 2)
@@ -474,7 +626,31 @@ module tb_grant;
           $sformatf(
           "window %0d at %0d, neither next_free %0d nor earliest %0d", k, a64, next_free64, earliest
           ));
-    exp_bd   = win.start + tq_t'(cfg.laser_on) + tq_t'(cfg.sync_time);
+
+    // Spacing from the previous window, and the decoder's rule for two
+    // windows placed with one configuration
+    if (have_prev) begin
+      space = a64 - prev_stop64;
+      if (space < prev_gap)
+        fail($sformatf(
+             "window %0d starts %0d TQ after the previous end, gap %0d", k, space, prev_gap));
+      if (space == prev_gap) packed_pairs++;
+      if (a.cfg == prev_cfg) begin
+        rule_pairs++;
+        if (longint'(a.cfg.laser_on) + longint'(a.cfg.sync_time) + space
+            < longint'(a.cfg.win_tol) + 4)
+          fail($sformatf(
+               "window %0d: overhead %0d + %0d + space %0d below WIN_TOL %0d + 4",
+               k,
+               a.cfg.laser_on,
+               a.cfg.sync_time,
+               space,
+               a.cfg.win_tol
+               ));
+      end
+    end
+
+    exp_bd   = win.start + tq_t'(a.cfg.laser_on) + tq_t'(a.cfg.sync_time);
     exp_stop = win.start + tq_t'(span);
     if (win.bd != exp_bd || win.stop != exp_stop) fail("window BD or stop time wrong");
     if (win.llid != a.req.llid || win.disc != a.req.disc) fail("window LLID or flag wrong");
@@ -491,34 +667,11 @@ module tb_grant;
       else if (tq_t'(place_start[k]) != win.start || tq_t'(place_stop[k]) != win.stop)
         fail("placement report differs from the window");
     end
-    next_free64 = a64 + span + longint'(cfg.laser_off) + longint'(cfg.guard);
-  endtask
-
-  // GROUPING CHECK over consecutive requests
-  task automatic check_grouping(input int upto);
-    int run;
-    bit fits;
-    longint gap;
-    run = 1;
-    for (int k = 0; k + 1 < upto; k++) begin
-      if (!gate_taken[k] || !gate_taken[k+1]) break;
-      fits = !acc[k].req.disc && !acc[k+1].req.disc && acc[k].req.llid == acc[k+1].req.llid
-          && !acc[k].req.last && run < GATE_GRANTS_MAX;
-      gap = acc[k+1].cycle - acc[k].cycle;
-      if (fits && gap <= GROUP_WAIT && acc[k+1].clean && gate_of[k] != gate_of[k+1])
-        fail($sformatf(
-             "requests %0d and %0d should share a GATE (gap %0d, run %0d, src %0d %0d)",
-             k,
-             k + 1,
-             gap,
-             run,
-             acc[k].src,
-             acc[k+1].src
-             ));
-      if ((!fits || (gap > GROUP_WAIT && acc[k+1].strict)) && gate_of[k] == gate_of[k+1])
-        fail($sformatf("requests %0d and %0d should not share a GATE", k, k + 1));
-      run = (gate_of[k] == gate_of[k+1]) ? run + 1 : 1;
-    end
+    next_free64 = stop64 + rule_gap(a.cfg);
+    have_prev = 1'b1;
+    prev_stop64 = stop64;
+    prev_gap = rule_gap(a.cfg);
+    prev_cfg = a.cfg;
   endtask
 
   // PHASES
@@ -529,6 +682,7 @@ module tb_grant;
     place_k = 0;
     gate_serial = 0;
     next_free64 = 0;
+    have_prev = 1'b0;
     for (int i = 0; i < LLID_N; i++) rtt_table[i] = 0;
     for (int i = 0; i < MAX_PLACED; i++) begin
       gate_taken[i]  = 1'b0;
@@ -541,7 +695,6 @@ module tb_grant;
   task automatic do_reset(input int cycles);
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
-    check_grouping(pop_k);
     clear_model();
     rst_n <= 1'b1;
     @(posedge clk);
@@ -560,57 +713,87 @@ module tb_grant;
     traffic_pct = old;
   endtask
 
+  // Wait until every request has been taken and its window popped
+  task automatic settle(input int limit);
+    int n;
+    n = 0;
+    while (n < limit && (disc_q.size() != 0 || dba_q.size() != 0 || host_q.size() != 0
+           || disc_valid || dba_valid || host_valid || pop_k != acc_n || !issue_idle)) begin
+      @(posedge clk);
+      n++;
+    end
+    repeat (5) @(posedge clk);
+    if (pop_k != acc_n || disc_valid || dba_valid || host_valid)
+      fail($sformatf("not settled after %0d cycles: %0d taken, %0d popped", limit, acc_n, pop_k));
+  endtask
+
   task automatic check_outputs_idle();
     if (gate_valid || win_valid || place_valid || hwin_ack)
       fail("outputs not idle during reset and sweep");
     if (disc_ready || dba_ready || host_ready) fail("request taken during reset or sweep");
   endtask
 
-  initial begin
-    longint seed;
-    int taken_before;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
-    errors = 0;
-    cycle = 0;
-    jump_tq = 0;
-    cfg = '0;
-    cfg.laser_on = 16'd32;
-    cfg.laser_off = 16'd32;
-    cfg.sync_time = 16'd50;
-    cfg.guard = 16'd4;
-    cfg.win_tol = 8'd2;
-    cfg.gate_lead = 16'd625;
-    cfg.disc_len = 16'd200;
-    cfg.ack_len = 16'd100;
-    traffic_pct = 0;
-    gate_ready_pct = 80;
-    pop_pct = 50;
-    cancel_pct = 20;
-    rtt_wr_pct = 5;
-    hwin_pct = 3;
-    pop_hold = 1'b0;
-    disc_on = 1'b1;
-    clear_model();
-    for (int i = 0; i < LLID_N; i++) rtt_table[i] = 0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
+  // Directed stimulus is pushed at the falling edge of cycle c and offered
+  // from cycle c + 1.
+  task automatic at_cycle(input longint c);
+    @(negedge clk);
+    while (cycle < c) @(negedge clk);
+  endtask
 
-    // Outputs stay quiet through the sweep
-    repeat (20) begin
-      @(posedge clk);
-      check_outputs_idle();
+  function automatic grant_req_t ack_req(input llid_t llid);
+    return '{disc: 1'b0, llid: llid, len: cfg.ack_len, last: 1'b1};
+  endfunction
+
+  function automatic grant_req_t disc_window();
+    return '{disc: 1'b1, llid: 8'd0, len: cfg.disc_len, last: 1'b1};
+  endfunction
+
+  task automatic push_split(input llid_t llid, input int len);
+    @(negedge clk);
+    issue_valid    <= 1'b1;
+    issue_grant.llid <= llid;
+    issue_grant.len  <= CAP_W'(len);
+    @(negedge clk);
+    issue_valid <= 1'b0;
+  endtask
+
+  // Index of the next request taken from a source, from index from on
+  task automatic wait_taken(input src_e src, input int from, output int k);
+    k = from;
+    forever begin
+      while (k < acc_n && acc[k].src != src) k++;
+      if (k < acc_n) return;
+      @(negedge clk);
     end
-    wait_sweep();
+  endtask
 
-    // Mixed traffic with backpressure and cancels
+  // A host group's first piece, offered alone from cycle p so that it is
+  // taken then. The caller is left in cycle p and can offer a request from
+  // p + 1.
+  task automatic host_opener(input grant_req_t piece, output longint p);
+    at_cycle(cycle + 2);
+    host_q.push_back(piece);
+    p = cycle + 1;
+    at_cycle(p);
+  endtask
+
+  // Index of the first host request taken from index first on, which must
+  // have been taken in cycle p
+  task automatic host_taken(input int first, input longint p, output int k);
+    wait_taken(SRC_HOST, first, k);
+    if (acc[k].cycle != p)
+      fail($sformatf("host piece taken in cycle %0d, offered from %0d", acc[k].cycle, p));
+  endtask
+
+  // MIXED TRAFFIC
+  task automatic run_smoke();
+    int taken_before;
+    int room;
+
     $display("tb_grant: mixed traffic");
     traffic_pct = 30;
     repeat (15000) @(posedge clk);
     drain(3000);
-    check_grouping(pop_k);
     if (pop_k != acc_n) fail($sformatf("%0d windows taken, %0d popped", acc_n, pop_k));
 
     // Slow GATE consumer fills the GATE FIFO
@@ -621,7 +804,9 @@ module tb_grant;
     drain(3000);
     if (pop_k != acc_n) fail("windows left after GATE backpressure");
 
-    // The list fills and stops taking requests until a pop
+    // The list fills and stops taking requests until a pop. A group's first
+    // request needs room for 4 windows, so the last few entries may be left
+    // for single requests, which fill it.
     $display("tb_grant: full list");
     pop_hold = 1'b1;
     disc_on = 1'b0;
@@ -630,10 +815,23 @@ module tb_grant;
     repeat (3000) @(posedge clk);
     traffic_pct = 0;
     repeat (200) @(posedge clk);
+    room = LIST_DEPTH - (acc_n - taken_before);
+    if (room < 0 || room >= GATE_GRANTS_MAX)
+      fail($sformatf(
+           "list took %0d windows, expected %0d to %0d",
+           acc_n - taken_before,
+           LIST_DEPTH - GATE_GRANTS_MAX + 1,
+           LIST_DEPTH
+           ));
+    if (room > 0 && dbaq_valid && dbaq_req.last)
+      fail("allocator single left out of a list with room");
+    if (room > 0 && host_valid && host_req.last) fail("host single left out of a list with room");
+    for (int i = 0; i < room; i++) disc_q.push_back(ack_req(llid_t'(i)));
+    repeat (50) @(posedge clk);
     if (acc_n - taken_before != LIST_DEPTH)
       fail($sformatf("list took %0d windows, expected %0d", acc_n - taken_before, LIST_DEPTH));
     if (!win_valid) fail("full list shows no head");
-    host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'd100, last: 1'b1});
+    disc_q.push_back(ack_req(8'd3));
     repeat (50) @(posedge clk);
     if (acc_n - taken_before != LIST_DEPTH) fail("request taken by a full list");
     pop_hold = 1'b0;
@@ -669,7 +867,7 @@ module tb_grant;
     repeat (3) @(posedge clk);
     if (horizon != 0) fail($sformatf("horizon %0d after a long idle", horizon));
     taken_before = acc_n;
-    disc_q.push_back('{disc: 1'b1, llid: 8'd0, len: cfg.disc_len, last: 1'b1});
+    disc_q.push_back(disc_window());
     repeat (40) @(posedge clk);
     if (acc_n != taken_before + 1) begin
       fail("discovery request not taken after the idle");
@@ -689,13 +887,335 @@ module tb_grant;
     hwin_pct = 3;
     repeat (5000) @(posedge clk);
     drain(3000);
-    check_grouping(pop_k);
     if (pop_k != acc_n) fail("windows left at the end");
+  endtask
+
+  // SPLIT GRANTS
+  // Split pairs come from the allocator's issue stage. Discovery and
+  // REGISTER_ACK requests are offered before, between and after the halves,
+  // then with the list and the GATE FIFO nearly full, and the second half is
+  // withdrawn once. Host groups meet discovery requests the same way.
+  task automatic run_split();
+    longint p;
+    int k;
+    int first;
+    int pairs;
+    int fill;
+    int disc_between;
+
+    $display("tb_grant: split pairs against discovery requests");
+    use_issue = 1'b1;
+    rtt_wr_pct = 0;
+    hwin_pct = 0;
+    pairs = 0;
+    disc_between = 0;
+
+    // The pair is pushed into the issue stage in cycle p. The first half is
+    // offered from p + 2 and the second from the cycle after the first is
+    // taken. Discovery is offered from p + 1 (before the halves) to p + 6,
+    // one request or two in a row.
+    for (int offset = 0; offset < 6; offset++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        at_cycle(cycle + 2);
+        p = cycle;
+        issue_valid      <= 1'b1;
+        issue_grant.llid <= llid_t'(offset);
+        issue_grant.len  <= CAP_W'(70000 + 97 * offset);
+        if (offset > 0) begin
+          @(negedge clk);
+          issue_valid <= 1'b0;
+          if (offset > 1) at_cycle(p + offset);
+        end
+        disc_q.push_back(kind == 0 ? disc_window() : ack_req(llid_t'(offset + 1)));
+        if (offset % 2 == 1) disc_q.push_back(ack_req(llid_t'(offset + 2)));
+        if (offset == 0) begin
+          @(negedge clk);
+          issue_valid <= 1'b0;
+        end
+        pairs++;
+        settle(4000);
+      end
+    end
+    for (int i = 0; i < acc_n; i++)
+      if (acc[i].src == SRC_DISC && acc[i].blocked > 0) disc_between++;
+    if (disc_between == 0) fail("no discovery request was offered between the halves");
+    $display("RESULT: discovery requests held between split halves %0d, longest wait %0d cycles",
+             disc_between, max_blocked[SRC_DISC]);
+
+    rtt_wr_pct = 5;
+    hwin_pct   = 3;
+
+    // List nearly full: the first half waits for room for four windows,
+    // far longer than 8 cycles, and the pair still goes out together
+    $display("tb_grant: split pair at a nearly full list");
+    for (int room = 1; room < GATE_GRANTS_MAX; room++) begin
+      pop_hold = 1'b1;
+      fill = LIST_DEPTH - room - (acc_n - pop_k);
+      for (int i = 0; i < fill; i++) host_q.push_back(ack_req(llid_t'(i % 8)));
+      while (host_q.size() != 0 || host_valid) @(posedge clk);
+      first = acc_n;
+      push_split(8'd9, 80000);
+      pairs++;
+      disc_q.push_back(disc_window());
+      repeat (60) @(posedge clk);
+      for (int i = first; i < acc_n; i++)
+      if (acc[i].src == SRC_DBA)
+        fail($sformatf("split half taken with room for %0d windows", room - 1));
+      pop_hold = 1'b0;
+      wait_taken(SRC_DBA, first, k);
+      if (acc[k].waited <= GROUP_WAIT)
+        fail($sformatf("first half waited only %0d cycles at a full list", acc[k].waited));
+      settle(6000);
+    end
+
+    // GATE FIFO full: the first half waits for a slot
+    $display("tb_grant: split pair at a full GATE FIFO");
+    gate_ready_pct = 0;
+    repeat (20) @(posedge clk);
+    for (int i = 0; i < GATE_FIFO_DEPTH + 2; i++) host_q.push_back(ack_req(llid_t'(i)));
+    repeat (30) @(posedge clk);
+    first = acc_n;
+    push_split(8'd10, 90000);
+    pairs++;
+    disc_q.push_back(ack_req(8'd11));
+    repeat (40) @(posedge clk);
+    for (int i = first; i < acc_n; i++)
+      if (acc[i].src == SRC_DBA) fail("split half taken with no GATE FIFO slot");
+    gate_ready_pct = 80;
+    settle(6000);
+
+    // Second half withdrawn: the group closes with the first half alone
+    $display("tb_grant: second half withdrawn");
+    first = acc_n;
+    push_split(8'd12, 75000);
+    wait_taken(SRC_DBA, first, k);
+    registered[12] <= 1'b0;
+    disc_q.push_back(ack_req(8'd13));
+    repeat (10) @(posedge clk);
+    registered[12] <= 1'b1;
+    settle(4000);
+    if (split_alone != 1)
+      fail($sformatf("%0d GATEs of a withdrawn split, expected 1", split_alone));
+    if (split_gates != pairs)
+      fail($sformatf("%0d split pairs in one GATE, expected %0d", split_gates, pairs));
+    use_issue = 1'b0;
+
+    // Host groups: a discovery request waits for the group, which closes
+    // with its last piece, its fourth piece or 8 cycles without one
+    $display("tb_grant: host groups against discovery requests");
+    rtt_wr_pct = 0;
+    hwin_pct   = 0;
+    begin
+      grant_req_t piece;
+      piece = '{disc: 1'b0, llid: 8'd5, len: 16'd300, last: 1'b0};
+
+      // Second piece 5 cycles after the first
+      first = acc_n;
+      host_opener(piece, p);
+      disc_q.push_back(disc_window());
+      at_cycle(p + 4);
+      piece.last = 1'b1;
+      host_q.push_back(piece);
+      settle(4000);
+      host_taken(first, p, k);
+      if (acc[k+1].src != SRC_HOST || !acc[k+1].joins || acc[k+1].cycle != p + 5)
+        fail("host piece 5 cycles after the first did not join its group");
+      if (acc[k+2].src != SRC_DISC || acc[k+2].blocked != 5)
+        fail($sformatf(
+             "discovery request held %0d cycles by a host group, expected 5", acc[k+2].blocked));
+
+      // Four pieces 8 cycles apart: the discovery request waits 24 cycles
+      first = acc_n;
+      piece.last = 1'b0;
+      host_opener(piece, p);
+      disc_q.push_back(ack_req(8'd6));
+      for (int i = 1; i < GATE_GRANTS_MAX; i++) begin
+        at_cycle(p + 8 * i - 1);
+        host_q.push_back(piece);
+      end
+      settle(4000);
+      host_taken(first, p, k);
+      for (int i = 1; i < GATE_GRANTS_MAX; i++)
+      if (!acc[k+i].joins) fail($sformatf("host piece %0d did not join at 8 cycles", i));
+      if (acc[k+GATE_GRANTS_MAX].src != SRC_DISC || acc[k+GATE_GRANTS_MAX].blocked != HOLD_HOST)
+        fail($sformatf(
+             "discovery request held %0d cycles, expected %0d",
+             acc[k+GATE_GRANTS_MAX].blocked,
+             HOLD_HOST
+             ));
+
+      // Second piece 9 cycles after the first: the group has timed out
+      first = acc_n;
+      host_opener(piece, p);
+      disc_q.push_back(ack_req(8'd7));
+      at_cycle(p + 8);
+      piece.last = 1'b1;
+      host_q.push_back(piece);
+      settle(4000);
+      host_taken(first, p, k);
+      if (acc[k+1].src != SRC_DISC || acc[k+1].blocked != GROUP_WAIT)
+        fail("discovery request not taken when the host group timed out");
+      if (acc[k+2].src != SRC_HOST || acc[k+2].joins)
+        fail("host piece 9 cycles after the first joined its group");
+    end
+  endtask
+
+  // GAP SWEEP
+  // Register settings below, at and above the decoder's rule, each with
+  // requests from every source placed back to back, then settings changed
+  // under traffic.
+  typedef struct {
+    int laser_on;
+    int laser_off;
+    int sync_time;
+    int guard;
+    int win_tol;
+  } burst_cfg_t;
+
+  task automatic set_burst(input burst_cfg_t b);
+    @(negedge clk);
+    cfg.laser_on  <= 16'(b.laser_on);
+    cfg.laser_off <= 16'(b.laser_off);
+    cfg.sync_time <= 16'(b.sync_time);
+    cfg.guard     <= 16'(b.guard);
+    cfg.win_tol   <= 8'(b.win_tol);
+  endtask
+
+  task automatic run_gap();
+    burst_cfg_t settings[$];
+    burst_cfg_t b;
+    int packed_before;
+    int rules_before;
+    longint gap;
+
+    $display("tb_grant: gap sweep");
+    rtt_wr_pct = 0;
+    hwin_pct   = 3;
+    settings.push_back('{0, 0, 5, 0, 255});  // the largest shortfall the registers allow
+    settings.push_back('{0, 0, 5, 0, 2});
+    settings.push_back('{0, 0, 5, 0, 0});  // no gap at all
+    settings.push_back('{0, 1, 5, 0, 2});  // exactly at the rule
+    settings.push_back('{0, 0, 0, 0, 255});  // below the register file's SYNC_TIME floor
+    settings.push_back('{0, 0, 0, 0, 0});
+    settings.push_back('{3, 0, 5, 0, 100});
+    settings.push_back('{1, 3, 5, 2, 20});
+    settings.push_back('{10, 10, 5, 10, 10});
+    settings.push_back('{32, 32, 50, 4, 2});  // reset values
+    settings.push_back('{65535, 65535, 65535, 65535, 255});  // every field at its largest
+    for (int i = 0; i < 8; i++)
+      settings.push_back('{rnd_range(0, 40), rnd_range(0, 20), rnd_range(0, 40), rnd_range(0, 20),
+                         rnd_range(0, 255)});
+
+    foreach (settings[i]) begin
+      b = settings[i];
+      set_burst(b);
+      repeat (4) @(posedge clk);
+      gap = rule_gap(cfg);
+      packed_before = packed_pairs;
+      rules_before = rule_pairs;
+      @(negedge clk);
+      for (int j = 0; j < 4; j++) begin
+        host_q.push_back('{disc: 1'b0, llid: llid_t'(j), len: 16'(rnd_range(1, 300)), last: 1'b1
+                         });
+        dba_q.push_back('{disc: 1'b0, llid: llid_t'(j + 4), len: 16'(rnd_range(1, 300)),
+                        last: 1'b1});
+        disc_q.push_back(j % 2 == 0 ? disc_window() : ack_req(llid_t'(j)));
+      end
+      host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b0});
+      host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b1});
+      settle(8000);
+      $display(
+          "RESULT: LASER_ON %0d LASER_OFF %0d SYNC_TIME %0d GUARD %0d WIN_TOL %0d: gap %0d, %0d back to back",
+          b.laser_on, b.laser_off, b.sync_time, b.guard, b.win_tol, gap,
+          packed_pairs - packed_before);
+      if (packed_pairs - packed_before < 8)
+        fail($sformatf(
+             "setting %0d placed only %0d windows back to back", i, packed_pairs - packed_before));
+      if (rule_pairs - rules_before < 12)
+        fail($sformatf("setting %0d checked only %0d window pairs", i, rule_pairs - rules_before));
+    end
+
+    // Settings changed under traffic, some within a cycle of a request
+    $display("tb_grant: settings changed under traffic");
+    traffic_pct = 60;
+    rtt_wr_pct  = 5;
+    for (int i = 0; i < 60; i++) begin
+      b = settings[rnd_range(0, settings.size()-2)];
+      set_burst(b);
+      repeat (rnd_range(1, 60)) @(posedge clk);
+    end
+    set_burst('{32, 32, 50, 4, 2});
+    traffic_pct = 0;
+    settle(8000);
+  endtask
+
+  initial begin
+    longint seed;
+    string  test;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test)) test = "smoke";
+    rng_state = 64'h9E37_79B9_7F4A_7C15 ^ 64'(seed);
+    errors = 0;
+    cycle = 0;
+    jump_tq = 0;
+    packed_pairs = 0;
+    rule_pairs = 0;
+    split_gates = 0;
+    split_alone = 0;
+    group_serial = 0;
+    max_blocked = '{0, 0, 0};
+    cfg = '0;
+    cfg.laser_on = 16'd32;
+    cfg.laser_off = 16'd32;
+    cfg.sync_time = 16'd50;
+    cfg.guard = 16'd4;
+    cfg.win_tol = 8'd2;
+    cfg.gate_lead = 16'd625;
+    cfg.disc_len = 16'd200;
+    cfg.ack_len = 16'd100;
+    use_issue = 1'b0;
+    issue_valid = 1'b0;
+    issue_grant = '0;
+    issue_og = CAP_W'(32 + 4);
+    registered = '1;
+    traffic_pct = 0;
+    gate_ready_pct = 80;
+    pop_pct = 50;
+    cancel_pct = 20;
+    rtt_wr_pct = 5;
+    hwin_pct = 3;
+    pop_hold = 1'b0;
+    disc_on = 1'b1;
+    clear_model();
+    for (int i = 0; i < LLID_N; i++) rtt_table[i] = 0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Outputs stay quiet through the sweep
+    repeat (20) begin
+      @(posedge clk);
+      check_outputs_idle();
+    end
+    wait_sweep();
+
+    case (test)
+      "smoke": run_smoke();
+      "split": run_split();
+      "gap":   run_gap();
+      default: fail($sformatf("unknown test %s", test));
+    endcase
 
     $display("tb_grant: %0d windows checked, %0d cancelled, %0d host reads", windows_checked,
              windows_cancelled, host_reads);
     $display("tb_grant: GATEs with 1, 2, 3, 4 grants: %0d %0d %0d %0d", gates_by_count[1],
              gates_by_count[2], gates_by_count[3], gates_by_count[4]);
+    $display("RESULT: %0d window pairs spaced by the rule, %0d at exactly the gap", rule_pairs,
+             packed_pairs);
+    $display("RESULT: longest wait behind a group: discovery %0d, allocator %0d, host %0d cycles",
+             max_blocked[SRC_DISC], max_blocked[SRC_DBA], max_blocked[SRC_HOST]);
+    if (windows_checked == 0) fail("no window checked");
     $display("tb_grant: %0d errors", errors);
     if (errors == 0) $display("tb_grant: PASS");
     else $error("tb_grant: FAIL");
