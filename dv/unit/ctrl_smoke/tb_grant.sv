@@ -984,16 +984,33 @@ module tb_grant;
     gate_ready_pct = 80;
     settle(6000);
 
-    // Second half withdrawn: the group closes with the first half alone
+    // Second half withdrawn: the group closes with the first half alone in
+    // the cycle after it opened, and a discovery request offered then waits
+    // exactly that cycle
     $display("tb_grant: second half withdrawn");
+    rtt_wr_pct = 0;
+    hwin_pct   = 0;
+    settle(4000);
     first = acc_n;
-    push_split(8'd12, 75000);
-    wait_taken(SRC_DBA, first, k);
-    registered[12] <= 1'b0;
+    at_cycle(cycle + 2);
+    p = cycle;
+    issue_valid      <= 1'b1;
+    issue_grant.llid <= 8'd12;
+    issue_grant.len  <= CAP_W'(75000);
+    @(negedge clk);
+    issue_valid <= 1'b0;
+    at_cycle(p + 2);
     disc_q.push_back(ack_req(8'd13));
+    @(posedge clk);
+    registered[12] <= 1'b0;
     repeat (10) @(posedge clk);
     registered[12] <= 1'b1;
     settle(4000);
+    wait_taken(SRC_DBA, first, k);
+    if (acc[k].cycle != p + 2) fail("first half not taken in the first cycle it was offered");
+    if (k + 1 >= acc_n || acc[k+1].src != SRC_DISC || acc[k+1].cycle != p + 4
+        || acc[k+1].blocked != 1)
+      fail("discovery request not taken in the cycle after the withdrawn half");
     if (split_alone != 1)
       fail($sformatf("%0d GATEs of a withdrawn split, expected 1", split_alone));
     if (split_gates != pairs)
