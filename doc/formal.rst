@@ -111,8 +111,9 @@ The environment keeps to these rules:
 - The configuration is held after reset.
 - A requester holds its offer until it is taken, and no request is offered
   while ``o_horizon`` is above 2^27 TQ. The expected-arrival list holds at
-  most 512 windows of at most 209,117 TQ each (length, discovery span, laser
-  off and guard), so popped in time order the schedule stays below this.
+  most 512 windows of at most 209,117 TQ each (length, discovery span and a
+  gap of at most 131,070 TQ), so popped in time order the schedule stays
+  below this.
 - The list is popped only when it has a head, and host reads are reads.
 
 .. list-table::
@@ -123,8 +124,7 @@ The environment keeps to these rules:
      - statement
    * - ``a_no_overlap``
      - a window appended to the list starts no earlier than the end of the
-       previous window plus ``LASER_OFF + GUARD``, while that end is not yet
-       past
+       previous window plus its gap ``G``, while that end is not yet past
    * - ``a_no_overlap_clocked``
      - the unit's own assertion of the same rule, taken as it is
    * - ``a_not_in_past``
@@ -132,6 +132,9 @@ The environment keeps to these rules:
    * - ``a_list_credit``, ``a_gate_credit``
      - list and GATE FIFO credits plus entries in flight plus entries held
        equal the depths, so no request is lost or placed twice
+   * - ``a_group_room``
+     - an open GATE group holds one to three grants, a GATE FIFO credit and
+       list credit for the rest of its four grants
    * - ``a_count_range``, ``a_count_split``, ``a_pointers``
      - the list's count, unread count and pointers agree
    * - ``a_free_ahead``, ``a_free_after_prev``, ``a_free_after_append``,

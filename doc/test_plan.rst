@@ -457,6 +457,24 @@ means that the test is not the main cover for any finding.
      - As ``grant_smoke`` from random initial state.
      - nothing relies on initial values
      - \-
+   * - ``grant_split``
+     - Split pairs from the allocator's issue stage with discovery and
+       REGISTER_ACK requests offered before, between and after the halves,
+       at a list with 1 to 3 free entries, at a full GATE FIFO and with the
+       second half withdrawn. Host groups meet discovery requests with
+       pieces 5, 8 and 9 cycles apart.
+     - a split grant leaves in one GATE, and other sources wait at most 24
+       cycles for a group
+     - G1
+   * - ``grant_gap``
+     - Burst register settings below, at and above the decoder's rule
+       (among them ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` zero with
+       ``SYNC_TIME`` 5 and ``WIN_TOL`` 255, and every field at its largest),
+       each with requests of all sources placed back to back, then settings
+       changed under traffic.
+     - every window follows the previous one by at least its gap, and the
+       decoder's spacing holds
+     - G2
    * - ``regs_smoke``
      - Register map against a model, strobes, W1C against a same-cycle
        event, RAM windows with the wait bound at every answer latency, APB
