@@ -344,20 +344,44 @@ cover the longest fiber round trip (12,500 TQ), Lds and rounding.
 
 Every window, unicast or discovery, is followed by the gap
 
-    ``G = max(LASER_OFF + GUARD, WIN_TOL + 4 - LASER_ON - SYNC_TIME)`` TQ,
+    ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7)`` TQ,
 
-with the second term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
+with the third term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
 ``WIN_TOL + 4``, and the next window starts no earlier than the end plus
-``G``. The first term gives the ONU's laser time to go off. The second makes up
-any shortfall of burst overhead below ``WIN_TOL + 4`` TQ, the least that the
-upstream decoder needs to decode every codeword of neighbouring bursts
-(`Upstream burst reception`_). The gap holds at every register setting, and
-with the reset values it is ``LASER_OFF + GUARD`` (36 TQ). A write of
-``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``, ``GUARD`` or ``WIN_TOL`` applies
-to the windows of requests taken from the second cycle after the write
-completes, and never moves a window already placed. Two bursts that land at
-opposite ends of their tolerance can still overlap when ``G`` is less than
-``2 WIN_TOL``.
+``G``. Each term keeps one rule at every register setting:
+
+- ``LASER_OFF + GUARD`` gives the ONU's laser time to go off.
+- ``2 WIN_TOL`` keeps a burst that lands ``WIN_TOL`` late clear of the next
+  one landing ``WIN_TOL`` early, so upstream arrivals never overlap. The
+  first one's end delimiter ends no later than the next one's laser-on time
+  starts.
+- ``WIN_TOL + 4 - LASER_ON - SYNC_TIME`` makes up any shortfall of burst
+  overhead below ``WIN_TOL + 4`` TQ, the least that the upstream decoder
+  needs to decode every codeword of neighbouring bursts
+  (`Upstream burst reception`_).
+- ``RX_RESET_LEAD + WIN_TOL + 7`` makes the receiver reset pulse of the next
+  window come due only after the previous burst's hold is over. That burst
+  ends at the latest in the first cycle past its window end plus
+  ``WIN_TOL``, which starts at most 4/5 TQ after it, and holds the reset off
+  for 7 cycles (28/5 TQ) more. Its last held cycle therefore starts at most
+  32/5 TQ after the window end plus ``WIN_TOL``, so a pulse that comes due
+  7 TQ after that limit or later rises after the hold.
+
+The last term always exceeds the third. The third is kept so that the
+decoder's spacing does not rest on the receiver reset rule. With the reset
+values ``G`` is ``LASER_OFF + GUARD`` (36 TQ).
+
+A write of ``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``, ``GUARD``,
+``WIN_TOL`` or ``RX_RESET_LEAD`` applies to the gaps of requests taken from
+the second cycle after the write completes, and never moves a window already
+placed. The burst receiver, however, reads ``WIN_TOL`` and
+``RX_RESET_LEAD`` live, because a list entry holds the window's times and
+delimiter offset but not the tolerance or the lead. A write of either also
+applies at once to the windows already in the expected-arrival list, so the
+gap and non-overlap guarantees hold only for windows placed after the write.
+The host must raise ``WIN_TOL`` or ``RX_RESET_LEAD`` only while no unicast or
+discovery window is listed, for example with the allocator and discovery
+disabled and the list drained.
 
 Allocation
 ~~~~~~~~~~
@@ -449,29 +473,33 @@ pass with their credit.
 The allocator's requests are placed by the grant placement rule, which also
 places discovery windows, REGISTER_ACK grants and host grants. Requests are
 taken one per cycle, discovery and REGISTER_ACK requests first, then the
-allocator's, then the host's. A request with ``last`` clear opens a GATE
-group, and only its source is served until the group closes, so the two
-halves of a split grant always go out together in one GATE (unit notes,
-bat_grant). A request is placed at
+allocator's, then the host's. A request with ``last`` clear that does not
+join an open group opens a GATE group, and only its source is served until
+the group closes, so the two halves of a split grant always go out together
+in one GATE (unit notes, bat_grant). A request is placed at
 ``A = max(next_free, now + GATE_LEAD + RTT + 200)`` (RTT zero for discovery),
 where ``now`` is ``localTime`` one cycle after the request is taken. Its
 window ends at ``A + length`` (``A + length + 12512`` for discovery), and
 ``next_free`` becomes that end plus the gap ``G`` of `Grant arithmetic`_.
 Whenever ``next_free`` falls behind ``localTime`` it is moved up to it.
 
-A footprint charges ``OG`` after each grant. When ``G`` is larger than
-``OG``, each window takes ``G - OG`` more of the schedule than its footprint.
-The difference shows in the schedule horizon and is charged by the next pass,
-and the horizon bound below grows by ``n (G - OG)`` for a pass of ``n``
-requests.
+A footprint charges ``OG`` after each grant, but every window takes its
+length plus ``G`` of the schedule, and a discovery window 12,512 TQ more.
+When ``G`` is larger than ``OG``, each of the allocator's windows takes
+``G - OG`` more than its footprint. The difference shows in the schedule
+horizon and is charged by the next pass, and the horizon bound below grows by
+``n (G - OG)`` for a pass of ``n`` requests.
 
-These bounds hold while the other sources place at most ``DBA_CYCLE`` of
-footprint in each allocation cycle (so ``DISC_PERIOD`` must be at least
-``DISC_LEN + 12548`` at the shortest cycle) and the expected-arrival list has
-room for a pass's requests:
+In the bounds below, each window of another source (discovery, REGISTER_ACK
+or host) counts as its length plus ``G``, or ``DISC_LEN + 12512 + G`` for a
+discovery window. They hold while the other sources' windows add up to at
+most ``DBA_CYCLE`` in each allocation cycle (so ``DISC_PERIOD`` must be at
+least ``DISC_LEN + 12512 + G`` at the shortest cycle, ``DISC_LEN + 12548``
+with the reset values) and the expected-arrival list has room for a pass's
+requests:
 
 - The schedule horizon stays below ``H0 + DBA_CYCLE + W``, where ``W`` is the
-  largest footprint that the other sources place in one allocation cycle.
+  largest sum of the other sources' windows placed in one allocation cycle.
 - A pass offers its last request at most 4,096 cycles after its boundary.
 - An eligible LLID is granted at least every
   ``min(DBA_POLL, ONU_TIMEOUT / 4)`` plus the passes that the rotation takes
@@ -870,12 +898,21 @@ of 8 wait states also holds for an access that starts right after an
 phase came before such a reset still takes effect. While
 ``i_rst_n`` is asserted every access completes with PSLVERR and writes are
 ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
-DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores 8, and a SYNC_TIME write below 5 stores 5, the
-least burst overhead at which the upstream decoder decodes every codeword of
-bursts that do not overlap.
+DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores
+8, and a SYNC_TIME write below 5 stores 5. The gap after each window keeps
+the upstream decoder's spacing without this floor (Grant arithmetic). With
+it, the ``2 WIN_TOL`` term of the gap keeps that spacing by itself.
 A DEREG write while the previous one has not been taken completes with PSLVERR
 and is dropped. An event in the cycle of the W1C write of its bit leaves the
 bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.
+
+``RX_RESET_LEAD`` must be at least ``WIN_TOL + 7`` TQ. A receiver reset
+pulse that rises when it comes due ends at most 7 TQ later, because it rises
+within 3/5 TQ and lasts 32/5 TQ. With this lead the gap keeps every pulse
+from being held off or delayed, so each one ends before the earliest arrival
+of its window's burst, ``WIN_TOL`` before the window start. The register file
+does not enforce the rule, and the reset value of 16 TQ meets it for a
+``WIN_TOL`` of up to 9.
 
 The host grant FIFO is 16 deep. A write to HGRANT when it is full is dropped
 and sets HGRANT_OVERFLOW. A write to DEREG of an LLID that is not REGISTERING

@@ -274,13 +274,28 @@ Bursts in separate windows always keep to this spacing, because
 
     ``LASER_ON + SYNC_TIME + G >= WIN_TOL + 4`` TQ.
 
-The tightest case is three bursts of one shortened codeword each. A grant for
-such a burst covers 7 line blocks in 3 TQ, the next delimiter comes
-``LASER_ON + SYNC_TIME + G`` after that, and each burst may land up to
-``WIN_TOL`` from its expected time. The first and third delimiters are then at
-least 14 TQ (17.5 cycles) apart, and each burst's first block reaches the
-decoder a fixed time after its delimiter. The reset values of the registers
-give 118 TQ of overhead between bursts.
+Each burst's first block reaches the decoder a fixed time after its
+delimiter, and each burst may land up to ``WIN_TOL`` from its expected time.
+The tightest case under this rule is three bursts in back-to-back windows:
+
+- The first carries 82 data blocks, four codewords of which the last has
+  ``k = 1``. With its delimiters that is 100 blocks, exactly 40 TQ, so it
+  fills its grant and its last codeword starts 6 blocks (2.4 TQ) before the
+  window end. It lands ``WIN_TOL`` late.
+- The second carries one shortened codeword in a grant of 3 TQ past its
+  overhead.
+- The third lands ``WIN_TOL`` early, and its first codeword starts one block
+  after its delimiter.
+
+The last codeword of the first burst and the first codeword of the third,
+two places apart, then start
+``2 (LASER_ON + SYNC_TIME + G) + 5.8 - 2 WIN_TOL`` TQ apart, which is at
+least 13.8 TQ (2,277 line bits, 34.5 blocks). Three bursts of one shortened
+codeword each are 0.2 TQ farther apart, because such a burst takes 7 blocks
+of its 3 TQ grant. The other terms of ``G`` only widen the spacing: with
+``SYNC_TIME`` at its floor of 5 and ``G`` at least ``2 WIN_TOL`` the same
+case is at least ``15.8 + 2 WIN_TOL`` TQ apart. The reset values of the
+registers give 118 TQ of overhead between bursts.
 
 Discovery bursts that meet in one window, and bursts cut short by a delimiter
 inside them, can come as close as one cycle. Their codewords are then marked
@@ -568,28 +583,42 @@ answered 2 cycles after the request, or 3 when an RTT write meets it.
 Gap
 ~~~
 
-The gap after every window, unicast or discovery, is
+The gap after every window, unicast or discovery, is the ``G`` of the
+interface specification (Grant arithmetic),
 
-    ``G = max(LASER_OFF + GUARD, WIN_TOL + 4 - LASER_ON - SYNC_TIME)``
+    ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7)``
 
-with the second term taken as zero when ``LASER_ON + SYNC_TIME`` is at least
+with the third term taken as zero when ``LASER_ON + SYNC_TIME`` is at least
 ``WIN_TOL + 4``. The unit compares the two sums before it subtracts, so no
-register setting makes it underflow. With the 16-bit burst overheads and the
-8-bit ``WIN_TOL`` of ``cfg_t`` the first term is at most 131,070 TQ and the
-second at most 259 TQ (254 TQ once the register file has kept ``SYNC_TIME`` at
-5 or more), so ``G`` fits 17 bits. The second term makes up the burst overhead
-that the upstream decoder needs between neighbouring bursts (bat_us_fec,
-Spacing decoded in full). With the reset values ``G`` is ``LASER_OFF + GUARD``.
+register setting makes it underflow. With the 16-bit burst overheads and
+``RX_RESET_LEAD`` and the 8-bit ``WIN_TOL`` of ``cfg_t``, the four terms are
+at most 131,070, 510, 259 and 65,797 TQ, so ``G`` fits 17 bits.
+
+The 7 TQ of the last term come from the receiver reset rule of
+``bat_us_sync``. A burst's end cycle starts at most 4/5 TQ after its window
+end plus ``WIN_TOL`` (a cut burst ends in the first cycle past that limit,
+and an end delimiter ends no later), and the burst holds the reset off for
+the 7 cycles after it, 28/5 TQ. The last held cycle therefore starts at most
+32/5 TQ after the limit. The next window's pulse comes due in the first
+cycle whose ``localTime`` reaches that window's start less
+``RX_RESET_LEAD``, a whole TQ, and that cycle must come after the last held
+cycle, so 32/5 is rounded up to 7.
+
+The last term is at least ``WIN_TOL + 7``, so it always exceeds the
+decoder's term. That term is kept so that the decoder's spacing (bat_us_fec,
+Spacing decoded in full) does not rest on the receiver reset rule. With the
+reset values ``G`` is ``LASER_OFF + GUARD``.
 
 ``G`` is a register formed in two stages: the sums ``LASER_OFF + GUARD``,
-``LASER_ON + SYNC_TIME`` and ``WIN_TOL + 4`` in the first, the compare,
-difference and maximum in the second. The delimiter offset
-``LASER_ON + SYNC_TIME`` of the window entry is delayed with it. A request
-taken in cycle ``c`` is therefore placed with the values that ``LASER_ON``,
-``SYNC_TIME``, ``LASER_OFF``, ``GUARD`` and ``WIN_TOL`` held in cycle
-``c - 1``. After a host write that completes in cycle ``w`` the requests taken
-in cycles ``w`` and ``w + 1`` still use the old values, and those taken from
-``w + 2`` use the new ones. A window's gap is added when that window is
+``LASER_ON + SYNC_TIME``, ``WIN_TOL + 4``, ``2 WIN_TOL`` and
+``RX_RESET_LEAD + WIN_TOL + 7`` in the first, the compare, difference and
+maximum in the second. The delimiter offset ``LASER_ON + SYNC_TIME`` of the
+window entry is delayed with it. A request taken in cycle ``c`` is therefore
+placed with the values that ``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``,
+``GUARD``, ``WIN_TOL`` and ``RX_RESET_LEAD`` held in cycle ``c - 1``. After
+a host write that completes in cycle ``w`` the requests taken in cycles
+``w`` and ``w + 1`` still use the old values, and those taken from ``w + 2``
+use the new ones. A window's gap is added when that window is
 placed, so a write never moves a window already placed, and the first window
 placed with the new values follows the last one placed with the old values by
 the old gap. ``GATE_LEAD`` is read in the cycle after the request is taken,
@@ -610,11 +639,19 @@ same LLID and is not a discovery request. The group closes with the first of:
 - for a group of the host, the 8th cycle after its latest request when no
   request has joined in those 8 cycles.
 
-A discovery request always has a GATE of its own. A request with ``last``
-clear is taken only while the expected-arrival list has room for 4 windows and
-the GATE FIFO has room for one GATE. No other source is served while the group
-is open, so every request that joins it is taken in the cycle it is offered,
-and a close never waits for FIFO room.
+A discovery request always has a GATE of its own. A request that opens a
+group is taken only while the expected-arrival list has room for 4 windows
+and the GATE FIFO has room for one GATE. Any other request needs room for
+its own window and for one GATE, which a request that joins a group always
+finds in the room its group reserved. No other source is served while the
+group is open, so every request that joins it is taken in the cycle it is
+offered, and a close never waits for FIFO room.
+
+While a request that opens a group waits for room, no lower source is
+served, because the arbiter picks the highest source that offers a request
+before it checks for room. Only a higher source can take room in that time.
+Otherwise the room only grows, as ``bat_us_sync`` pops windows and
+``bat_ds_mac`` takes GATEs, so the request is taken once there is enough.
 
 The allocator offers the second half of a split grant from the cycle after
 the first half is taken and holds it until it is taken, unless it withdraws
