@@ -39,9 +39,10 @@ module bat_fv_grant_chk
 );
 
   // GAP
-  // The gap after a window, max(LASER_OFF + GUARD, WIN_TOL + 4 - LASER_ON -
-  // SYNC_TIME), from the configuration of the cycle before its request was
-  // taken. That is three cycles before stage 2 and four before the append.
+  // The gap after a window, max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 -
+  // LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7), from the configuration
+  // of the cycle before its request was taken. That is three cycles before
+  // stage 2 and four before the append.
   cfg_t cfg_q1;
   cfg_t cfg_q2;
   cfg_t cfg_q3;
@@ -50,14 +51,20 @@ module bat_fv_grant_chk
   tq_t  gap;
 
   function automatic tq_t rule_gap(input cfg_t cfg);
-    tq_t off_guard;
+    tq_t gap;
     tq_t overhead;
     tq_t need;
-    off_guard = tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
-    overhead  = tq_t'(cfg.laser_on) + tq_t'(cfg.sync_time);
-    need      = tq_t'(cfg.win_tol) + 32'd4;
-    if (need > overhead && need - overhead > off_guard) return need - overhead;
-    return off_guard;
+    tq_t tol_pair;
+    tq_t reset_clear;
+    gap         = tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
+    overhead    = tq_t'(cfg.laser_on) + tq_t'(cfg.sync_time);
+    need        = tq_t'(cfg.win_tol) + 32'd4;
+    tol_pair    = 2 * tq_t'(cfg.win_tol);
+    reset_clear = tq_t'(cfg.rx_reset_lead) + tq_t'(cfg.win_tol) + 32'd7;
+    if (need > overhead && need - overhead > gap) gap = need - overhead;
+    if (tol_pair > gap) gap = tol_pair;
+    if (reset_clear > gap) gap = reset_clear;
+    return gap;
   endfunction
 
   always_ff @(posedge i_clk) begin

@@ -4,7 +4,7 @@ module bat_grant
 (
     input logic  i_clk,
     input logic  i_rst_n,
-    // Only the burst overheads and the lead are read, and now in whole TQ
+    // Only the burst overheads, the tolerance and the leads are read, and now in whole TQ
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t  i_cfg,
     input time_t i_now,
@@ -60,8 +60,9 @@ module bat_grant
   localparam int HOLD_HOST = (GATE_GRANTS_MAX - 1) * GROUP_WAIT;  // longest host group, cycles
   localparam int HOLD_PORT = GATE_GRANTS_MAX - 1;  // longest allocator or discovery group
   localparam int WIN_TOL_MARGIN = 4;  // TQ of burst overhead beyond WIN_TOL for the decoder
-  localparam int OVH_W = 17;  // sum of two 16-bit burst overheads
-  localparam int NEED_W = 9;  // WIN_TOL plus its margin
+  localparam int RESET_TAIL_TQ = 7;  // reset hold of a burst past its window end plus WIN_TOL
+  localparam int OVH_W = 17;  // sum of two 16-bit burst overheads, or of the reset lead and WIN_TOL
+  localparam int TOL_W = 9;  // WIN_TOL plus its margin, or twice WIN_TOL
   localparam int IDX_W = $clog2(WIN_LIST_DEPTH);
   localparam int CNT_W = $clog2(WIN_LIST_DEPTH + 1);
   localparam int GCNT_W = $clog2(GATE_GRANTS_MAX + 1);
@@ -102,8 +103,12 @@ module bat_grant
   // GAP
   logic [OVH_W-1:0] cfg_off_guard_r;
   logic [OVH_W-1:0] cfg_bd_off_r;
-  logic [NEED_W-1:0] cfg_need_r;
+  logic [TOL_W-1:0] cfg_need_r;
+  logic [TOL_W-1:0] cfg_tol_pair_r;  // two WIN_TOL
+  logic [OVH_W-1:0] cfg_reset_clear_r;  // RX_RESET_LEAD + WIN_TOL + reset tail
   logic [OVH_W-1:0] shortfall;
+  logic [OVH_W-1:0] gap_off_reset;
+  logic [OVH_W-1:0] gap_tol_decode;
   logic [OVH_W-1:0] gap_r;
   logic [OVH_W-1:0] bd_off_r;
 
@@ -304,18 +309,27 @@ module bat_grant
 
   // GAP AFTER EACH WINDOW
   // Two stages from the configuration: the sums, then the shortfall of burst
-  // overhead below WIN_TOL + 4 and the larger of it and LASER_OFF + GUARD.
-  // The compare comes before the subtraction, so nothing underflows.
+  // overhead below WIN_TOL + 4 and the largest of the four terms. The compare
+  // comes before the subtraction, so nothing underflows.
   always_ff @(posedge i_clk) begin
     cfg_off_guard_r <= OVH_W'(i_cfg.laser_off) + OVH_W'(i_cfg.guard);
-    cfg_bd_off_r    <= OVH_W'(i_cfg.laser_on) + OVH_W'(i_cfg.sync_time);
-    cfg_need_r      <= NEED_W'(i_cfg.win_tol) + NEED_W'(WIN_TOL_MARGIN);
+    cfg_bd_off_r <= OVH_W'(i_cfg.laser_on) + OVH_W'(i_cfg.sync_time);
+    cfg_need_r <= TOL_W'(i_cfg.win_tol) + TOL_W'(WIN_TOL_MARGIN);
+    cfg_tol_pair_r <= {i_cfg.win_tol, 1'b0};
+    cfg_reset_clear_r <= OVH_W'(i_cfg.rx_reset_lead) + OVH_W'(i_cfg.win_tol) + OVH_W'(RESET_TAIL_TQ);
   end
 
+  // A burst can end up to 4/5 TQ past its window end plus WIN_TOL and holds
+  // the receiver reset 7 cycles more, 32/5 TQ in all, rounded up to 7. The reset term keeps the
+  // next window's pulse from coming due before that hold is over. It always
+  // covers the decoder's shortfall too, which is kept as a term of its own so
+  // that the decoder's spacing does not rest on the receiver reset rule.
   assign shortfall = (cfg_bd_off_r < OVH_W'(cfg_need_r)) ? OVH_W'(cfg_need_r) - cfg_bd_off_r : '0;
+  assign gap_off_reset = (cfg_reset_clear_r > cfg_off_guard_r) ? cfg_reset_clear_r : cfg_off_guard_r;
+  assign gap_tol_decode = (shortfall > OVH_W'(cfg_tol_pair_r)) ? shortfall : OVH_W'(cfg_tol_pair_r);
 
   always_ff @(posedge i_clk) begin
-    gap_r    <= (shortfall > cfg_off_guard_r) ? shortfall : cfg_off_guard_r;
+    gap_r    <= (gap_tol_decode > gap_off_reset) ? gap_tol_decode : gap_off_reset;
     bd_off_r <= cfg_bd_off_r;
   end
 
