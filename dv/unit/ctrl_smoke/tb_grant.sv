@@ -49,7 +49,9 @@ module tb_grant;
   int windows_cancelled;
   int host_reads;
   int packed_pairs;  // windows placed exactly at the previous end plus gap
-  int rule_pairs;  // window pairs checked against the decoder's spacing
+  int rule_pairs;  // window pairs checked against the tolerance, decoder and reset rules
+  int codeword_checks;  // codewords checked against the one two places before
+  longint codeword_space_min;  // nearest such pair, fifths of a TQ
   int split_gates;  // GATEs holding both halves of an allocator split
   int split_alone;  // GATEs of a first half whose second was withdrawn
   int max_blocked[3];
@@ -75,11 +77,44 @@ module tb_grant;
 
   // Gap after a window, written from the interface specification
   function automatic longint rule_gap(input cfg_t c);
-    longint off_guard;
+    longint gap;
     longint shortfall;
-    off_guard = longint'(c.laser_off) + longint'(c.guard);
+    longint tol_pair;
+    longint reset_clear;
+    gap = longint'(c.laser_off) + longint'(c.guard);
     shortfall = longint'(c.win_tol) + 4 - longint'(c.laser_on) - longint'(c.sync_time);
-    return (shortfall > off_guard) ? shortfall : off_guard;
+    tol_pair = 2 * longint'(c.win_tol);
+    reset_clear = longint'(c.rx_reset_lead) + longint'(c.win_tol) + 7;
+    if (shortfall > gap) gap = shortfall;
+    if (tol_pair > gap) gap = tol_pair;
+    if (reset_clear > gap) gap = reset_clear;
+    return gap;
+  endfunction
+
+  // First cycle start at or after time x, both in fifths of a TQ, on a cycle
+  // grid whose starts are phase modulo 4
+  function automatic longint grid_from(input longint x, input int phase);
+    return x + ((longint'(phase) - x) % 4 + 4) % 4;
+  endfunction
+
+  // The receiver reset rule of the interface specification, on each of the
+  // four phases of the cycle grid. A burst in the previous window ends at the
+  // latest in the first cycle past its end plus WIN_TOL (a cut burst; an end
+  // delimiter ends no later) and holds the reset to the 7th cycle after it.
+  // The next window's pulse comes due in the first cycle that reaches its
+  // start less RX_RESET_LEAD, and must come after that hold.
+  function automatic bit reset_after_hold(input longint prev_stop, input longint start,
+                                          input cfg_t c);
+    longint limit;
+    longint due_time;
+    longint last_held;
+    limit = 5 * (prev_stop + longint'(c.win_tol));
+    due_time = 5 * (start - longint'(c.rx_reset_lead));
+    for (int phase = 0; phase < 4; phase++) begin
+      last_held = grid_from(limit + 1, phase) + 7 * 4;
+      if (grid_from(due_time, phase) <= last_held) return 1'b0;
+    end
+    return 1'b1;
   endfunction
 
   // DUT
@@ -176,6 +211,12 @@ module tb_grant;
   longint prev_stop64;
   longint prev_gap;
   cfg_t prev_cfg;
+  // Latest possible starts of the newest two codewords of the windows placed
+  // with the current configuration, fifths of a TQ
+  bit codeword_last_valid;
+  bit codeword_second_valid;
+  longint codeword_last;
+  longint codeword_second;
   int pop_k;
   int gate_k;  // first placement of the next GATE
   int gate_serial;
@@ -627,8 +668,10 @@ module tb_grant;
           "window %0d at %0d, neither next_free %0d nor earliest %0d", k, a64, next_free64, earliest
           ));
 
-    // Spacing from the previous window, and the decoder's rule for two
-    // windows placed with one configuration
+    // Spacing from the previous window, and for two windows placed with one
+    // configuration the rules that the gap serves: bursts at opposite ends of
+    // their tolerance do not overlap, the decoder gets its burst overhead, and
+    // the next receiver reset comes after the previous burst's hold
     if (have_prev) begin
       space = a64 - prev_stop64;
       if (space < prev_gap)
@@ -637,6 +680,13 @@ module tb_grant;
       if (space == prev_gap) packed_pairs++;
       if (a.cfg == prev_cfg) begin
         rule_pairs++;
+        if (space < 2 * longint'(a.cfg.win_tol))
+          fail($sformatf(
+               "window %0d starts %0d TQ after the previous end, under twice WIN_TOL %0d",
+               k,
+               space,
+               a.cfg.win_tol
+               ));
         if (longint'(a.cfg.laser_on) + longint'(a.cfg.sync_time) + space
             < longint'(a.cfg.win_tol) + 4)
           fail($sformatf(
@@ -647,8 +697,16 @@ module tb_grant;
                space,
                a.cfg.win_tol
                ));
+        if (!reset_after_hold(prev_stop64, a64, a.cfg))
+          fail($sformatf(
+               "window %0d: receiver reset due at %0d TQ, inside the hold of the burst ending by %0d",
+               k,
+               a64 - longint'(a.cfg.rx_reset_lead),
+               prev_stop64 + longint'(a.cfg.win_tol)
+               ));
       end
     end
+    check_codewords(k, a, a64, stop64, have_prev && a.cfg == prev_cfg);
 
     exp_bd   = win.start + tq_t'(a.cfg.laser_on) + tq_t'(a.cfg.sync_time);
     exp_stop = win.start + tq_t'(span);
@@ -674,6 +732,64 @@ module tb_grant;
     prev_cfg = a.cfg;
   endtask
 
+  // Codeword spacing at the decoder for bursts in consecutive windows of one
+  // configuration, each landing anywhere within its tolerance. A burst's
+  // first codeword starts at the earliest 2/5 TQ after its delimiter. Its
+  // last one starts at the latest 6 blocks (12 fifths) before the window end
+  // plus WIN_TOL, and the one before that 37 blocks (74 fifths) before it. A
+  // window holds a codeword from 3 TQ past the burst overhead and two from
+  // 16 TQ. Every codeword must start at least 34 blocks (68 fifths) after
+  // the codeword two places before it.
+  localparam longint CODEWORD_SPACE = 68;
+
+  task automatic check_codewords(input int k, input accepted_t a, input longint start,
+                                 input longint stop, input bit same_cfg);
+    longint overhead;
+    longint room;
+    longint first;
+    longint limit;
+    if (!same_cfg) begin
+      codeword_last_valid   = 1'b0;
+      codeword_second_valid = 1'b0;
+    end
+    overhead = longint'(a.cfg.laser_on) + longint'(a.cfg.sync_time);
+    room = stop - start - overhead;
+    first = 5 * (start + overhead - longint'(a.cfg.win_tol)) + 2;
+    limit = 5 * (stop + longint'(a.cfg.win_tol));
+    if (room < 3) return;
+
+    if (codeword_second_valid) begin
+      codeword_checks++;
+      if (first - codeword_second < codeword_space_min)
+        codeword_space_min = first - codeword_second;
+      if (first - codeword_second < CODEWORD_SPACE)
+        fail($sformatf(
+             "window %0d: first codeword %0d fifths after the one two places before",
+             k,
+             first - codeword_second
+             ));
+    end
+    if (room >= 16 && codeword_last_valid) begin
+      codeword_checks++;
+      if (first + 62 - codeword_last < CODEWORD_SPACE)
+        fail($sformatf(
+             "window %0d: second codeword %0d fifths after the one two places before",
+             k,
+             first + 62 - codeword_last
+             ));
+    end
+
+    if (room >= 16) begin
+      codeword_second = limit - 74;
+      codeword_second_valid = 1'b1;
+    end else begin
+      codeword_second = codeword_last;
+      codeword_second_valid = codeword_last_valid;
+    end
+    codeword_last = limit - 12;
+    codeword_last_valid = 1'b1;
+  endtask
+
   // PHASES
   task automatic clear_model();
     acc_n = 0;
@@ -683,6 +799,8 @@ module tb_grant;
     gate_serial = 0;
     next_free64 = 0;
     have_prev = 1'b0;
+    codeword_last_valid = 1'b0;
+    codeword_second_valid = 1'b0;
     for (int i = 0; i < LLID_N; i++) rtt_table[i] = 0;
     for (int i = 0; i < MAX_PLACED; i++) begin
       gate_taken[i]  = 1'b0;
@@ -898,6 +1016,7 @@ module tb_grant;
   task automatic run_split();
     longint p;
     int k;
+    int h;
     int first;
     int pairs;
     int fill;
@@ -946,7 +1065,9 @@ module tb_grant;
     hwin_pct   = 3;
 
     // List nearly full: the first half waits for room for four windows,
-    // far longer than 8 cycles, and the pair still goes out together
+    // far longer than 8 cycles, and the pair still goes out together. A
+    // discovery window offered meanwhile is taken, and a host single is not,
+    // although the list has room for it.
     $display("tb_grant: split pair at a nearly full list");
     for (int room = 1; room < GATE_GRANTS_MAX; room++) begin
       pop_hold = 1'b1;
@@ -957,14 +1078,22 @@ module tb_grant;
       push_split(8'd9, 80000);
       pairs++;
       disc_q.push_back(disc_window());
+      host_q.push_back('{disc: 1'b0, llid: 8'd12, len: 16'd50, last: 1'b1});
       repeat (60) @(posedge clk);
-      for (int i = first; i < acc_n; i++)
-      if (acc[i].src == SRC_DBA)
-        fail($sformatf("split half taken with room for %0d windows", room - 1));
+      for (int i = first; i < acc_n; i++) begin
+        if (acc[i].src == SRC_DBA)
+          fail($sformatf("split half taken with room for %0d windows", room - 1));
+        if (acc[i].src == SRC_HOST)
+          fail($sformatf("host single taken while the first half waited for room, %0d free",
+                         room));
+      end
+      if (acc_n - first != 1) fail("discovery window not taken while the first half waited");
       pop_hold = 1'b0;
       wait_taken(SRC_DBA, first, k);
       if (acc[k].waited <= GROUP_WAIT)
         fail($sformatf("first half waited only %0d cycles at a full list", acc[k].waited));
+      wait_taken(SRC_HOST, first, h);
+      if (h < k + 2) fail("host single taken before the split pair");
       settle(6000);
     end
 
@@ -1078,24 +1207,26 @@ module tb_grant;
   endtask
 
   // GAP SWEEP
-  // Register settings below, at and above the decoder's rule, each with
-  // requests from every source placed back to back, then settings changed
-  // under traffic.
+  // Register settings that make each term of the gap the largest, the
+  // tolerance and the reset lead at their extremes, each with requests from
+  // every source placed back to back, then settings changed under traffic.
   typedef struct {
     int laser_on;
     int laser_off;
     int sync_time;
     int guard;
     int win_tol;
+    int rx_reset_lead;
   } burst_cfg_t;
 
   task automatic set_burst(input burst_cfg_t b);
     @(negedge clk);
-    cfg.laser_on  <= 16'(b.laser_on);
-    cfg.laser_off <= 16'(b.laser_off);
-    cfg.sync_time <= 16'(b.sync_time);
-    cfg.guard     <= 16'(b.guard);
-    cfg.win_tol   <= 8'(b.win_tol);
+    cfg.laser_on      <= 16'(b.laser_on);
+    cfg.laser_off     <= 16'(b.laser_off);
+    cfg.sync_time     <= 16'(b.sync_time);
+    cfg.guard         <= 16'(b.guard);
+    cfg.win_tol       <= 8'(b.win_tol);
+    cfg.rx_reset_lead <= 16'(b.rx_reset_lead);
   endtask
 
   task automatic run_gap();
@@ -1103,25 +1234,31 @@ module tb_grant;
     burst_cfg_t b;
     int packed_before;
     int rules_before;
+    int codewords_before;
+    longint overhead;
     longint gap;
 
     $display("tb_grant: gap sweep");
     rtt_wr_pct = 0;
     hwin_pct   = 3;
-    settings.push_back('{0, 0, 5, 0, 255});  // the largest shortfall the registers allow
-    settings.push_back('{0, 0, 5, 0, 2});
-    settings.push_back('{0, 0, 5, 0, 0});  // no gap at all
-    settings.push_back('{0, 1, 5, 0, 2});  // exactly at the rule
-    settings.push_back('{0, 0, 0, 0, 255});  // below the register file's SYNC_TIME floor
-    settings.push_back('{0, 0, 0, 0, 0});
-    settings.push_back('{3, 0, 5, 0, 100});
-    settings.push_back('{1, 3, 5, 2, 20});
-    settings.push_back('{10, 10, 5, 10, 10});
-    settings.push_back('{32, 32, 50, 4, 2});  // reset values
-    settings.push_back('{65535, 65535, 65535, 65535, 255});  // every field at its largest
+    settings.push_back('{0, 0, 5, 0, 2, 0});  // bursts 2 TQ early and late would overlap under 2 + 4 - 5
+    settings.push_back('{0, 0, 5, 0, 2, 16});  // a pulse due inside the previous burst under 2 + 4 - 5
+    settings.push_back('{0, 0, 5, 0, 20, 0});
+    settings.push_back('{0, 0, 5, 0, 0, 0});  // the smallest gap, 7 TQ
+    settings.push_back('{0, 0, 5, 0, 255, 0});  // twice WIN_TOL at its largest
+    settings.push_back('{0, 0, 0, 0, 255, 0});  // below the register file's SYNC_TIME floor
+    settings.push_back('{0, 0, 0, 0, 0, 0});
+    settings.push_back('{0, 0, 5, 0, 0, 65535});  // RX_RESET_LEAD at its largest
+    settings.push_back('{0, 0, 5, 0, 255, 65535});
+    settings.push_back('{0, 40, 5, 0, 0, 0});  // LASER_OFF + GUARD exactly at the reset term
+    settings.push_back('{3, 0, 5, 0, 100, 16});
+    settings.push_back('{1, 3, 5, 2, 20, 30});
+    settings.push_back('{10, 10, 5, 10, 10, 2});
+    settings.push_back('{32, 32, 50, 4, 2, 16});  // reset values
+    settings.push_back('{65535, 65535, 65535, 65535, 255, 65535});  // every field at its largest
     for (int i = 0; i < 8; i++)
       settings.push_back('{rnd_range(0, 40), rnd_range(0, 20), rnd_range(0, 40), rnd_range(0, 20),
-                         rnd_range(0, 255)});
+                         rnd_range(0, 255), rnd_range(0, 64)});
 
     foreach (settings[i]) begin
       b = settings[i];
@@ -1130,6 +1267,8 @@ module tb_grant;
       gap = rule_gap(cfg);
       packed_before = packed_pairs;
       rules_before = rule_pairs;
+      codewords_before = codeword_checks;
+      codeword_space_min = 64'h7FFF_FFFF_FFFF_FFFF;
       @(negedge clk);
       for (int j = 0; j < 4; j++) begin
         host_q.push_back('{disc: 1'b0, llid: llid_t'(j), len: 16'(rnd_range(1, 300)), last: 1'b1
@@ -1140,16 +1279,30 @@ module tb_grant;
       end
       host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b0});
       host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b1});
+
+      // A burst of four codewords ending on one data block exactly at its
+      // window end, then two bursts of one shortened codeword each
+      overhead = longint'(b.laser_on) + longint'(b.sync_time);
+      if (overhead + 40 <= 65535) begin
+        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 40), last: 1'b1});
+        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 3), last: 1'b1});
+        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 3), last: 1'b1});
+      end
       settle(8000);
       $display(
-          "RESULT: LASER_ON %0d LASER_OFF %0d SYNC_TIME %0d GUARD %0d WIN_TOL %0d: gap %0d, %0d back to back",
-          b.laser_on, b.laser_off, b.sync_time, b.guard, b.win_tol, gap,
-          packed_pairs - packed_before);
+          "RESULT: LASER_ON %0d LASER_OFF %0d SYNC_TIME %0d GUARD %0d WIN_TOL %0d RX_RESET_LEAD %0d: gap %0d, %0d back to back, %0d codeword pairs, nearest %0.1f blocks apart",
+          b.laser_on, b.laser_off, b.sync_time, b.guard, b.win_tol, b.rx_reset_lead, gap,
+          packed_pairs - packed_before, codeword_checks - codewords_before,
+          codeword_checks == codewords_before ? 0.0 : real'(codeword_space_min) / 2.0);
       if (packed_pairs - packed_before < 8)
         fail($sformatf(
              "setting %0d placed only %0d windows back to back", i, packed_pairs - packed_before));
       if (rule_pairs - rules_before < 12)
         fail($sformatf("setting %0d checked only %0d window pairs", i, rule_pairs - rules_before));
+      // With every field at its largest no window has room for a codeword
+      if (overhead + 40 <= 65535 && codeword_checks - codewords_before < 8)
+        fail($sformatf(
+             "setting %0d checked only %0d codeword pairs", i, codeword_checks - codewords_before));
     end
 
     // Settings changed under traffic, some within a cycle of a request
@@ -1161,7 +1314,7 @@ module tb_grant;
       set_burst(b);
       repeat (rnd_range(1, 60)) @(posedge clk);
     end
-    set_burst('{32, 32, 50, 4, 2});
+    set_burst('{32, 32, 50, 4, 2, 16});
     traffic_pct = 0;
     settle(8000);
   endtask
@@ -1177,6 +1330,8 @@ module tb_grant;
     jump_tq = 0;
     packed_pairs = 0;
     rule_pairs = 0;
+    codeword_checks = 0;
+    codeword_space_min = 64'h7FFF_FFFF_FFFF_FFFF;
     split_gates = 0;
     split_alone = 0;
     group_serial = 0;
@@ -1230,6 +1385,7 @@ module tb_grant;
              gates_by_count[2], gates_by_count[3], gates_by_count[4]);
     $display("RESULT: %0d window pairs spaced by the rule, %0d at exactly the gap", rule_pairs,
              packed_pairs);
+    $display("RESULT: %0d codeword pairs checked for the decoder's spacing", codeword_checks);
     $display("RESULT: longest wait behind a group: discovery %0d, allocator %0d, host %0d cycles",
              max_blocked[SRC_DISC], max_blocked[SRC_DBA], max_blocked[SRC_HOST]);
     if (windows_checked == 0) fail("no window checked");
