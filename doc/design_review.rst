@@ -313,7 +313,9 @@ are the rows L1 to L5.
      - ``top_collision_in_burst`` and ``top_deny``
 
 Two faults of the grant placement were found after its RTL was written. Their
-fixes changed the specification and are the rows G1 and G2.
+fixes changed the specification and are the rows G1 and G2. That change was
+then reviewed the same way from the specification alone, and its findings are
+the rows G3 to G8.
 
 .. list-table::
    :header-rows: 1
@@ -350,3 +352,64 @@ fixes changed the specification and are the rows G1 and G2.
        registered value that cannot underflow.
      - ``grant_gap`` (register settings below and above the rule, the
        spacing of every pair of listed windows), ``top_min_overhead``
+   * - G3
+     - With ``SYNC_TIME`` 5 and the other overheads zero, the decoder term
+       of G2 wins only below ``WIN_TOL - 1`` and then gives ``G`` below
+       ``2 WIN_TOL``. With ``WIN_TOL`` 2, ``G`` was 1 TQ, and a burst 2 TQ
+       late ran into the next one 2 TQ early.
+     - high
+     - ``G`` also covers ``2 WIN_TOL``.
+     - ``grant_gap`` (every pair of windows of one setting at least
+       ``2 WIN_TOL`` apart, ``WIN_TOL`` 0 to 255)
+   * - G4
+     - With the G3 setting and ``RX_RESET_LEAD`` 16, one-codeword windows at
+       200, 209 and 218 TQ put the pulse of the third at 202 TQ (cycle 253),
+       before the first burst's hold starts in cycle 262, so it ran across
+       that burst's delimiter and codeword.
+     - high
+     - ``G`` also covers ``RX_RESET_LEAD + WIN_TOL + 7``, so a pulse comes
+       due after the previous burst's hold. ``RX_RESET_LEAD`` must be at
+       least ``WIN_TOL + 7`` for the pulse to end before its own burst, a
+       host rule that the register file does not enforce.
+     - ``grant_gap`` (each window's pulse against the previous burst's hold
+       on all four cycle phases, ``RX_RESET_LEAD`` 0 to 65,535); the host
+       rule has no test
+   * - G5
+     - The horizon bound added ``G - OG`` only for the allocator's windows.
+       With ``G`` 100 and ``OG`` 0, 500 host grants of 1 TQ take 50,500 TQ
+       of schedule, not 500.
+     - medium
+     - Every other source's window counts as its length plus ``G``, and the
+       least ``DISC_PERIOD`` is ``DISC_LEN + 12512 + G``.
+     - specification text
+   * - G6
+     - The burst receiver reads ``WIN_TOL`` live, so a raised ``WIN_TOL``
+       widens windows already listed under the old gap until they overlap or
+       crowd the decoder. ``RX_RESET_LEAD`` is read the same way.
+     - medium
+     - The gap and non-overlap guarantees hold for windows placed after the
+       write, and the host raises either register only while no window is
+       listed. The list entry is unchanged.
+     - specification text
+   * - G7
+     - Three one-codeword bursts were named the tightest case for the
+       decoder, but a first burst of 82 data blocks (100 blocks, exactly
+       40 TQ) ending on a codeword of ``k = 1`` brings two codewords two
+       places apart to 2,277 line bits (34.5 blocks) at the least overhead
+       the G2 rule allowed.
+     - low
+     - The unit notes give this case, which still meets the decoder's 34
+       blocks. The gap of G3 and G4 leaves more room than that.
+     - ``grant_gap`` (codeword spacing over every three consecutive windows
+       of one setting, with this window sequence in each setting), and
+       ``top_min_overhead`` at the top level, which is not in the test list
+       yet
+   * - G8
+     - "A request with ``last`` clear is taken only while the list has room
+       for 4 windows" also read on requests that join a group, and did not
+       say whether lower sources are served while such a request waits.
+     - low
+     - The rule names a request that opens a group. No lower source is
+       served while it waits, and only a higher source can take room then.
+     - ``grant_split`` (a host single held while the allocator's first half
+       waits at a list with 2 or 3 free entries)

@@ -460,21 +460,28 @@ means that the test is not the main cover for any finding.
    * - ``grant_split``
      - Split pairs from the allocator's issue stage with discovery and
        REGISTER_ACK requests offered before, between and after the halves,
-       at a list with 1 to 3 free entries, at a full GATE FIFO and with the
-       second half withdrawn. Host groups meet discovery requests with
-       pieces 5, 8 and 9 cycles apart.
-     - a split grant leaves in one GATE, and other sources wait at most 24
-       cycles for a group
-     - G1
+       at a list with 1 to 3 free entries (with a host single offered while
+       the first half waits), at a full GATE FIFO and with the second half
+       withdrawn. Host groups meet discovery requests with pieces 5, 8 and 9
+       cycles apart.
+     - a split grant leaves in one GATE, other sources wait at most 24
+       cycles for a group, and no lower source is served while a group's
+       first request waits for room
+     - G1, G8
    * - ``grant_gap``
-     - Burst register settings below, at and above the decoder's rule
-       (among them ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` zero with
-       ``SYNC_TIME`` 5 and ``WIN_TOL`` 255, and every field at its largest),
-       each with requests of all sources placed back to back, then settings
-       changed under traffic.
-     - every window follows the previous one by at least its gap, and the
-       decoder's spacing holds
-     - G2
+     - Burst register settings at which each term of the gap is the
+       largest, ``WIN_TOL`` at 0 and 255 and ``RX_RESET_LEAD`` at 0 and
+       65,535 (among them the overheads zero with ``SYNC_TIME`` 5, and every
+       field at its largest), each with requests of all sources placed back
+       to back and a window sequence of 40, 3 and 3 TQ past the burst
+       overhead, then settings changed under traffic.
+     - every window follows the previous one by at least its gap, and for
+       windows of one setting: bursts at opposite ends of their tolerance
+       do not overlap, the decoder's overhead rule holds, each receiver
+       reset comes due after the previous burst's hold on every cycle
+       phase, and every codeword starts at least 34 blocks after the one
+       two places before it
+     - G2, G3, G4, G7
    * - ``regs_smoke``
      - Register map against a model, strobes, W1C against a same-cycle
        event, RAM windows with the wait bound at every answer latency, APB
