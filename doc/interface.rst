@@ -362,19 +362,19 @@ with the third term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
 - ``RX_RESET_LEAD + WIN_TOL + 7`` makes the receiver reset pulse of the next
   window come due only after the previous burst's hold is over. That burst
   ends at the latest in the first cycle past its window end plus
-  ``WIN_TOL``, which starts at most 4/5 TQ after it, and holds the reset off
-  for 7 cycles (28/5 TQ) more. Its last held cycle therefore starts at most
-  32/5 TQ after the window end plus ``WIN_TOL``, so a pulse that comes due
-  7 TQ after that limit or later rises after the hold.
+  ``WIN_TOL`` (its limit), a cycle that starts at most 4/5 TQ after the
+  limit, and holds the reset off for 7 cycles (28/5 TQ) more. Its last held
+  cycle therefore starts at most 32/5 TQ after the limit, so a pulse that
+  comes due 7 TQ or more after the limit rises after the hold.
 
 The last term always exceeds the third. The third is kept so that the
 decoder's spacing does not rest on the receiver reset rule. With the reset
 values ``G`` is ``LASER_OFF + GUARD`` (36 TQ).
 
 A write of ``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``, ``GUARD``,
-``WIN_TOL`` or ``RX_RESET_LEAD`` applies to the gaps of requests taken from
-the second cycle after the write completes, and never moves a window already
-placed. The burst receiver, however, reads ``WIN_TOL`` and
+``WIN_TOL`` or ``RX_RESET_LEAD`` applies to the placement of requests taken
+from the second cycle after the write completes, and never moves a window
+already placed. The burst receiver, however, reads ``WIN_TOL`` and
 ``RX_RESET_LEAD`` live, because a list entry holds the window's times and
 delimiter offset but not the tolerance or the lead. A write of either also
 applies at once to the windows already in the expected-arrival list, so the
