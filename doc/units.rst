@@ -279,9 +279,9 @@ delimiter, and each burst may land up to ``WIN_TOL`` from its expected time.
 The tightest case under this rule is three bursts in back-to-back windows:
 
 - The first carries 82 data blocks, four codewords of which the last has
-  ``k = 1``. With its delimiters that is 100 blocks, exactly 40 TQ, so it
-  fills its grant and its last codeword starts 6 blocks (2.4 TQ) before the
-  window end. It lands ``WIN_TOL`` late.
+  ``k = 1``. With parity and delimiters that is 100 blocks, exactly 40 TQ,
+  so it fills its grant and its last codeword starts 6 blocks (2.4 TQ)
+  before the window end. It lands ``WIN_TOL`` late.
 - The second carries one shortened codeword in a grant of 3 TQ past its
   overhead.
 - The third lands ``WIN_TOL`` early, and its first codeword starts one block
