@@ -237,6 +237,8 @@ int bm_dpi_onu_link_queue(int onu, int link) { return bm_onu_link_queue(onu, lin
 int bm_dpi_onu_count(int onu, int what) { return bm_onu_count(onu, what); }
 void bm_dpi_onu_dereg(int onu, int link) { bm_onu_deregister_request(onu, link); }
 void bm_dpi_onu_wrong_llid(int onu, int link, int count) { bm_onu_wrong_llid(onu, link, count); }
+void bm_dpi_onu_overrun(int onu, int tq) { bm_onu_overrun(onu, tq); }
+void bm_dpi_onu_fire_early(int onu, long long bits) { bm_onu_fire_early(onu, bits); }
 
 /* ONU clock at ONU line bit t, in line bits past the clock's zero modulo 2^32 TQ */
 int bm_dpi_onu_clock(int onu, long long t, int *tq, int *bits) {
@@ -301,6 +303,8 @@ int bm_dpi_burst_frame_wrong_llid(int id, int index) {
 }
 
 void bm_dpi_burst_corrupt(int id, long long bit) { bm_burst_corrupt(id, bit); }
+
+void bm_dpi_burst_drop_ebd(int id) { bm_burst_drop_ebd(id); }
 
 /* UPSTREAM LINE */
 

@@ -170,6 +170,11 @@ int bm_onu_count(int onu, int what);
 void bm_onu_deregister_request(int onu, int link);
 /* The next count client frames of a link carry another link's LLID */
 void bm_onu_wrong_llid(int onu, int link, int count);
+/* Unicast bursts are sized as if every grant were tq longer */
+void bm_onu_overrun(int onu, int tq);
+/* Bursts are built that many line bits ahead of their start, so that the
+   testbench can move them earlier on the line */
+void bm_onu_fire_early(int onu, int64_t bits);
 int bm_report_burst_tq(int onu);
 
 enum {
@@ -213,6 +218,8 @@ typedef struct {
 
 const bm_burst_t *bm_burst(int id);
 void bm_burst_corrupt(int id, int64_t bit);
+/* Before it is placed, the burst loses its end delimiter */
+void bm_burst_drop_ebd(int id);
 
 /* UPSTREAM LINE */
 void bm_us_reset(void);

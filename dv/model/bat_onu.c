@@ -38,6 +38,8 @@ typedef struct {
   pending_t pending[PENDING_MAX * BM_MAX_LINKS];
   int npending;
   int64_t busy_until;
+  int overrun_tq; /* TQ sent past the end of every unicast grant */
+  int64_t early_bits; /* grants are built this much ahead of their start */
   uint64_t rng;
   int count[BM_ONU_CNT_N];
 } onu_t;
@@ -59,6 +61,14 @@ void bm_burst_release(int id) {
   if (id < 0 || id >= burst_count) return;
   free(bursts[id].line);
   bursts[id].line = NULL;
+}
+
+/* The burst goes out without its end delimiter, so the laser goes off after
+   its last parity block */
+void bm_burst_drop_ebd(int id) {
+  bm_burst_t *b = bm_burst_mut(id);
+  if (!b || b->placed || b->bits < b->bd_offset + 2 * 66) return;
+  b->bits -= 66;
 }
 
 void bm_burst_corrupt(int id, int64_t bit) {
@@ -350,7 +360,8 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   b->llid = b->disc ? BM_LLID_BCAST : (uint16_t)k->llid;
   b->report_bytes = -1;
 
-  int max_blocks = bm_max_data_blocks(p->len, o->laser_on, o->sync_time);
+  int sized_tq = p->len + (b->disc ? 0 : o->overrun_tq);
+  int max_blocks = bm_max_data_blocks(sized_tq, o->laser_on, o->sync_time);
   uint8_t mpcp[3][60];
   int nmpcp = 0, used = 0;
   uint8_t fields[8];
@@ -469,7 +480,7 @@ int64_t bm_onu_due(int onu) {
   const onu_t *o = &onus[onu];
   if (!o->have_clock) return INT64_MAX;
   int64_t due = INT64_MAX;
-  if (o->npending) due = bits_of(o, o->pending[0].start);
+  if (o->npending) due = bits_of(o, o->pending[0].start) - o->early_bits;
   for (int l = 0; l < o->nlinks; l++) {
     if (o->link[l].state == BM_LINK_UNREG) continue;
     int64_t limit = o->link[l].last_gate + (int64_t)o->cfg.timeout * BM_BITS_PER_TQ;
@@ -495,7 +506,7 @@ int bm_onu_fire(int onu, int64_t t, int64_t *start) {
   while (o->npending) {
     pending_t p = o->pending[0];
     int64_t begin = bits_of(o, p.start);
-    if (begin > t + BM_ONU_LOOKAHEAD) return -1;
+    if (begin > t + BM_ONU_LOOKAHEAD + o->early_bits) return -1;
     memmove(o->pending, o->pending + 1, sizeof(pending_t) * (size_t)(o->npending - 1));
     o->npending--;
     if (begin < t) {
@@ -558,6 +569,14 @@ int bm_onu_count(int onu, int what) {
 void bm_onu_deregister_request(int onu, int link) {
   link_t *k = link_at(onu, link);
   if (k && k->state == BM_LINK_REGISTERED) k->dereg_request = 1;
+}
+
+void bm_onu_overrun(int onu, int tq) {
+  if (onu >= 0 && onu < onu_count) onus[onu].overrun_tq = tq < 0 ? 0 : tq;
+}
+
+void bm_onu_fire_early(int onu, int64_t bits) {
+  if (onu >= 0 && onu < onu_count) onus[onu].early_bits = bits < 0 ? 0 : bits;
 }
 
 void bm_onu_wrong_llid(int onu, int link, int count) {
