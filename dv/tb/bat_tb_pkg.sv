@@ -130,6 +130,33 @@ package bat_tb_pkg;
     longint      report;      // REPORT of the burst, -1 without one
   } grant_log_t;
 
+  // How a planned burst is placed on the line
+  localparam int LAND_AS_SENT = 0;
+  localparam int LAND_DELIMITER = 1;  // delimiter's first bit this far past its expected arrival
+  localparam int LAND_END = 2;  // burst's last bit arrives this far past the window end plus WIN_TOL
+
+  typedef struct {
+    int     anchor;
+    longint offset;    // line bits
+    bit     drop_ebd;  // sent without its end delimiter
+    int     errors;    // symbol errors in its last codeword
+  } burst_plan_t;
+
+  // A planned burst as it was placed, in OLT line bits
+  typedef struct {
+    int     llid;
+    int     blocks;          // data blocks
+    int     codewords;
+    int     frames;
+    longint expected_bd;     // expected delimiter arrival of the window
+    longint close;           // window end plus WIN_TOL
+    longint bd_bit;          // delimiter's first bit
+    longint last_parity;     // first bit of the last parity block
+    longint end_bit;         // just past the burst's last bit
+    longint bd_cycle;
+    longint end_cycle;
+  } landing_t;
+
   // A discovery GATE
   typedef struct {
     int unsigned ts;
@@ -229,6 +256,7 @@ package bat_tb_pkg;
   localparam int BI_FRAMES = 5;
   localparam int BI_BLOCKS = 6;
   localparam int BI_MPCP = 7;
+  localparam int BI_GRANT_TQ = 8;
   localparam int BI_GRANT_START = 9;
   localparam int BI_MPCP_FIRST = 10;
   localparam int BI_REPORT = 11;

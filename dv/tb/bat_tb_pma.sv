@@ -425,13 +425,16 @@ module bat_tb_pma
     bit disc;
     us_burst_t entry;
     at = start + us_delay[onu];
+    llid = bm_dpi_burst_info(id, BI_LLID);
+    disc = bm_dpi_burst_info(id, BI_DISC) != 0;
+    if (!disc && llid < 256 && plans[llid].size() > 0) at = apply_plan(llid, id, at);
     bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
     end_bit = at + bm_dpi_burst_long(id, BL_BITS);
     ts = bm_dpi_burst_info(id, BI_TS);
+    if (!disc && llid < 256 && bm_dpi_burst_info(id, BI_MPCP) > 0) measured_rtt[llid] = rtt_of(bd_bit, ts);
     if (olt_tq(end_bit) < olt_tq(bd_bit)) bursts_across_wrap++;
     if (olt_tq(bd_bit) < ts) rtt_across_wrap++;
     placed_over = bm_dpi_us_place(id, at);
-    disc = bm_dpi_burst_info(id, BI_DISC) != 0;
     if (verbose)
       $display("%0d: burst ONU %0d LLID 0x%04h ts %0d at bit %0d (cycle %0d) blocks %0d", i_cycle, onu,
                bm_dpi_burst_info(id, BI_LLID), bm_dpi_burst_info(id, BI_TS), at, at / CYCLE_LINE_BITS,
@@ -444,7 +447,6 @@ module bat_tb_pma
       overlaps++;
       $error("burst of ONU %0d at line bit %0d overlaps %0d other burst(s)", onu, at, placed_over);
     end
-    llid = bm_dpi_burst_info(id, BI_LLID);
     if (llid < 256) begin
       llid_burst_cycle[llid] = i_cycle;
       entry.bd_cycle = bd_bit / CYCLE_LINE_BITS;
@@ -461,6 +463,100 @@ module bat_tb_pma
     end
     if (log_grants && llid < 256) log_burst(llid, id, bd_bit);
     if (!disc) count_payload(id, bd_bit);
+  endfunction
+
+  // PLANNED BURSTS
+  // A test can place an LLID's next unicast bursts to the line bit against the
+  // OLT's own window, send them without their end delimiter and put symbol
+  // errors into their last codeword. The window is rebuilt from the GATE's
+  // start, the RTT that the test read from the OLT and the mirrored overheads,
+  // so it is exact only while that RTT holds.
+  burst_plan_t plans[256][$];
+  landing_t    landings[$];
+  int          olt_rtt[256];
+  int          measured_rtt[256];  // RTT that the latest REPORT or REGISTER_REQ of the LLID gives
+  int          olt_laser_on = 32;
+  int          olt_sync_time = 50;
+  int          olt_win_tol = 2;
+
+  // RTT of a burst's MPCP frames: delimiter arrival less timestamp, rounded
+  // down up to 82 line bits past a TQ and up from 83
+  function automatic int rtt_of(longint bd_bit, int unsigned ts);
+    longint now_tq, ts_tq, difference;
+    now_tq = (i_cycle - i_time_origin) * 4 / 5;
+    ts_tq = now_tq + longint'($signed(ts - now_tq[31:0]));
+    difference = bd_bit - i_time_origin * CYCLE_LINE_BITS - ts_tq * TQ_LINE_BITS;
+    return int'((difference + 82) / TQ_LINE_BITS);
+  endfunction
+
+  function automatic longint apply_plan(int llid, int id, longint at);
+    burst_plan_t plan;
+    landing_t land;
+    longint origin, now_tq, start_tq, arrival_tq, earliest;
+    int unsigned start;
+    int used, codewords;
+    plan = plans[llid].pop_front();
+    origin = i_time_origin * CYCLE_LINE_BITS;
+    now_tq = (i_cycle - i_time_origin) * 4 / 5;
+    start = bm_dpi_burst_info(id, BI_GRANT_START);
+    start_tq = now_tq + longint'($signed(start - now_tq[31:0]));
+    arrival_tq = start_tq + olt_rtt[llid];
+    used = bm_dpi_burst_info(id, BI_BLOCKS);
+    codewords = (used + 26) / 27;
+    if (plan.drop_ebd) bm_dpi_burst_drop_ebd(id);
+    if (plan.errors > 0) corrupt_symbols(id, used, codewords - 1, plan.errors);
+
+    land.llid = llid;
+    land.blocks = used;
+    land.codewords = codewords;
+    land.frames = bm_dpi_burst_info(id, BI_FRAMES);
+    land.expected_bd = origin + (arrival_tq + olt_laser_on + olt_sync_time) * TQ_LINE_BITS;
+    land.close = origin + (arrival_tq + bm_dpi_burst_info(id, BI_GRANT_TQ) + olt_win_tol) * TQ_LINE_BITS;
+    case (plan.anchor)
+      LAND_DELIMITER: at = land.expected_bd + plan.offset - bm_dpi_burst_long(id, BL_BD_OFFSET);
+      LAND_END: at = land.close + plan.offset - bm_dpi_burst_long(id, BL_BITS) + 1;
+      default: ;
+    endcase
+    // The line word of this cycle is already out
+    earliest = (i_cycle + 1) * CYCLE_LINE_BITS;
+    if (at < earliest)
+      $fatal(1, "planned burst of LLID %0d would start %0d line bits before the line can take it", llid,
+             earliest - at);
+    land.bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
+    land.last_parity = at + parity_bit(id, used, codewords - 1, 3);
+    land.end_bit = at + bm_dpi_burst_long(id, BL_BITS);
+    land.bd_cycle = land.bd_bit / CYCLE_LINE_BITS;
+    land.end_cycle = (land.end_bit - 1) / CYCLE_LINE_BITS;
+    landings.push_back(land);
+    return at;
+  endfunction
+
+  // Flips one payload bit in each of count distinct symbols of codeword c,
+  // data and parity symbols alike. Sync headers are left alone, so every
+  // error is one the decoder must correct.
+  function automatic void corrupt_symbols(int id, int used, int c, int count);
+    int k = used - 27 * c < 27 ? used - 27 * c : 27;
+    int data_symbols = (65 * k + 7) / 8;
+    int symbols[$];
+    for (int s = 0; s < data_symbols + 32; s++) symbols.push_back(s);
+    for (int n = 0; n < count && n < symbols.size(); n++) begin
+      int j = rng.range(n, symbols.size() - 1);
+      int chosen = symbols[j];
+      longint at;
+      symbols[j] = symbols[n];
+      symbols[n] = chosen;
+      if (chosen < data_symbols) begin
+        // Stream bit i is block bit 0 at i mod 65 == 0, else block bit i mod 65 + 1
+        int last = 8 * chosen + 7 < 65 * k - 1 ? 8 * chosen + 7 : 65 * k - 1;
+        int i;
+        do i = rng.range(8 * chosen, last); while (i % 65 == 0);
+        at = data_bit(id, 27 * c + i / 65) + i % 65 + 1;
+      end else begin
+        int p = chosen - data_symbols;
+        at = parity_bit(id, used, c, p / 8) + 2 + 8 * (p % 8) + rng.range(0, 7);
+      end
+      bm_dpi_burst_corrupt(id, at);
+    end
   endfunction
 
   // WINDOWS AND FAULTS
