@@ -164,6 +164,35 @@ means that the test is not the main cover for any finding.
        stale schedule pointer.
      - \-
      - S5
+   * - ``top_min_overhead``
+     - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0, ``SYNC_TIME`` at its
+       floor of 5 and ``WIN_TOL`` at 255, then at 2. Four ONUs send bursts of
+       one shortened codeword in host grants written back to back, every
+       delimiter exactly ``WIN_TOL`` early, every one exactly ``WIN_TOL``
+       late, and three bursts end to end from ``WIN_TOL`` late. Each window
+       follows the one before by the gap ``G`` (exactly, where the placement
+       rule leaves no other choice), every codeword is decoded and every
+       frame delivered. Read-back of the five overhead registers with byte
+       strobes.
+     - smallest burst overheads, landing within the tolerance
+     - G2
+   * - ``top_late_ebd``
+     - An ONU sends past its grant so that its end delimiter ends 0, 1, 65,
+       66, 131 and 132 line bits past the limit, its delimiter within
+       ``WIN_TOL``, with last codewords of 1 to 27 blocks. Per burst the cut
+       count, the FEC counts, the frames at the client with their TUSER error
+       and the drop counts.
+     - end delimiter at the limit and one bit past it
+     - \-
+   * - ``top_lost_ebd``
+     - Bursts without their end delimiter, the limit 0, 1, 2, 3 and 10 blocks
+       past the fourth parity block and in a window of 65,535 TQ, last
+       codewords of 1, 26, 20 to 25 (alone) and 27 blocks, with none or up to
+       16 symbol errors in the last codeword. The last codeword is decoded
+       with the symbol count, the burst counts as cut and every frame is
+       delivered once.
+     - shortened last codeword found without its end delimiter
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -270,6 +299,16 @@ means that the test is not the main cover for any finding.
        the wait bound and between the events counted before and after it.
      - PREADY bound on the MIB window
      - R6
+   * - ``full_split_gate``
+     - Full build. One backlogged LLID alone in a 2 ms allocation cycle, so
+       its grant is split in every pass, with a discovery window in every
+       cycle and three ONUs registering. Discovery is enabled at the time that
+       brings its GATE 10 TQ ahead of the split GATE, and a ``DISC_PERIOD``
+       1 TQ longer than the cycle moves it past the split pair over 22
+       passes. Every GATE of the LLID carries both halves back to back, the
+       ONU uses both windows, and no burst is missed or unexpected.
+     - split grant in one GATE against discovery and REGISTER_ACK requests
+     - G1
    * - ``ds_throughput``
      - Back-to-back random frames through ``bat_ds_mac`` and ``bat_ds_pcs``
        against the model's bound and FEC buffer high-water mark. As in every
@@ -683,6 +722,24 @@ timing. The fiber model's faults are:
 - 1 to 16 correctable symbol errors in one codeword,
 - a unicast GATE lost on the way to its ONU,
 - client frames sent with another link's LLID in their preamble.
+
+The window edge tests (``top_min_overhead``, ``top_late_ebd``,
+``top_lost_ebd``) place bursts to the line bit. Their ONUs have fibers whose
+two delays add up to a whole number of TQ, so the RTT that the OLT measures
+does not depend on the rounding of the timestamp that set the ONU's clock, and
+each window is known exactly from its GATE. The testbench places a planned
+burst against that window, at a delimiter offset or with its last bit at an
+offset from the limit (window end plus ``WIN_TOL``), and then expects the
+RTT that the burst's REPORT gives for the next window. The ONU model can be
+told to send past its grant, to leave out the end delimiter, and to build
+bursts early enough to be moved 510 TQ earlier. Symbol errors go into
+distinct symbols of the last codeword, one payload bit each, so that the
+sync headers stay intact.
+
+``full_split_gate`` measures how close discovery came to each split pair by
+the GATE timestamps and fails when no discovery GATE lands within 12 TQ
+before one split GATE and after another, because the sweep then missed the
+requests it is meant to bring together.
 
 Cover points
 ------------

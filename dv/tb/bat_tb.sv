@@ -528,6 +528,7 @@ module bat_tb;
 
   `include "bat_tb_tests_dba.svh"
   `include "bat_tb_tests_stats.svh"
+  `include "bat_tb_tests_window.svh"
   `include "bat_tb_tests.svh"
 
   // MAIN

@@ -1304,6 +1304,7 @@ task automatic run_test(string name);
       bit found;
       run_test_dba(name, found);
       if (!found) run_test_stats(name, found);
+      if (!found) run_test_window(name, found);
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
