@@ -59,15 +59,17 @@ task automatic mirror_rtt(int onu);
 endtask
 
 // A planned burst moves the RTT that its REPORT gives. Before the next grant
-// the OLT's RTT must be the one that the model expects from that REPORT, and
-// the next window is placed with it.
+// the OLT's RTT must be the one that the model expects from that REPORT. The
+// next window is placed with the RTT that the OLT holds, so that one failure
+// is not repeated by every later window.
 task automatic refresh_rtt(int llid);
   logic [31:0] value;
   apb.read(A_RTT + 16'(4 * llid), value);
   check(value[15:0] == pma.measured_rtt[llid],
         $sformatf("LLID %0d: RTT %0d TQ after its last REPORT, expected %0d", llid, value[15:0],
                   pma.measured_rtt[llid]));
-  pma.olt_rtt[llid] = pma.measured_rtt[llid];
+  pma.olt_rtt[llid] = value[15:0];
+  pma.measured_rtt[llid] = value[15:0];
 endtask
 
 task automatic mirror_overheads(int win_tol);
@@ -255,7 +257,7 @@ endtask
 task automatic test_min_overhead();
   int onus[$], llids[$];
   int distances[$] = '{1000, 1010, 1020, 1030};
-  int tolerances[2] = '{255, 2};
+  int tolerances[2] = '{2, 255};
   logic [31:0] symbols_first, symbols_last;
   counters_t first_counts, last_counts, delta;
   int bursts_each = 12;
