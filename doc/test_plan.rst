@@ -166,7 +166,7 @@ means that the test is not the main cover for any finding.
      - S5
    * - ``top_min_overhead``
      - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0, ``SYNC_TIME`` at its
-       floor of 5 and ``WIN_TOL`` at 255, then at 2. Four ONUs send bursts of
+       floor of 5 and ``WIN_TOL`` at 2, then at 255. Four ONUs send bursts of
        one shortened codeword in host grants written back to back, every
        delimiter exactly ``WIN_TOL`` early, every one exactly ``WIN_TOL``
        late, and three bursts end to end from ``WIN_TOL`` late. Each window

@@ -182,7 +182,7 @@ localparam int LANDING_TOUCHING = 2;  // three bursts end to end, from WIN_TOL l
 // at the end of the one before plus the gap, because the grants are taken
 // faster than the schedule grows and the ONUs' RTTs differ by little.
 task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landing, int bursts);
-  int gap, marks[256], data[$], lengths[$], order[$], previous_blocks, previous_length, landed, exact;
+  int gap, marks[256], lengths[$], order[$], previous_blocks, previous_length, landed, exact;
   longint offset, tolerance_bits;
   placed_window_t windows[$];
   logic [31:0] status;
@@ -211,7 +211,6 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landin
       end
     endcase
     pma.plans[llids[k%llids.size()]].push_back('{LAND_DELIMITER, offset, 1'b0, 0});
-    data.push_back(d);
     lengths.push_back(burst_grant_tq(d));
     order.push_back(llids[k%llids.size()]);
     previous_blocks = d;
@@ -258,7 +257,6 @@ task automatic test_min_overhead();
   int onus[$], llids[$];
   int distances[$] = '{1000, 1010, 1020, 1030};
   int tolerances[2] = '{2, 255};
-  logic [31:0] symbols_first, symbols_last;
   counters_t first_counts, last_counts, delta;
   int bursts_each = 12;
   set_limit(2_000_000);
@@ -351,7 +349,7 @@ endtask
 // requests meet the split pair's requests from before to after.
 task automatic test_split_gate();
   bit done, found;
-  int llid, onu, passes, sweep_from, late_onus[$], close_before, close_after, closest, splits, singles;
+  int llid, onu, passes, sweep_from, late_onus[$], close_before, close_after, closest, closest_ack, splits, singles;
   int unsigned split_ts, first_split_ts, target, enable_delay;
   longint enabled_tq, measured_from, measured_to;
   logged_gate_t gates[$];
@@ -460,6 +458,20 @@ task automatic test_split_gate();
     if ((nearest < 0 ? -nearest : nearest) < (closest < 0 ? -closest : closest)) closest = nearest;
     if ((nearest < 0 ? -nearest : nearest) <= 12) $display("split GATE at %0d: discovery GATE %0d TQ from it", gates[g].ts, nearest);
   end
+  // And how close the REGISTER_ACK grants of the new ONUs came
+  closest_ack = SPLIT_CYCLE_TQ;
+  foreach (late_onus[i]) begin
+    int ack_llid = bm_dpi_onu_link_llid(late_onus[i], 0);
+    if (ack_llid < 0) continue;
+    foreach (pma.grant_log[ack_llid][a]) begin
+      if (!pma.grant_log[ack_llid][a].ack) continue;
+      foreach (gates[g]) begin
+        int distance = int'(pma.grant_log[ack_llid][a].ts - gates[g].ts);
+        if ((distance < 0 ? -distance : distance) < (closest_ack < 0 ? -closest_ack : closest_ack))
+          closest_ack = distance;
+      end
+    end
+  end
   check(close_before > 0 && close_after > 0,
         $sformatf("discovery GATEs within 12 TQ before %0d and after %0d split GATEs, the sweep missed", close_before,
                   close_after));
@@ -475,8 +487,8 @@ task automatic test_split_gate();
   check(sb.us_skipped == 0 && delta[EV_US_FRAME] > 0,
         $sformatf("%0d upstream frames delivered, %0d lost", delta[EV_US_FRAME], sb.us_skipped));
   check_clean(delta);
-  $display("RESULT: split_gate passes=%0d split_gates=%0d single_gates=%0d discovery_close_before=%0d discovery_close_after=%0d closest_discovery_tq=%0d new_onus=%0d",
-           passes, splits, singles, close_before, close_after, closest, late_onus.size());
+  $display("RESULT: split_gate passes=%0d split_gates=%0d single_gates=%0d discovery_close_before=%0d discovery_close_after=%0d closest_discovery_tq=%0d new_onus=%0d closest_ack_tq=%0d",
+           passes, splits, singles, close_before, close_after, closest, late_onus.size(), closest_ack);
 endtask
 
 // LATE AND LOST END DELIMITERS
