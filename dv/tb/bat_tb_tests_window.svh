@@ -186,6 +186,7 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landin
   longint offset, tolerance_bits;
   placed_window_t windows[$];
   logic [31:0] status;
+  counters_t first_counts, last_counts, delta;
   bit done;
   string name = landing == LANDING_EARLY ? "early" : landing == LANDING_LATE ? "late" : "touching";
   gap = window_gap_tq(win_tol);
@@ -218,10 +219,14 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landin
   end
 
   foreach (llids[i]) refresh_rtt(llids[i]);
+  read_counters(first_counts);
   apb.read(A_HGRANT_STATUS, status);
   check(status[4:0] == 0, "host grant FIFO not empty before a batch");
   foreach (order[k]) apb.write(A_HGRANT, {1'b1, 7'h0, 8'(order[k]), 16'(lengths[k])});
-  wait_landed(landed + bursts, 200_000, done);
+  wait_landed(landed + bursts, 30_000, done);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters($sformatf("%s landing, WIN_TOL %0d", name, win_tol), delta);
   check(done, $sformatf("%s landing, WIN_TOL %0d: %0d of %0d bursts landed, %0d frames not delivered", name, win_tol,
                         pma.landings.size() - landed, bursts, sb.us_outstanding()));
 
@@ -265,7 +270,8 @@ task automatic test_min_overhead();
   cfg_guard = 0;
   cfg_sync_time = 5;
   cfg_disc_period = 20_000;
-  start_up(200_000);
+  // Long enough that a batch whose bursts are all lost times no LLID out
+  start_up(1_000_000);
   pma.log_grants = 1'b1;
   overhead_readback();
   configure_timing();
