@@ -178,14 +178,14 @@ means that the test is not the main cover for any finding.
      - S5
    * - ``top_min_overhead``
      - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0, ``SYNC_TIME`` at its
-       floor of 5 and ``WIN_TOL`` at 2, then at 255. Four ONUs send bursts of
-       one shortened codeword in host grants written back to back, every
-       delimiter exactly ``WIN_TOL`` early, every one exactly ``WIN_TOL``
-       late, and three bursts end to end from ``WIN_TOL`` late. Each window
-       follows the one before by the gap ``G`` (exactly, where the placement
-       rule leaves no other choice), every codeword is decoded and every
-       frame delivered. Read-back of the five overhead registers with byte
-       strobes.
+       floor of 5, ``WIN_TOL`` at 2 and then at 255, and ``RX_RESET_LEAD``
+       at its least, ``WIN_TOL + 7``. Four ONUs send bursts of one shortened
+       codeword in host grants written back to back, every delimiter exactly
+       ``WIN_TOL`` early, every one exactly ``WIN_TOL`` late, and late and
+       early in turn. Each window follows the one before by the gap ``G``
+       (exactly, where the placement rule leaves no other choice), no bursts
+       overlap, every codeword is decoded and every frame delivered.
+       Read-back of the six registers of the gap with byte strobes.
      - smallest burst overheads, landing within the tolerance
      - G2
    * - ``top_late_ebd``

@@ -22,9 +22,12 @@ function automatic int frame_len_of_blocks(int b);
 endfunction
 
 // The gap that placement leaves after every window
-function automatic int window_gap_tq(int win_tol);
-  int shortfall = win_tol + 4 - cfg_laser_on - cfg_sync_time;
-  return shortfall > cfg_laser_off + cfg_guard ? shortfall : cfg_laser_off + cfg_guard;
+function automatic int window_gap_tq(int win_tol, int rx_reset_lead);
+  int terms[4] = '{cfg_laser_off + cfg_guard, 2 * win_tol, win_tol + 4 - cfg_laser_on - cfg_sync_time,
+                   rx_reset_lead + win_tol + 7};
+  int gap = 0;
+  foreach (terms[i]) if (terms[i] > gap) gap = terms[i];
+  return gap;
 endfunction
 
 // Planned bursts move up to twice the largest WIN_TOL earlier than sent
@@ -72,8 +75,11 @@ task automatic refresh_rtt(int llid);
   pma.measured_rtt[llid] = value[15:0];
 endtask
 
-task automatic mirror_overheads(int win_tol);
+// The receiver reads WIN_TOL and RX_RESET_LEAD live, so they change only while
+// no window is listed
+task automatic mirror_overheads(int win_tol, int rx_reset_lead);
   apb.write(A_WIN_TOL, win_tol);
+  apb.write(A_RX_RESET_LEAD, rx_reset_lead);
   pma.olt_laser_on = cfg_laser_on;
   pma.olt_sync_time = cfg_sync_time;
   pma.olt_win_tol = win_tol;
@@ -143,11 +149,11 @@ endfunction
 
 // MINIMUM OVERHEADS
 
-// Each overhead register reads back what was written, within its field, and
+// Each register of the gap reads back what was written, within its field, and
 // SYNC_TIME keeps its floor of 5
 task automatic overhead_readback();
-  logic [15:0] addresses[5] = '{A_LASER_ON, A_LASER_OFF, A_GUARD, A_SYNC_TIME, A_WIN_TOL};
-  string names[5] = '{"LASER_ON", "LASER_OFF", "GUARD", "SYNC_TIME", "WIN_TOL"};
+  logic [15:0] addresses[6] = '{A_LASER_ON, A_LASER_OFF, A_GUARD, A_SYNC_TIME, A_WIN_TOL, A_RX_RESET_LEAD};
+  string names[6] = '{"LASER_ON", "LASER_OFF", "GUARD", "SYNC_TIME", "WIN_TOL", "RX_RESET_LEAD"};
   logic [31:0] written[6] = '{32'h0, 32'h1, 32'h4, 32'h5, 32'h6, 32'hFFFF_FFFF};
   logic [31:0] value, expected, unused;
   bit error;
@@ -170,26 +176,26 @@ task automatic overhead_readback();
     check(!error && value == expected, $sformatf("%s after a write strobed to byte 1 reads 0x%08h, expected 0x%08h",
                                                  names[a], value, expected));
   end
-  $display("RESULT: min_overhead overhead_registers_checked=%0d", 5 * 7);
+  $display("RESULT: min_overhead overhead_registers_checked=%0d", 6 * 7);
 endtask
 
 localparam int LANDING_EARLY = 0;  // every delimiter WIN_TOL early
 localparam int LANDING_LATE = 1;  // every delimiter WIN_TOL late
-localparam int LANDING_TOUCHING = 2;  // three bursts end to end, from WIN_TOL late
+localparam int LANDING_ALTERNATE = 2;  // WIN_TOL late and WIN_TOL early in turn
 
 // One batch of bursts of one shortened codeword each, one host grant per
 // burst written back to back, the ONUs taken in turn. Each window is placed
 // at the end of the one before plus the gap, because the grants are taken
 // faster than the schedule grows and the ONUs' RTTs differ by little.
-task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landing, int bursts);
-  int gap, marks[256], lengths[$], order[$], previous_blocks, previous_length, landed, exact;
+task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int rx_reset_lead, int landing, int bursts);
+  int gap, marks[256], lengths[$], order[$], landed, exact;
   longint offset, tolerance_bits;
   placed_window_t windows[$];
   logic [31:0] status;
   counters_t first_counts, last_counts, delta;
   bit done;
-  string name = landing == LANDING_EARLY ? "early" : landing == LANDING_LATE ? "late" : "touching";
-  gap = window_gap_tq(win_tol);
+  string name = landing == LANDING_EARLY ? "early" : landing == LANDING_LATE ? "late" : "alternate";
+  gap = window_gap_tq(win_tol, rx_reset_lead);
   tolerance_bits = longint'(win_tol) * TQ_LINE_BITS;
   foreach (llids[i]) marks[llids[i]] = pma.grant_log[llids[i]].size();
   landed = pma.landings.size();
@@ -202,20 +208,11 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landin
     case (landing)
       LANDING_EARLY: offset = -tolerance_bits;
       LANDING_LATE: offset = tolerance_bits;
-      default: begin
-        // The next burst's laser comes on where the last one's end delimiter ends
-        if (k % 3 == 0) offset = tolerance_bits;
-        else
-          offset += longint'(burst_line_blocks(previous_blocks)) * BLOCK_BITS +
-              longint'(cfg_laser_on + cfg_sync_time - previous_length - gap) * TQ_LINE_BITS;
-        if (offset < -tolerance_bits) offset = -tolerance_bits;
-      end
+      default: offset = k % 2 == 0 ? tolerance_bits : -tolerance_bits;
     endcase
     pma.plans[llids[k%llids.size()]].push_back('{LAND_DELIMITER, offset, 1'b0, 0});
     lengths.push_back(burst_grant_tq(d));
     order.push_back(llids[k%llids.size()]);
-    previous_blocks = d;
-    previous_length = burst_grant_tq(d);
   end
 
   foreach (llids[i]) refresh_rtt(llids[i]);
@@ -226,7 +223,7 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landin
   wait_landed(landed + bursts, 30_000, done);
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
-  print_counters($sformatf("%s landing, WIN_TOL %0d", name, win_tol), delta);
+  print_counters($sformatf("%s landing, WIN_TOL %0d, RX_RESET_LEAD %0d", name, win_tol, rx_reset_lead), delta);
   check(done, $sformatf("%s landing, WIN_TOL %0d: %0d of %0d bursts landed, %0d frames not delivered", name, win_tol,
                         pma.landings.size() - landed, bursts, sb.us_outstanding()));
 
@@ -254,8 +251,8 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int landin
           $sformatf("LLID %0d delimiter landed %0d line bits from its expected arrival, tolerance %0d",
                     pma.landings[i].llid, off, tolerance_bits));
   end
-  $display("RESULT: min_overhead landing=%s win_tol=%0d gap_tq=%0d bursts=%0d spacings_exact=%0d", name, win_tol, gap,
-           bursts, exact);
+  $display("RESULT: min_overhead landing=%s win_tol=%0d rx_reset_lead=%0d gap_tq=%0d bursts=%0d spacings_exact=%0d", name,
+           win_tol, rx_reset_lead, gap, bursts, exact);
 endtask
 
 task automatic test_min_overhead();
@@ -275,15 +272,18 @@ task automatic test_min_overhead();
   pma.log_grants = 1'b1;
   overhead_readback();
   configure_timing();
-  mirror_overheads(2);
+  // RX_RESET_LEAD at the least that the specification allows, WIN_TOL + 7
+  mirror_overheads(2, 9);
   bring_up_exact(distances, onus, llids);
   read_counters(first_counts);
 
   foreach (tolerances[t]) begin
-    mirror_overheads(tolerances[t]);
-    overhead_batch(onus, llids, tolerances[t], LANDING_EARLY, bursts_each);
-    overhead_batch(onus, llids, tolerances[t], LANDING_LATE, bursts_each);
-    overhead_batch(onus, llids, tolerances[t], LANDING_TOUCHING, bursts_each);
+    mirror_overheads(tolerances[t], tolerances[t] + 7);
+    overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_EARLY, bursts_each);
+    overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_LATE, bursts_each);
+    overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_ALTERNATE, bursts_each);
+    // The last window closes, up to WIN_TOL after its burst, before either register moves again
+    wait_cycles((3 * tolerances[t] + 100) * 5 / 4);
   end
   wait_cycles(2000);
 
@@ -440,9 +440,9 @@ task automatic test_split_gate();
     second = pma.grant_log[llid][gates[g].first+1];
     check(first.len + second.len + gap_tq() > SPLIT_LENGTH_MAX && (first.len == second.len || first.len == second.len + 1),
           $sformatf("split GATE at %0d: halves of %0d and %0d TQ", first.ts, first.len, second.len));
-    check(int'(second.start - first.start) == first.len + window_gap_tq(2),
+    check(int'(second.start - first.start) == first.len + window_gap_tq(2, 16),
           $sformatf("split GATE at %0d: second half starts %0d TQ after the first, which is %0d TQ long, gap %0d",
-                    first.ts, int'(second.start - first.start), first.len, window_gap_tq(2)));
+                    first.ts, int'(second.start - first.start), first.len, window_gap_tq(2, 16)));
     check(first.used && second.used, $sformatf("split GATE at %0d: ONU used first %0b, second %0b", first.ts,
                                                first.used, second.used));
   end
@@ -635,7 +635,7 @@ task automatic test_late_ebd();
   cfg_disc_period = 20_000;
   start_up(200_000);
   pma.log_grants = 1'b1;
-  mirror_overheads(2);
+  mirror_overheads(2, 16);
   tolerance = 2;
   bring_up_exact('{3000}, onus, llids);
   onu = onus[0];
@@ -695,7 +695,7 @@ task automatic test_lost_ebd();
   cfg_disc_period = 20_000;
   start_up(200_000);
   pma.log_grants = 1'b1;
-  mirror_overheads(2);
+  mirror_overheads(2, 16);
   tolerance = 2;
   bring_up_exact('{4000}, onus, llids);
   onu = onus[0];
