@@ -181,8 +181,10 @@ means that the test is not the main cover for any finding.
        floor of 5, ``WIN_TOL`` at 2 and then at 255, and ``RX_RESET_LEAD``
        at its least, ``WIN_TOL + 7``. Four ONUs send bursts of one shortened
        codeword in host grants written back to back, every delimiter exactly
-       ``WIN_TOL`` early, every one exactly ``WIN_TOL`` late, and late and
-       early in turn. Each window follows the one before by the gap ``G``
+       ``WIN_TOL`` early, every one exactly ``WIN_TOL`` late, late and early
+       in turn, and the same with every other burst 82 data blocks long
+       (three full codewords and one of a single block, design review G7).
+       Each window follows the one before by the gap ``G``
        (exactly, where the placement rule leaves no other choice), no bursts
        overlap, every codeword is decoded and every frame delivered.
        Read-back of the six registers of the gap with byte strobes.

@@ -182,6 +182,17 @@ endtask
 localparam int LANDING_EARLY = 0;  // every delimiter WIN_TOL early
 localparam int LANDING_LATE = 1;  // every delimiter WIN_TOL late
 localparam int LANDING_ALTERNATE = 2;  // WIN_TOL late and WIN_TOL early in turn
+localparam int LANDING_LONG_SHORT = 3;  // the same, every other burst 82 data blocks long
+
+// Three full codewords and one of a single block, 100 line blocks in 40 TQ,
+// which brings the codeword two places before the next burst's first closest
+localparam int LONG_BURST_FRAMES = 3;
+localparam int LONG_FRAME_BLOCKS = 24;
+
+// What the batches sent in all
+int overhead_bursts;
+int overhead_codewords;
+int overhead_frames;
 
 // One batch of bursts of one shortened codeword each, one host grant per
 // burst written back to back, the ONUs taken in turn. Each window is placed
@@ -194,7 +205,8 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int rx_res
   logic [31:0] status;
   counters_t first_counts, last_counts, delta;
   bit done;
-  string name = landing == LANDING_EARLY ? "early" : landing == LANDING_LATE ? "late" : "alternate";
+  string name = landing == LANDING_EARLY ? "early" : landing == LANDING_LATE ? "late" :
+      landing == LANDING_ALTERNATE ? "alternate" : "long and short";
   gap = window_gap_tq(win_tol, rx_reset_lead);
   tolerance_bits = longint'(win_tol) * TQ_LINE_BITS;
   foreach (llids[i]) marks[llids[i]] = pma.grant_log[llids[i]].size();
@@ -204,7 +216,16 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int rx_res
     int onu = onus[k % onus.size()];
     int frame_blocks = rng.range(SHORTEST_FRAME_BLOCKS, 16);
     int d = REPORT_BLOCKS + frame_blocks;
-    queue_frame_blocks(onu, '{frame_blocks});
+    if (landing == LANDING_LONG_SHORT && k % 2 == 0) begin
+      d = REPORT_BLOCKS + LONG_BURST_FRAMES * LONG_FRAME_BLOCKS;
+      repeat (LONG_BURST_FRAMES) queue_frame_blocks(onu, '{LONG_FRAME_BLOCKS});
+      overhead_frames += LONG_BURST_FRAMES;
+    end else begin
+      queue_frame_blocks(onu, '{frame_blocks});
+      overhead_frames++;
+    end
+    overhead_bursts++;
+    overhead_codewords += (d + 26) / 27;
     case (landing)
       LANDING_EARLY: offset = -tolerance_bits;
       LANDING_LATE: offset = tolerance_bits;
@@ -282,6 +303,7 @@ task automatic test_min_overhead();
     overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_EARLY, bursts_each);
     overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_LATE, bursts_each);
     overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_ALTERNATE, bursts_each);
+    overhead_batch(onus, llids, tolerances[t], tolerances[t] + 7, LANDING_LONG_SHORT, bursts_each);
     // The last window closes, up to WIN_TOL after its burst, before either register moves again
     wait_cycles((3 * tolerances[t] + 100) * 5 / 4);
   end
@@ -290,14 +312,14 @@ task automatic test_min_overhead();
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
   print_counters("counters", delta);
-  check(delta[EV_BURST_OK] == 6 * bursts_each,
-        $sformatf("BURST_OK %0d for %0d bursts", delta[EV_BURST_OK], 6 * bursts_each));
-  check(delta[EV_FEC_CW_OK] == 6 * bursts_each && delta[EV_FEC_CW_CORR] == 0,
+  check(delta[EV_BURST_OK] == overhead_bursts,
+        $sformatf("BURST_OK %0d for %0d bursts", delta[EV_BURST_OK], overhead_bursts));
+  check(delta[EV_FEC_CW_OK] == overhead_codewords && delta[EV_FEC_CW_CORR] == 0,
         $sformatf("FEC_CW_OK %0d and FEC_CW_CORR %0d for %0d clean codewords", delta[EV_FEC_CW_OK],
-                  delta[EV_FEC_CW_CORR], 6 * bursts_each));
+                  delta[EV_FEC_CW_CORR], overhead_codewords));
   check(last_counts[EV_FEC_CW_FAIL] == 0, $sformatf("FEC_CW_FAIL %0d", last_counts[EV_FEC_CW_FAIL]));
-  check(delta[EV_US_FRAME] == 6 * bursts_each && sb.us_skipped == 0,
-        $sformatf("US_FRAME %0d for %0d frames sent, %0d lost", delta[EV_US_FRAME], 6 * bursts_each, sb.us_skipped));
+  check(delta[EV_US_FRAME] == overhead_frames && sb.us_skipped == 0,
+        $sformatf("US_FRAME %0d for %0d frames sent, %0d lost", delta[EV_US_FRAME], overhead_frames, sb.us_skipped));
   check(delta[EV_DS_GATE_CANCEL] == 0 && delta[EV_DEREG] == 0, "GATE cancelled or LLID deregistered");
   check(pma.overlaps == 0, "bursts overlapped on the line");
   check_clean(delta);
