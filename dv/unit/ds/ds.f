@@ -14,7 +14,8 @@ rtl/bat_ds_pcs.sv
 formal/bat_fv_ds_side_rule.sv
 formal/bat_fv_ds_pcs_chk.sv
 formal/bat_fv_ds_mac_chk.sv
-formal/bat_fv_ds_bind.sv
+formal/bat_fv_ds_pcs_bind.sv
+formal/bat_fv_ds_mac_bind.sv
 +incdir+dv/unit/ds
 dv/unit/ds/tb_ds_pkg.sv
 dv/unit/ds/tb_ds.sv
