@@ -74,27 +74,79 @@ occupancy at 2, which is why the rule asks for idle there.
 MAC against the rule
 ~~~~~~~~~~~~~~~~~~~~
 
-``ds_mac_side.sby`` takes the whole ``bat_ds_mac`` and checks the rule on
-``o_xgmii`` and ``o_side``. It is a bounded check: 24 cycles from reset. The
-inputs are free except for the interface rules: TKEEP contiguous from byte 0
-and full on every beat but a last one, an AXI-S offer held until it is taken
-(its data may change, because no data byte reaches the rule), REGISTER and
-GATE descriptors held until taken, and a GATE count of 1 to 4.
-``i_now``, ``i_cfg`` and the LLID masks are free. The beat data, the FCS and
-the GATE lateness and LLID checks are cut points (free values), because no data
-byte can make a block all-idle and a cancel only withholds a start.
+``ds_mac_side.sby`` takes the whole ``bat_ds_mac`` at its full size and checks
+the rule on ``o_xgmii`` and ``o_side``. It is a full proof by k-induction at
+depth 5, so the rule holds for any sequence of frames up to the MAC's maximum
+of 2,000 bytes (125 beats) and for any time after reset. The inputs are free
+except for the interface rules: TKEEP contiguous from byte 0 and full on every
+beat but a last one, an AXI-S offer held until it is taken (its data may
+change, because no data byte reaches the rule), REGISTER and GATE descriptors
+held until taken, and a GATE count of 1 to 4. ``i_now``, ``i_cfg`` and the
+LLID masks are free. The beat data, the FCS, the preamble LLID and the GATE
+lateness and LLID checks are cut points (free values), because no data byte
+can make a block all-idle and a cancel only withholds a start. The script
+stops if one of these names no longer matches, and it maps the FIFO to flops
+so that the data bits without a reader drop out of the model.
 
-The cover task reaches, within the same 24 cycles, a frame that crosses a
+The rule alone is not inductive, because it says nothing of the state that
+keeps it. ``bat_fv_ds_mac_chk`` therefore carries lemmas, and the proof checks
+them together with the rule:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - property
+     - statement
+   * - ``a_out_side``, ``a_out_idle``, ``a_out_mirror``, ``a_out_bound``
+     - the output four cycles on carries the scheduler's /S/ sideband, its
+       busy slots as the only non-idle blocks, its mirror and its latest bound
+   * - ``a_out_ramp``
+     - in the four cycles after the sweep the output mirror counts the idle
+       blocks that were already in the pipeline, two a cycle
+   * - ``a_delay_chain``
+     - each stage of the checker's delay lines follows from the one behind it
+   * - ``a_tx_stages``
+     - the transmit stages hold the scheduler's cycles of one to three cycles
+       before, each well formed and each following from the one before it (a
+       tail after a last beat of more than 11 bytes, a first beat after a
+       start in slot 1, one lane offset through a frame, no last beat right
+       after a frame end)
+   * - ``a_sched_ranges``
+     - after a frame end the trailing busy blocks, the tail and the lane
+       offset follow from the last beat
+   * - ``a_fifo_beats``, ``a_staged_beat``, ``a_ingress_count``,
+       ``a_fifo_room``, ``a_head_index``
+     - the FIFO and the ingress stage hold client beats in order, at most 125
+       a frame, each indexed from its first beat, and the FIFO head is the
+       beat the scheduler reads next
+   * - ``a_fifo_feed``
+     - the beat after the FIFO head is in the FIFO or staged, and the ingress
+       stalls only on a nearly full FIFO, so a client frame is never starved
+   * - ``a_sweep_state``
+     - the scheduler, the ingress and the FIFO are idle in the sweep and in
+       the cycle after it
+   * - ``a_rule_sched``, ``a_idle_before``, ``a_bound_exact``
+     - the scheduler's own deficit stays within the bound of its latest
+       start, the scheduler is idle before its first start, and each bound
+       follows from the start position
+   * - ``a_body_state``, ``a_body_span``
+     - inside a frame the mirror follows the span from the start, and the
+       span, its split into codewords and position, the beat index and the
+       cycle before agree
+   * - ``a_hold_state``, ``a_after_hold``
+     - after a frame end the FEC hold counts exactly the frame blocks, parity
+       blocks and deficit left before the next start, and it ends with the
+       deficit
+
+The depth is 5 because the output register joins the last transmit stage
+with the characters it kept from the cycle before, and no stage of the checker
+holds that cycle. At depth 4 the induction fails on ``a_out_idle`` from such a
+state. Five steps put that cycle into the trace.
+
+The cover task reaches, within 24 cycles of reset, a frame that crosses a
 codeword boundary, two deleted gap blocks in one cycle, an /S/ in slot 1 after
 a deletion in slot 0 of the same cycle, and an MPCP /S/ with bound 4.
-
-``bat_fv_ds_mac_chk`` also holds the lemmas that an inductive proof of this
-half would need: the transmit pipeline follows the scheduler four cycles later,
-the scheduler's mirror follows the span of the frame in progress, the FEC hold
-ends with the deficit (as a count identity over the blocks left before the
-earliest start), and the FIFO holds frames of at most 125 beats, each indexed
-from its first beat. They run in simulation and pass there. In formal they are
-switched off, because k-induction with them did not close (see `Not proved`_).
 
 Window placement
 ----------------
@@ -218,7 +270,8 @@ which the unit itself samples, and they hold on that bench.
 Results
 -------
 
-From one ``make formal`` pinned to two cores, which took 2 min 36 s:
+From one ``make formal`` on the shared machine with other jobs running (load
+average about 16 on 8 cores), which took 2 min 44 s:
 
 .. list-table::
    :header-rows: 1
@@ -234,37 +287,41 @@ From one ``make formal`` pinned to two cores, which took 2 min 36 s:
      - smtbmc yices
      - k-induction, 8
      - PASS
-     - 7
+     - 10
    * - ``ds_pcs_bound``
      - cover
      - smtbmc yices
      - 40
      - PASS, 4 of 4 reached
-     - 18
+     - 29
    * - ``ds_mac_side``
-     - bmc
-     - smtbmc yices
-     - 24 from reset
+     - prove
+     - smtbmc bitwuzla
+     - k-induction, 5
      - PASS
-     - 137
+     - 85
    * - ``ds_mac_side``
      - cover
      - smtbmc yices
      - 24
      - PASS, 4 of 4 reached
-     - 34
+     - 38
    * - ``grant_overlap``
      - prove
      - smtbmc bitwuzla
      - k-induction, 8
      - PASS
-     - 24
+     - 32
    * - ``grant_overlap``
      - cover
      - smtbmc bitwuzla
      - 20
      - PASS, 3 of 3 reached
-     - 13
+     - 5
+
+The ``ds_mac_side`` prove task took between 51 s and 101 s in four runs on the
+same loaded machine. With yices the induction step of an earlier lemma set had
+not ended after 14 minutes, where bitwuzla took 4, so the task uses bitwuzla.
 
 Each proof was also run against planted faults in a copy of the RTL or the
 harness, and each run failed:
@@ -274,10 +331,11 @@ harness, and each run failed:
   ``a_occupancy_bound`` at step 22.
 - The PCS deficit growing by 3 per codeword: the induction fails on
   ``a_state_exact``.
-- The scheduler's mirror growing by 3 per codeword: ``ds_mac_side`` fails on
-  ``a_sop`` at step 16.
+- The scheduler's mirror growing by 3 per codeword: the ``ds_mac_side``
+  induction fails on ``a_delay_chain`` and ``a_hold_state``.
 - An MPCP bound of 0 instead of 4 when the frame crosses no codeword
-  boundary: ``ds_mac_side`` fails on ``a_deficit_bound`` at step 14.
+  boundary: the induction fails on ``a_bound_exact``.
+- A client bound one block short: the induction fails on ``a_bound_exact``.
 - ``next_free`` pulled up to ``localTime`` by an unsigned compare: the
   induction fails on ``a_free_ahead``, which is the 2^32 wrap.
 - The placement taking the earlier of ``next_free`` and the earliest arrival:
@@ -286,14 +344,6 @@ harness, and each run failed:
 Not proved
 ----------
 
-- The MAC half of the buffer bound is bounded at 24 cycles from reset. That is
-  enough for the first frames, a codeword boundary inside a frame and the hold
-  after it, but not for a 2,000-byte frame. A 30-cycle run took 7 minutes
-  with other jobs on the machine. With the lemmas switched on, k-induction
-  fails at depth 6 on ``a_out_idle``, because the output in a frame's tail
-  cycle depends on the transmit stage of the cycle before the window. At depth
-  8 the induction step took 9 minutes and failed on ``a_hold_state``, so the
-  lemmas still miss an invariant of the hold after a frame end.
 - The FEC buffer's data path (that each kept block leaves once, in order) is
   not proved, only its occupancy.
 - The overflow behaviour after ``o_fatal`` is outside the PCS proof, because

@@ -21,6 +21,7 @@ bind bat_ds_mac bat_fv_ds_mac_chk u_fv_chk (
     .body_r(u_sched.body_r),
     .index_r(u_sched.index_r),
     .span_r(u_sched.span_r),
+    .split_r(u_sched.split_r),
     .rot_r(u_sched.rot_r),
     .mpcp_r(u_sched.mpcp_r),
     .pad_r(u_sched.pad_r),

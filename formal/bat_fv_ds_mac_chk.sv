@@ -3,8 +3,7 @@ module bat_fv_ds_mac_chk
   import bat_pkg::*;
   import bat_ds_mac_pkg::*;
 #(
-    parameter bit LEMMAS = 1'b1,  // formal only: also check the scheduler and FIFO state
-    parameter int FIFO_DEPTH = 8,
+    parameter  int FIFO_DEPTH = 8,
     localparam int FIFO_PTR_W = $clog2(FIFO_DEPTH)
 ) (
     input logic                   i_clk,
@@ -30,6 +29,7 @@ module bat_fv_ds_mac_chk
     input logic               body_r,
     input logic [INDEX_W-1:0] index_r,
     input logic [        8:0] span_r,
+    input logic [        8:0] split_r,       // {codewords, position}
     input logic [        1:0] rot_r,
     input logic               mpcp_r,
     input logic               pad_r,
@@ -59,6 +59,7 @@ module bat_fv_ds_mac_chk
   localparam int LAG = TX_LAT;  // scheduler decision to output block
   localparam logic [8:0] SPAN_CLIENT_MAX = 9'd253;
   localparam logic [8:0] SPAN_MPCP = 9'd10;
+  localparam logic [BYTES_W-1:0] TAIL_AFTER = BYTES_W'(BEAT_BYTES - 5);  // FCS and /T/ spill over
 
   // OUTPUT RULE
   logic live;
@@ -165,18 +166,99 @@ module bat_fv_ds_mac_chk
     mirror_q <= {mirror_q[LAG-1:1], mirror_r};
   end
 
+  function automatic logic [10:0] step_block(input logic [10:0] mirror, input logic frame_block);
+    logic [4:0] position;
+    logic [5:0] owed;
+    position = mirror[10:6];
+    owed = mirror[5:0];
+    if (!frame_block && owed != '0) owed = owed - 1'b1;
+    else if (position == 5'(CW_DATA - 1)) begin
+      position = '0;
+      owed = owed + 6'(CW_PAR);
+    end else position = position + 1'b1;
+    return {position, owed};
+  endfunction
+
+  function automatic logic [10:0] step_cycle(input logic [10:0] mirror,
+                                             input logic [SLOTS-1:0] frame_blocks);
+    return step_block(step_block(mirror, frame_blocks[0]), frame_blocks[1]);
+  endfunction
+
+  function automatic ds_side_t [SLOTS-1:0] side_of(input cyc_t c);
+    ds_side_t [SLOTS-1:0] side;
+    side = '0;
+    if (c.sop) side[c.sop_quad[1]] = c.side;
+    return side;
+  endfunction
+
+  function automatic logic [6:0] bound_after(input ds_side_t [SLOTS-1:0] side, input logic framed,
+                                             input logic [5:0] bound);
+    logic [6:0] next;
+    next = {framed, bound};
+    for (int s = 0; s < SLOTS; s++) begin
+      if (side[s].sop) next = {1'b1, side[s].bound};
+    end
+    return next;
+  endfunction
+
+  function automatic logic cyc_ok(input cyc_t c);
+    return c.side.sop == c.sop && (!c.sop || (c.beat ? c.rot == c.sop_quad + 2'd2 && !c.sop_quad[1]
+                                                       && c.first && !c.last : c.sop_quad[1]))
+        && !(c.last && (c.tail || c.err)) && (c.beat || !(c.last || c.err))
+        && (!((c.beat && !c.err) || c.tail) || (c.bytes >= BYTES_W'(1) && c.bytes <= BYTES_W'(BEAT_BYTES)))
+        && (!c.tail || (!c.beat && c.bytes > TAIL_AFTER))
+        && (!c.beat || c.last || c.err || c.bytes == BYTES_W'(BEAT_BYTES));
+  endfunction
+
+  // One scheduler cycle against the cycle before it
+  function automatic logic cyc_follows(input cyc_t c, input cyc_t earlier);
+    return c.tail == (earlier.last && earlier.bytes > TAIL_AFTER)
+        && c.pre_hi == (earlier.sop && earlier.sop_quad == 2'd3)
+        && !(c.last && (earlier.last || earlier.err))
+        && (c.beat && c.first && !c.sop) == (earlier.sop && !earlier.beat)
+        && (!c.beat || c.first || (earlier.beat && !earlier.last && !earlier.err
+                                   && c.rot == earlier.rot && c.mpcp == earlier.mpcp))
+        && (!(earlier.sop && !earlier.beat) || c.rot == earlier.sop_quad + 2'd2)
+        && (!c.tail || (c.bytes == earlier.bytes && c.rot == earlier.rot));
+  endfunction
+
   logic out_side;
   logic out_idle;
   logic out_mirror;
   logic out_bound;
   logic tx_stages;
+  logic delay_chain;
+  logic out_ramp;
 
   always_comb begin
     out_side = o_side == side_q[LAG];
-    out_idle = !(live && live_q[LAG]) || idle == ~busy_q[LAG];
-    tx_stages = cyc_r === cyc_q[1] && tx_cyc2_r === cyc_q[2] && tx_cyc3_r === cyc_q[3];
+    out_idle = !live || idle == ~busy_q[LAG];
+    tx_stages = cyc_r === cyc_q[1] && tx_cyc2_r === cyc_q[2] && tx_cyc3_r === cyc_q[3] &&
+        cyc_ok(cyc) && cyc_ok(cyc_q[1]) && cyc_ok(cyc_q[2]) && cyc_ok(cyc_q[3]) && cyc_follows(
+        cyc, cyc_q[1]) && cyc_follows(cyc_q[1], cyc_q[2]) && cyc_follows(cyc_q[2], cyc_q[3]);
     out_bound = framed_r == framed_q[LAG] && rule_bound_r == bound_q[LAG];
     out_mirror = !(live && live_q[LAG]) || ({pos[0], deficit[0][5:0]} == mirror_q[LAG] && !deficit[0][6]);
+
+    // In the first cycles after the sweep the output still carries the idle
+    // blocks that were in the pipeline, two kept blocks a cycle.
+    out_ramp = !live || live_q[LAG] ||
+        (pos[0] == 5'(SLOTS * $countones(live_q)) && deficit[0] == '0);
+    for (int k = 1; k < LAG; k++) begin
+      if (live_q[k+1] && !live_q[k]) out_ramp = 1'b0;
+    end
+    if (live_q[1] && i_sweep_busy) out_ramp = 1'b0;
+
+    // Each stage of the delay lines follows from the one behind it
+    delay_chain =
+        mirror_r == (live_q[1] ? step_cycle(mirror_q[1], busy_q[1]) : {5'(SLOTS * LAG), 6'd0}) &&
+        {framed_s_r, bound_s_r} == bound_after(side_q[1], framed_q[1], bound_q[1]);
+    for (int k = 1; k < LAG; k++) begin
+      if (live_q[k+1] && mirror_q[k] != step_cycle(mirror_q[k+1], busy_q[k+1])) delay_chain = 1'b0;
+      if ({framed_q[k], bound_q[k]} != bound_after(side_q[k+1], framed_q[k+1], bound_q[k+1])) begin
+        delay_chain = 1'b0;
+      end
+      if (side_q[k] != side_of(cyc_q[k])) delay_chain = 1'b0;
+    end
   end
 
   // CLIENT BEAT STREAM
@@ -211,6 +293,7 @@ module bat_fv_ds_mac_chk
   logic staged_beat;
   logic ingress_count;
   logic fifo_room;
+  logic fifo_feed;
   logic head_index;
 
   always_comb begin
@@ -245,6 +328,17 @@ module bat_fv_ds_mac_chk
     end
     fifo_room = 32'(fifo_level_r) + 32'(push_valid_r) <= FIFO_DEPTH
         && (!in_tready_r || 32'(fifo_level_r) + 32'(push_valid_r) <= FIFO_DEPTH - 2);
+    // A beat that does not end its frame has its successor in the FIFO or
+    // staged, and the ingress stalls only on a nearly full FIFO.
+    fifo_feed = !(head_valid && !fifo_entry[fifo_rd_ptr_r].last)
+        || fifo_level_r >= (FIFO_PTR_W + 1)'(2) || push_valid_r;
+    if (in_state_r == IN_PASS && !push_valid_r && fifo_level_r < (FIFO_PTR_W + 1)'(FIFO_DEPTH - 3)) begin
+      fifo_feed = 1'b0;
+    end
+    if (live_q[1] && 32'(fifo_level_r) + 32'(push_valid_r) <= FIFO_DEPTH - 3 && !in_tready_r) begin
+      fifo_feed = 1'b0;
+    end
+    if (body_r && !mpcp_r && !pad_r && !head_valid) fifo_feed = 1'b0;
     head_index = !(body_r && !mpcp_r && !pad_r && head_valid) || index_of_r[fifo_rd_ptr_r] == index_r;
   end
 
@@ -257,7 +351,15 @@ module bat_fv_ds_mac_chk
     return 5'(x - 9'(codewords(x)) * 9'(CW_DATA));
   endfunction
 
+  // Blocks of the next cycle that still hold a frame ended by this last beat
+  function automatic logic [2:0] blocks_after(input cyc_t c);
+    logic [2:0] blocks;
+    blocks = 3'(({3'b0, c.rot, 2'b00} + 7'(c.bytes) + 7'd4) >> 3);
+    return c.last && blocks > 3'd1 ? blocks - 3'd1 : '0;
+  endfunction
+
   logic [8:0] span_max;
+  logic [2:0] busy_after;
   logic [6:0] hold_blocks;
   logic rule_sched;
   logic idle_before;
@@ -270,6 +372,8 @@ module bat_fv_ds_mac_chk
   logic sched_ranges;
 
   always_comb begin
+    busy_after = blocks_after(cyc_r);
+    if (!(cyc_r.last || cyc_r.err)) busy_after = blocks_after(cyc_q[2]) > 3'd2 ? 3'd1 : '0;
     span_max = 9'(p0_r) + (mpcp_s_r ? SPAN_MPCP : SPAN_CLIENT_MAX);
     hold_blocks = 7'(earliest_r[QUAD_W-1:1]);
 
@@ -287,16 +391,23 @@ module bat_fv_ds_mac_chk
         (framed_s_r && u_r == span_r && mirror_deficit == parity_of(span_r) &&
          phase == position_of(span_r) && mpcp_r == mpcp_s_r && !hold_check_r && busy_r == '0);
     body_span = !body_r || (span_r == 9'(p0_r) + {1'b0, index_r, 1'b0} + 9'(!rot_r[1])
+        && split_r[4:0] < 5'(CW_DATA) && span_r == 9'(split_r[8:5]) * 9'(CW_DATA) + 9'(split_r[4:0])
+        && (cyc_r.beat ? !cyc_r.last && !cyc_r.err && cyc_r.mpcp == mpcp_r && cyc_r.rot == rot_r
+                       : cyc_r.sop && cyc_r.sop_quad[1] && rot_r == cyc_r.sop_quad + 2'd2)
         && (mpcp_r ? index_r <= INDEX_W'(3) && rot_r == 2'd2 : index_r <= INDEX_W'(OVERSIZE_INDEX))
         && (!pad_r || (!mpcp_r && index_r <= INDEX_W'(PAD_LAST_INDEX))));
     hold_state = body_r || !hold_check_r || (framed_s_r && u_r <= end_span_r
         && end_span_r <= span_max && 9'(busy_r) <= end_span_r - u_r
         && phase == position_of(u_r) && mirror_deficit <= parity_of(u_r) && 9'(hold_blocks) ==
         end_span_r - u_r + 9'(parity_of(end_span_r)) - 9'(parity_of(u_r)) + 9'(mirror_deficit));
-    sched_ranges = busy_r <= 3'd3
-        && !(tail_r && (body_r || due || tail_bytes_r > BYTES_W'(BEAT_BYTES)));
+    sched_ranges = rot_r == (cyc_r.sop ? cyc_r.sop_quad + 2'd2 : cyc_r.rot)
+        && (!cyc_r.beat || cyc_r.last || cyc_r.err || body_r)
+        && busy_r == busy_after && tail_r == (cyc_r.last && cyc_r.bytes > TAIL_AFTER)
+        && tail_bytes_r <= BYTES_W'(BEAT_BYTES)
+        && (!(cyc_r.last || cyc_r.err) || (!body_r && hold_check_r && tail_bytes_r == cyc_r.bytes));
     sweep_state = !body_r && busy_r == '0 && !hold_check_r && earliest_r < QUAD_W'(4)
-        && mirror_r == {5'(SLOTS * LAG), 6'd0} && !framed_s_r && framed_q == '0 && !framed_r;
+        && mirror_r == {5'(SLOTS * LAG), 6'd0} && !framed_s_r && framed_q == '0 && !framed_r
+        && in_state_r == IN_IDLE && fifo_level_r == '0 && !push_valid_r && !in_tready_r;
     after_hold = body_r || hold_check_r || !framed_s_r || (busy_r == '0 && earliest_r < QUAD_W'(4)
         && (mirror_deficit == '0 || (phase == '0 && mirror_deficit <= 6'(CW_PAR))));
   end
@@ -313,20 +424,24 @@ module bat_fv_ds_mac_chk
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_rst_n && LEMMAS) begin
+    if (i_rst_n) begin
       a_out_side : assert (out_side);
       a_out_idle : assert (out_idle);
       a_out_mirror : assert (out_mirror);
       a_out_bound : assert (out_bound);
       a_tx_stages : assert (tx_stages);
+      a_delay_chain : assert (delay_chain);
+      a_out_ramp : assert (out_ramp);
       a_sched_ranges : assert (sched_ranges);
       a_fifo_beats : assert (fifo_beats);
       a_staged_beat : assert (staged_beat);
       a_ingress_count : assert (ingress_count);
       a_fifo_room : assert (fifo_room);
-      if (i_sweep_busy) begin
+      a_fifo_feed : assert (fifo_feed);
+      if (i_sweep_busy || !live_q[1]) begin
         a_sweep_state : assert (sweep_state);
-      end else begin
+      end
+      if (!i_sweep_busy) begin
         a_head_index : assert (head_index);
         a_rule_sched : assert (rule_sched);
         a_idle_before : assert (idle_before);
@@ -366,9 +481,17 @@ module bat_fv_ds_mac_chk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) tx_stages)
   else $error("MAC check: transmit stages out of step with the scheduler");
 
+  a_out_ramp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) out_ramp)
+  else $error("MAC check: output position %0d after the sweep, pipeline stages %b", pos[0], live_q);
+
+  a_delay_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) delay_chain)
+  else $error("MAC check: check delay lines out of step with each other");
+
   a_sched_ranges :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sched_ranges)
-  else $error("MAC check: scheduler tail state out of range");
+  else $error("MAC check: scheduler state out of step with its last cycle");
 
   a_fifo_beats :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_beats)
@@ -386,12 +509,16 @@ module bat_fv_ds_mac_chk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_room)
   else $error("MAC check: ingress FIFO without room for its staged beat");
 
+  a_fifo_feed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_feed)
+  else $error("MAC check: frame beat after the FIFO head neither held nor coming");
+
   a_head_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_sweep_busy) head_index)
   else $error("MAC check: FIFO head is not beat %0d of the frame", index_r);
 
   a_sweep_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_busy |-> sweep_state)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_busy || !live_q[1] |-> sweep_state)
   else $error("MAC check: scheduler not idle in the sweep");
 
   a_rule_sched :
