@@ -215,53 +215,75 @@ one-expression assertions join the proofs.
 Simulation
 ----------
 
-``formal/bat_fv_ds_bind.sv`` binds the PCS and MAC checkers (rule checked, not
-assumed) and ``formal/bat_fv_grant_bind.sv`` binds the grant and list checkers.
-We ran them on the simulator with the unit testbenches, adding the checker and
-bind files to the test's file list by hand. No test in ``dv/tests/tests.txt``
-includes them yet.
+Every checker module also runs on the simulator as concurrent assertions, bound
+into its unit by a file of its own: ``bat_fv_ds_pcs_bind.sv`` (PCS checker,
+rule checked rather than assumed), ``bat_fv_ds_mac_bind.sv`` (MAC checker with
+its lemmas, also read by ``ds_mac_side.sby``) and ``bat_fv_grant_bind.sv``
+(grant and list checkers). A test runs them through a file list that adds the
+checker modules, the rule where it is used and the bind file to the unit's own
+list. A checker that fires calls ``$error``, so the test fails, and ``make
+lint`` reads these benches with Verilator like every other bench of the list.
 
 .. list-table::
    :header-rows: 1
+   :widths: 30 34 36
 
-   * - test
-     - seeds
+   * - tests
+     - file list
      - checkers
-     - result
-   * - ``ds_throughput`` (600 frames)
-     - 1
-     - rule, PCS, MAC lemmas
-     - pass
-   * - ``ds_cw_boundary``
-     - 1, 2
-     - rule, PCS, MAC lemmas
-     - pass
-   * - ``ds_idle_cross``, ``ds_drops``
-     - 1
-     - rule, PCS, MAC lemmas
-     - pass
-   * - ``ds_reset``
-     - 1, 2
-     - rule, PCS, MAC lemmas
-     - pass
-   * - ``ds_pcs_smoke``
-     - 1, 2
+   * - ``ds_throughput``, ``ds_cw_boundary``, ``ds_idle_cross``,
+       ``ds_decode``, ``ds_drops``, ``ds_reset``, ``ds_rs_galois``
+     - ``dv/unit/ds/ds.f``
+     - rule, PCS, MAC with lemmas
+   * - ``ds_pcs_smoke_fv``
+     - ``dv/unit/ds_pcs_smoke/ds_pcs_fv.f``
      - rule, PCS
-     - pass
-   * - ``grant_smoke``
-     - 1, 2, 3
+   * - ``ds_mac_smoke_fv``
+     - ``dv/unit/ds_mac_smoke/ds_mac_fv.f``
+     - rule, MAC with lemmas
+   * - ``grant_smoke``, ``grant_smoke_rinit``
+     - ``dv/unit/ctrl_smoke/grant.f``
      - grant, list
-     - pass
-   * - ``grant_smoke`` from a random start state
-     - 3
-     - grant, list
-     - pass
 
-With ``BUF_BASE`` changed to 1 in a copy of the PCS checker, ``ds_cw_boundary``
-fails on ``a_occupancy_bound``, so the bound checkers are live in simulation.
-``ds_pcs_overflow`` breaks the rule on purpose to reach the overflow, and it
-fails with the PCS checker bound, as it should, so the checker must not be
-bound in that test.
+``ds_pcs_smoke_fv`` and ``ds_mac_smoke_fv`` repeat the smoke tests with the
+same seeds and random start state. ``ds_pcs_overflow`` breaks the rule on
+purpose to reach the overflow, so its list ``ds_pcs.f`` stays without the
+checker.
+
+The checkers of a further unit follow the same pattern:
+
+- ``formal/bat_fv_<unit>_chk.sv`` holds each property once as an immediate
+  assertion under ``FORMAL`` and once as a concurrent assertion with an
+  ``$error`` message otherwise.
+- ``formal/bat_fv_<unit>_bind.sv`` binds it into the unit and nothing else.
+- A file list ``<list>_fv.f`` next to the bench's own list adds the checker
+  and bind files, unless every test of the bench's list can take them.
+- A row ``<test>_fv`` in ``dv/tests/tests.txt`` runs it with fixed seeds.
+
+Each bound checker was shown to fire. We planted a fault in a copy of the RTL
+outside the repository and ran the test on it:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 18 46
+
+   * - fault
+     - test
+     - checker failures seen
+   * - PCS deficit growing by 5 per codeword (``bat_ds_pcs``)
+     - ``ds_pcs_smoke_fv``
+     - ``a_state_exact``, ``a_occupancy_exact``, ``a_no_overflow``,
+       ``a_no_underflow``, ``a_bound_exact``
+   * - client /S/ bound one block short (``bat_ds_mac_sched``)
+     - ``ds_mac_smoke_fv``
+     - ``a_bound_exact``, ``a_rule_sched``, the rule's ``a_deficit_bound``
+   * - window gap one TQ short (``bat_grant``)
+     - ``grant_smoke``
+     - ``a_no_overlap``, ``a_free_after_prev``, ``a_free_after_append``,
+       ``a_span_range``
+   * - unread count growing by 2 per append (``bat_grant_list``)
+     - ``grant_smoke``
+     - ``a_count_split``
 
 The grant bench moves ``localTime`` forward by up to a million TQ in one cycle.
 The grant lemmas are therefore stated against last cycle's ``localTime``,
