@@ -363,6 +363,18 @@ harness, and each run failed:
 - The placement taking the earlier of ``next_free`` and the earliest arrival:
   ``a_not_in_past`` fails at step 5.
 
+Equivalent mutants
+------------------
+
+Two mutants of ``dv/mutants/mutants.tsv`` survive their tests because they do
+not change what the design does (``dv/mutants/equivalent.txt`` gives the
+reasons). ``make mutants`` proves each of them equivalent with eqy, on an
+unchanged copy of ``rtl/`` and a copy with the mutant applied, with the job
+file ``dv/mutants/equiv_<id>.eqy``. A mutant counts as equivalent only when its
+test passes and its proof ends in PASS. A failed, undecided, timed-out (after
+15 minutes) or crashed proof counts it as a survivor, and so does a missing
+job file.
+
 Not proved
 ----------
 

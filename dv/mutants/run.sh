@@ -37,32 +37,32 @@ finish() {
   exit 0
 }
 
-# ONE MUTANT
-if [[ ${1:-} == --one ]]; then
-  id=$2
-  dir=$folder/$id
-  copy_tree "$dir"
+# MUTATION
+# Writes mutant $2 into the RTL copy under $1 and sets label. An edit above
+# the line moves it: take the one line that still holds the old text, and
+# report the row as gone when none or several do.
+trim() {
+  local value=${1#"${1%%[![:space:]]*}"}
+  printf '%s' "${value%"${value##*[![:space:]]}"}"
+}
+
+mutate() {
+  local dir=$1 id=$2 unit file line old new test text matches current indent index
   IFS=$'\t' read -r _ unit file line _ old new test < <(rows | awk -F'\t' -v id="$id" '$1 == id') || true
   label="$id $unit $file:$line ($test)"
   if [[ $file != rtl/* || $file == *..* || ! -f $dir/$file ]]; then
-    finish "$id" "ERROR    $label: no such RTL file"
+    problem="no such RTL file"
+    return 1
   fi
-
   mapfile -t text < "$dir/$file"
-  trim() {
-    local value=${1#"${1%%[![:space:]]*}"}
-    printf '%s' "${value%"${value##*[![:space:]]}"}"
-  }
-
-  # An edit above the line moves it: take the one line that still holds the
-  # old text, and report the row as gone when none or several do.
   if [[ $(trim "${text[line - 1]:-}") != "$old" ]]; then
     matches=()
     for index in "${!text[@]}"; do
       [[ $(trim "${text[index]}") == "$old" ]] && matches+=($((index + 1)))
     done
     if ((${#matches[@]} != 1)); then
-      finish "$id" "ERROR    $label: the line no longer holds the old text"
+      problem="the line no longer holds the old text"
+      return 1
     fi
     line=${matches[0]}
   fi
@@ -70,7 +70,15 @@ if [[ ${1:-} == --one ]]; then
   indent=${current%%[![:space:]]*}
   text[line - 1]=$indent$new
   printf '%s\n' "${text[@]}" > "$dir/$file"
+}
 
+# ONE MUTANT
+if [[ ${1:-} == --one ]]; then
+  id=$2
+  dir=$folder/$id
+  copy_tree "$dir"
+  mutate "$dir" "$id" || finish "$id" "ERROR    $label: $problem"
+  test=$(test_of "$id")
   code=0
   run_test "$dir" "$test" || code=$?
   case $code in
@@ -78,6 +86,45 @@ if [[ ${1:-} == --one ]]; then
     1) finish "$id" "KILLED   $label" ;;
     *) finish "$id" "ERROR    $label: the test did not run, see $dir/run_$test.log" ;;
   esac
+fi
+
+# EQUIVALENCE PROOF
+# The proof of a mutant listed in equivalent.txt runs in $folder/proof_ID on
+# an unchanged copy of rtl/ (gold) and a mutated one (gate), with the job file
+# dv/mutants/equiv_ID.eqy. Only a run that ends in PASS proves the mutant
+# equivalent. A failed, undecided, timed-out or crashed run does not.
+if [[ ${1:-} == --prove ]]; then
+  id=$2
+  dir=$folder/proof_$id
+  job=dv/mutants/equiv_$id.eqy
+  rm -rf "$dir"
+  mkdir -p "$dir/gold" "$dir/gate"
+  cp -r rtl "$dir/gold/"
+  cp -r rtl "$dir/gate/"
+  if [[ ! -f $job ]]; then
+    echo "NOPROOF  $id: $job is missing"
+    exit 1
+  fi
+  if ! mutate "$dir/gate" "$id"; then
+    echo "NOPROOF  $label: $problem"
+    exit 1
+  fi
+  cp "$job" "$dir/proof.eqy"
+  start=$SECONDS
+  code=0
+  (cd "$dir" && timeout "${PROOF_TIMEOUT:-900}" eqy -f -j "${JOBS:-1}" proof.eqy > proof.log 2>&1) || code=$?
+  seconds=$((SECONDS - start))
+  if ((code == 0)) && tail -n 1 "$dir/proof.log" | grep -q 'DONE (PASS, rc=0)$'; then
+    echo "PROVED   $label in $seconds s"
+    exit 0
+  fi
+  case $code in
+    0) reason="the run did not end in PASS" ;;
+    124) reason="timed out after ${PROOF_TIMEOUT:-900} s" ;;
+    *) reason="exit $code" ;;
+  esac
+  echo "NOPROOF  $label: $reason after $seconds s, see $dir/proof.log"
+  exit 1
 fi
 
 # SELECTION
@@ -151,11 +198,22 @@ for id in "${ids[@]}"; do
   if [[ -f $folder/$id/result ]]; then
     read -r status _ < "$folder/$id/result"
   fi
+  listed_equivalent=$(listed dv/mutants/equivalent.txt | grep -cx -- "$id" || true)
   case $status in
-    KILLED) killed=$((killed + 1)) ;;
+    KILLED)
+      killed=$((killed + 1))
+      if ((listed_equivalent)); then
+        echo "mutants: $id is killed but listed in dv/mutants/equivalent.txt"
+        errors=$((errors + 1))
+      fi
+      ;;
     SURVIVED)
-      if listed dv/mutants/equivalent.txt | grep -qx -- "$id"; then
-        equivalent=$((equivalent + 1))
+      if ((listed_equivalent)); then
+        if "$0" --prove "$id"; then
+          equivalent=$((equivalent + 1))
+        else
+          survived=$((survived + 1))
+        fi
       elif listed dv/mutants/waived.txt | grep -qx -- "$id"; then
         waived=$((waived + 1))
       else
