@@ -161,15 +161,21 @@ fi
 mkdir -p "$folder"
 copy_tree "$folder/base"
 mapfile -t tests < <(for id in "${ids[@]}"; do test_of "$id"; done | sort -u)
-jobs=()
 for test in "${tests[@]}"; do
-  run_test "$folder/base" "$test" &
-  jobs+=($!)
+  while (($(jobs -rp | wc -l) >= ${JOBS:-1})); do
+    wait -n || true
+  done
+  (
+    code=0
+    run_test "$folder/base" "$test" || code=$?
+    echo "$code" > "$folder/base/code_$test"
+  ) &
 done
+wait
 runnable=()
-for index in "${!tests[@]}"; do
-  test=${tests[index]}
-  if ! wait "${jobs[index]}" || listed dv/tests/known_fail.txt | grep -qx -- "$test"; then
+for test in "${tests[@]}"; do
+  if [[ $(cat "$folder/base/code_$test" 2> /dev/null) != 0 ]] \
+    || listed dv/tests/known_fail.txt | grep -qx -- "$test"; then
     echo "mutants: $test does not pass without a mutant, see $folder/base/run_$test.log"
   else
     runnable+=("$test")
