@@ -119,11 +119,11 @@ if [[ ${1:-} == --prove ]]; then
     exit 0
   fi
   case $code in
-    0) reason="the run did not end in PASS" ;;
+    0) reason="the run did not end in PASS after $seconds s" ;;
     124) reason="timed out after ${PROOF_TIMEOUT:-900} s" ;;
-    *) reason="exit $code" ;;
+    *) reason="exit $code after $seconds s" ;;
   esac
-  echo "NOPROOF  $label: $reason after $seconds s, see $dir/proof.log"
+  echo "NOPROOF  $label: $reason, see $dir/proof.log"
   exit 1
 fi
 
