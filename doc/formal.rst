@@ -76,9 +76,10 @@ MAC against the rule
 
 ``ds_mac_side.sby`` takes the whole ``bat_ds_mac`` at its full size and checks
 the rule on ``o_xgmii`` and ``o_side``. It is a full proof by k-induction at
-depth 5, so the rule holds for any sequence of frames up to the MAC's maximum
-of 2,000 bytes (125 beats) and for any time after reset. The inputs are free
-except for the interface rules: TKEEP contiguous from byte 0 and full on every
+depth 5, so the rule holds at every cycle after reset, for frames of every
+length that the MAC passes up to its 2,000-byte maximum (125 beats). The
+inputs are free except for reset first, a sweep that ends once per reset, and
+the interface rules: TKEEP contiguous from byte 0 and full on every
 beat but a last one, an AXI-S offer held until it is taken (its data may
 change, because no data byte reaches the rule), REGISTER and GATE descriptors
 held until taken, and a GATE count of 1 to 4. ``i_now``, ``i_cfg`` and the
@@ -246,7 +247,10 @@ lint`` reads these benches with Verilator like every other bench of the list.
      - grant, list
 
 ``ds_pcs_smoke_fv`` and ``ds_mac_smoke_fv`` repeat the smoke tests with the
-same seeds and random start state. ``ds_pcs_overflow`` breaks the rule on
+same seeds and random start state. Every test of the table passes on the
+simulator with the checkers of the current files. Under Verilator we ran
+``ds_pcs_smoke_fv``, ``ds_mac_smoke_fv``, ``ds_cw_boundary`` and
+``grant_smoke``. ``ds_pcs_overflow`` breaks the rule on
 purpose to reach the overflow, so its list ``ds_pcs.f`` stays without the
 checker.
 
@@ -293,7 +297,7 @@ Results
 -------
 
 From one ``make formal`` on the shared machine with other jobs running (load
-average about 16 on 8 cores), which took 2 min 44 s:
+average about 12 on 8 cores), which took 1 min 52 s:
 
 .. list-table::
    :header-rows: 1
@@ -309,19 +313,19 @@ average about 16 on 8 cores), which took 2 min 44 s:
      - smtbmc yices
      - k-induction, 8
      - PASS
-     - 10
+     - 9
    * - ``ds_pcs_bound``
      - cover
      - smtbmc yices
      - 40
      - PASS, 4 of 4 reached
-     - 29
+     - 24
    * - ``ds_mac_side``
      - prove
      - smtbmc bitwuzla
      - k-induction, 5
      - PASS
-     - 85
+     - 81
    * - ``ds_mac_side``
      - cover
      - smtbmc yices
@@ -333,7 +337,7 @@ average about 16 on 8 cores), which took 2 min 44 s:
      - smtbmc bitwuzla
      - k-induction, 8
      - PASS
-     - 32
+     - 29
    * - ``grant_overlap``
      - cover
      - smtbmc bitwuzla
@@ -341,7 +345,7 @@ average about 16 on 8 cores), which took 2 min 44 s:
      - PASS, 3 of 3 reached
      - 5
 
-The ``ds_mac_side`` prove task took between 51 s and 101 s in four runs on the
+The ``ds_mac_side`` prove task took between 51 s and 101 s in six runs on the
 same loaded machine. With yices the induction step of an earlier lemma set had
 not ended after 14 minutes, where bitwuzla took 4, so the task uses bitwuzla.
 
@@ -374,6 +378,31 @@ file ``dv/mutants/equiv_<id>.eqy``. A mutant counts as equivalent only when its
 test passes and its proof ends in PASS. A failed, undecided, timed-out (after
 15 minutes) or crashed proof counts it as a survivor, and so does a missing
 job file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - mutant
+     - unit
+     - strategy
+     - result
+     - seconds
+   * - 1
+     - ``bat_ds_pcs``
+     - sat and smtbmc bitwuzla, depth 5, on 764 partitions
+     - PASS
+     - 123
+   * - 30
+     - ``bat_dba``
+     - smtbmc bitwuzla, induction depth 6, on 2 partitions
+     - PASS
+     - 40
+
+These times are from one ``make mutants JOBS=3`` on the loaded machine, with
+eqy running three partitions at once. The same job files with a wrong change
+in place of each mutant (mutant 1 loading 2'd2 whenever ``c_live_r`` is set,
+mutant 30 comparing ``r1_rest < 2``) end in FAIL, so each setup can tell an
+equivalent mutant from a real fault.
 
 Not proved
 ----------
