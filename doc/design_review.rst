@@ -44,7 +44,7 @@ exist yet the row says so.
      - MAC Control mirrors the phase and the deletion deficit, and no /S/
        leaves with a deficit.
      - ``ds_idle_cross`` under the phase and deficit assertions, and
-       ``make formal`` (PCS bound proved, MAC side checked to 24 cycles)
+       ``make formal`` (PCS bound and MAC sideband rule proved by induction)
    * - R2
      - Grants sized from reported bytes alone never fit a frame plus the
        REPORT, and an idle LLID got too short a grant to report and timed
