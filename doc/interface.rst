@@ -557,7 +557,9 @@ first block, and let P0 to P3 be the four blocks before it. The first N that
 meets either rule below ends the burst's last codeword, with P0 to P3 as its
 parity:
 
-- End delimiter. N is the end delimiter within ``BD_TOL`` bit errors, and P3
+- End delimiter. N is within ``BD_TOL`` bit errors of the end delimiter and
+  the sync headers of P0 to P3 differ from 00, 11, 11 and 00 in at most one
+  bit, or N is within ``min(BD_TOL, 2)`` bit errors of the end delimiter. P3
   is within the limit.
 - Parity headers. P0 to P3 have the sync headers 00, 11, 11 and 00, P0 is at
   position 1 to 26, P3 is within the limit, and the sync header of N is not
@@ -569,9 +571,15 @@ whose last bit is within the limit. Otherwise the burst stays open, with no
 end delimiter looked for, until it is cut at the limit and counted in
 ``BURST_CUT``, or a new delimiter ends it first. An end delimiter that ends 1
 to 131 line bits past the limit therefore delivers the whole burst but counts
-as a cut. A burst with no such N is cut at the limit and counted in
-``BURST_CUT``. It passes on only its blocks within the limit, and a codeword
-that these leave unfinished is passed on marked and counted in
+as a cut. A discovery burst whose N follows parity headers does not stay
+open. It ends at N, or at the limit when that comes before the last bit of N,
+and is counted in ``BURST_CUT`` either way, so a later delimiter in the same
+window starts a new burst and counts no collision.
+
+A burst with no such N is cut at the limit and counted in ``BURST_CUT``. It
+passes on only its blocks within the limit. A full codeword whose fourth
+parity block is within the limit is passed on whole, and a codeword that
+these blocks leave unfinished is passed on marked and counted in
 ``FEC_CW_FAIL``.
 
 The parity headers are not covered by the code, so their rule is written to
@@ -580,11 +588,36 @@ checked because three errors in the data blocks before a first parity block
 would otherwise complete the pattern with it. At a line bit error ratio ``p``
 about ``25 p^4`` of codewords are ended early in this way, one in 4 x 10^10 at
 10^-3 (about every two hours of full upstream traffic) and one in 4 x 10^14 at
-10^-4. The blocks after such a codeword are lost and the burst shows as cut. A burst whose end delimiter is lost keeps its last codeword only when its
-fourth parity block is within the limit, its four parity headers are intact
-and N does not read 11.
+10^-4. The blocks after such a codeword are lost and the burst shows as cut.
+When a burst's end delimiter is lost, a last codeword of 1 to 26 data blocks
+is kept only when its fourth parity block is within the limit, its four
+parity headers are intact and N does not read 11.
 
-A full last codeword's parity is known by its position. When its end
+A scrambled data block carries the end delimiter's sync header, so the full
+``BD_TOL`` is given only after parity headers. Four data or control blocks
+are 4 header bit errors from the parity headers, and the threshold of one
+error stays below half of that. The threshold of 2 without parity headers,
+like ``BD_TOL``, stays far below half of the end delimiter's distances from
+the BD and the sync pattern. With random scrambled payloads, an error-free
+burst can still end early in two ways:
+
+- A data block at position 0 after a full codeword follows true parity
+  headers, so it ends the burst when it is within ``BD_TOL`` bit errors of
+  the end delimiter. That happens to 2.8 x 10^-10 of full codewords at
+  ``BD_TOL`` 8 (about every 12 minutes of full upstream traffic) and to
+  3.7 x 10^-14 at ``BD_TOL`` 4 (about every 62 days).
+- A block at position 5 to 30 ends it only within 2 bit errors, which
+  happens to 2.5 x 10^-15 of codewords (about every 2.5 years).
+
+Such a burst ends normally, not as a cut, and its blocks from N on are lost.
+Line errors that bring data headers within one bit of the parity headers add
+less than 10^-15 of codewords at a bit error ratio of 10^-3. The rule also
+misses an end delimiter with more than 2 bit errors when two of its eight
+parity header bits are hit as well, which happens to about 1.3 x 10^-9 of
+bursts at 10^-3.
+
+A full last codeword's parity is known by its position, so it is kept whole
+whenever its fourth parity block is within the limit. When its end
 delimiter is lost, the blocks after it are passed on as further codewords
 until a parity-header end or the limit. They hold whatever the line carried
 after the burst, which the OLT does not rely on, so they normally fail and
@@ -613,9 +646,11 @@ An accepted burst holds the reset off from the 6th cycle after the cycle whose
 7th cycle after its end cycle. The end cycle is the cycle whose
 ``i_pma_rx_data`` held the last bit of its end delimiter, or for a cut burst
 the first cycle whose ``localTime`` is past the window end plus ``WIN_TOL``. A
-discovery burst truncated by the next delimiter holds the reset off until the
-next burst does. Unexpected and discarded bursts never hold it off. A window's
-pulse is left out when a delimiter within its tolerance had its first bit at
+discovery burst that ends at N after parity headers takes the cycle that held
+the last bit of N, unless its limit came first. A discovery burst truncated
+by the next delimiter holds the reset off until the next burst does.
+Unexpected and discarded bursts never hold it off. A window's pulse is left
+out when a delimiter within its tolerance had its first bit at
 ``i_pma_rx_data`` 6 or more cycles before the cycle in which the pulse would
 rise.
 

@@ -161,7 +161,8 @@ blocks before it leave as ``BK_PARITY`` with ``burst_end`` on the fourth, and
 the block before them as ``BK_LAST_DATA``, whatever their positions. N and
 every later block of the burst are dropped. A burst cut at its limit with no
 such N ends on its latest block within the limit that is not at positions 27
-to 30. That block keeps its positional kind and carries ``burst_end``, and
+to 29. That block keeps its positional kind and carries ``burst_end``. At
+position 30 it completes a codeword, which leaves whole, and anywhere else
 the decoder treats the unfinished codeword as uncorrectable.
 
 An end delimiter with its last bit ``d`` line bits past the limit gives:
@@ -192,19 +193,23 @@ An end delimiter with its last bit ``d`` line bits past the limit gives:
 When the end delimiter is lost, a last codeword of 1 to 26 data blocks ends at
 its parity headers wherever the limit falls, provided its fourth parity block
 is within it. The burst then passes nothing on but stays open, and holds the
-receiver reset off, until the limit. A last codeword of 27 data blocks is
-complete by position. The blocks after it leave as codewords with positional
-kinds until a parity-header end or the limit, whatever the line carries.
+receiver reset off, until the limit. A discovery burst ends at N instead and
+counts a cut there, with its hold timed from N as after an end delimiter, so
+a later burst in the window is not counted as a collision. A last codeword of
+27 data blocks is complete by position. The blocks after it leave as
+codewords with positional kinds until a parity-header end, the limit or a new
+delimiter, whatever the line carries.
 
 N is examined when it enters the first look-ahead stage, where the five
 blocks before it are still held. The window check reports the limit only for
 a word it has passed, which can be two cycles after N is examined. An end
 found at N is therefore taken at once, and a close of the same window in the
-next two cycles that falls before the end delimiter's last bit turns it into
-a cut. The cut is counted, the receiver reset hold is stretched to the cut's
-end cycle, and when even the fourth parity block started past the limit the
-burst's blocks, still in the look-ahead stages, are cut back as if N had not
-been found. Only a close in the very next cycle can do that.
+next two cycles that falls before the last bit of N turns it into a cut. The
+cut is counted, unless a discovery burst's header end counted it already, and
+the receiver reset hold is stretched to the cut's end cycle. When even the
+fourth parity block started past the limit, the burst's blocks, still in the
+look-ahead stages, are also cut back as if N had not been found. Only a close
+in the very next cycle can do that.
 
 Special cases
 ~~~~~~~~~~~~~
@@ -218,7 +223,7 @@ Special cases
   therefore kept, and a kept block can overlap the delimiter or the new
   burst's first block. Each kept block has already been examined as N. When
   none of them ended the last codeword, the old burst ends on its latest kept
-  block that is not at positions 27 to 30, and otherwise it loses nothing
+  block that is not at positions 27 to 29, and otherwise it loses nothing
   more.
 - A second delimiter in a unicast window, or one in a cancelled window, is
   unexpected. An inactive LLID is checked first and gives ``EV_BURST_DEREG``.
