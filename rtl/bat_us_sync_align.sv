@@ -33,14 +33,18 @@ module bat_us_sync_align
   localparam logic [POS_W-1:0] POS_LAST_DATA = POS_W'(CW_DATA - 1);
   localparam logic [POS_W-1:0] POS_EBD_MIN = POS_W'(CW_PAR + 1);
   localparam logic [1:0] PAR_HEADER[CW_PAR] = '{SH_PAR0, SH_PAR1, SH_PAR1, SH_PAR0};
+  localparam int HDR_TOL = 1;  // parity header bit errors before an end delimiter
+  localparam int BARE_TOL = 2;  // end delimiter bit errors without parity headers
 
   typedef struct packed {
-    logic                  live;   // pair of a burst that has not ended
-    logic                  first;  // pair 0 of its burst
-    logic                  drain;  // burst open after its last codeword
+    logic                  live;    // pair of a burst that has not ended
+    logic                  first;   // pair 0 of its burst
+    logic                  drain;   // burst open after its last codeword
+    logic                  disc;    // burst in a discovery window
     logic [1:0]            bid;
     logic [1:0]            wid;
-    blk_kind_e [SLOTS-1:0] pkind;  // kind by codeword position
+    blk_kind_e [SLOTS-1:0] pkind;   // kind by codeword position
+    logic [SLOTS-1:0]      cw_end;  // fourth parity block by position
     us_slot_t [SLOTS-1:0]  slot;
   } pair_t;
 
@@ -62,8 +66,10 @@ module bat_us_sync_align
   endfunction
 
   logic [3:0] tol;
+  logic [3:0] bare_tol;
 
   assign tol = (i_tol > 4'(BD_TOL_MAX)) ? 4'(BD_TOL_MAX) : i_tol;
+  assign bare_tol = (tol > 4'(BARE_TOL)) ? 4'(BARE_TOL) : tol;
 
   // LOCK STAGE
   logic [PMA_W-1:0] hist1_r;
@@ -73,6 +79,7 @@ module bat_us_sync_align
   logic [7:0] shift_r;
   logic [1:0] bid_r;
   logic [1:0] wid_r;
+  logic disc_r;
   logic [POS_W-1:0] pos_r;
 
   logic lock;
@@ -80,6 +87,7 @@ module bat_us_sync_align
   logic [7:0] shift;
   logic [1:0] bid;
   logic [1:0] wid;
+  logic disc;
   logic [POS_W-1:0] pos0;
   logic [POS_W-1:0] pos1;
   logic [3*PMA_W-1:0] window;
@@ -92,6 +100,7 @@ module bat_us_sync_align
   assign shift = i_start ? i_start_shift : shift_r;
   assign bid = i_start ? bid_r + 1'b1 : bid_r;
   assign wid = i_start ? i_start_wid : wid_r;
+  assign disc = i_start ? i_start_tag.disc : disc_r;
   assign pos0 = i_start ? '0 : pos_r;
   assign pos1 = pos_step(pos0);
   assign window = {i_word, hist1_r, hist2_r};
@@ -106,6 +115,7 @@ module bat_us_sync_align
       shift_r <= '0;
       bid_r   <= '0;
       wid_r   <= '0;
+      disc_r  <= 1'b0;
       pos_r   <= '0;
     end else begin
       hist1_r <= i_word;
@@ -115,6 +125,7 @@ module bat_us_sync_align
       shift_r <= shift;
       bid_r   <= bid;
       wid_r   <= wid;
+      disc_r  <= disc;
       pos_r   <= pos_step(pos1);
     end
   end
@@ -133,8 +144,10 @@ module bat_us_sync_align
     entering.drain = drain;
     entering.bid = bid;
     entering.wid = wid;
+    entering.disc = disc;
     for (int j = 0; j < SLOTS; j++) begin
       entering.pkind[j] = count_kind(j == 0 ? pos0 : pos1);
+      entering.cw_end[j] = (j == 0 ? pos0 : pos1) == POS_LAST;
       entering.slot[j].valid = lock && !kill && !drain;
       entering.slot[j].blk = aligned[j*BLK_W+:BLK_W];
       entering.slot[j].kind = count_kind(j == 0 ? pos0 : pos1);
@@ -164,8 +177,14 @@ module bat_us_sync_align
   // Each head block N that may follow a last codeword is tested as the end
   // delimiter and as the block after four parity headers. The five blocks
   // before N are still in stages 0 to 3.
+  // A scrambled data block has the end delimiter's sync header, so the full
+  // tolerance is given only after parity headers. Elsewhere a data block
+  // within BD_TOL of the end delimiter would end the burst early.
   logic [1:0] header[2*LOOK];
   logic [2*LOOK-1:0] own;
+  logic [6:0] ebd_dist[SLOTS];
+  logic [3:0] hdr_dist[SLOTS];
+  logic [SLOTS-1:0] par_before;
   logic [SLOTS-1:0] ebd_at;
   logic [SLOTS-1:0] hdr_at;
   logic [SLOTS-1:0] end_at;
@@ -182,12 +201,19 @@ module bat_us_sync_align
       end
     end
     for (int j = 0; j < SLOTS; j++) begin
-      ebd_at[j] = head.slot[j].valid && (apos_r[j] >= POS_EBD_MIN || (apos_r[j] == '0 && !head.first))
-          && popcount(head.slot[j].blk ^ BURST_END_DELIM) <= 7'(tol);
+      ebd_dist[j] = popcount(head.slot[j].blk ^ BURST_END_DELIM);
+      hdr_dist[j] = '0;
+      par_before[j] = 1'b1;
       hdr_at[j] = head.slot[j].valid && apos_r[j] >= POS_EBD_MIN && header[AGE_HEAD+j] != SH_PAR1;
       for (int q = 0; q < CW_PAR; q++) begin
+        hdr_dist[j] = hdr_dist[j] + 4'(header[AGE_HEAD+j-CW_PAR+q][0] != PAR_HEADER[q][0])
+            + 4'(header[AGE_HEAD+j-CW_PAR+q][1] != PAR_HEADER[q][1]);
+        par_before[j] = par_before[j] && own[AGE_HEAD+j-CW_PAR+q];
         hdr_at[j] = hdr_at[j] && own[AGE_HEAD+j-CW_PAR+q] && header[AGE_HEAD+j-CW_PAR+q] == PAR_HEADER[q];
       end
+      par_before[j] = par_before[j] && hdr_dist[j] <= 4'(HDR_TOL);
+      ebd_at[j] = head.slot[j].valid && (apos_r[j] >= POS_EBD_MIN || (apos_r[j] == '0 && !head.first))
+          && (ebd_dist[j] <= 7'(bare_tol) || (par_before[j] && ebd_dist[j] <= 7'(tol)));
     end
   end
 
@@ -210,7 +236,8 @@ module bat_us_sync_align
   logic [AGE_W-1:0] close_limit;
   logic [AGE_W-1:0] cut_limit;
   logic end_take;
-  logic ebd_end;
+  logic end_at_n;
+  logic disc_cut;
 
   assign close_head = i_close && head.slot[0].valid && head.wid == i_close_wid;
   assign cut_head = head.slot[0].valid && !head.first
@@ -233,15 +260,18 @@ module bat_us_sync_align
   assign cut_limit = close_head ? close_limit : cut_limit_r;
 
   // A codeword found at the close still ends the burst when its fourth
-  // parity block is kept
+  // parity block is kept. A unicast burst found by its parity headers stays
+  // open to its limit, but a discovery burst ends there as a cut, so that a
+  // later delimiter in the window is not taken for a collision.
   assign end_take = end_any && (!cut_head || p3_age <= cut_limit);
-  assign ebd_end = end_take && end_ebd && !cut_head;
-  assign drain_start = end_take && !end_ebd && !cut_head;
+  assign end_at_n = end_take && (end_ebd || head.disc) && !cut_head;
+  assign disc_cut = end_at_n && !end_ebd;
+  assign drain_start = end_take && !end_ebd && !head.disc && !cut_head;
 
   // LATE CLOSE
   // A close is known up to two cycles after an end was taken in front of it.
-  // One before the end delimiter's last bit makes the end a cut, and one
-  // before the fourth parity block also cuts the blocks back. Offsets count
+  // One before the last bit of N makes the end a cut, and one before the
+  // fourth parity block also cuts the blocks back. Offsets count
   // bits from the start of the oldest word under the head when the end was
   // taken.
   localparam int OFFSET_W = 10;
@@ -250,7 +280,8 @@ module bat_us_sync_align
   logic [1:0] late_bid_r;
   logic [1:0] late_wid_r;
   logic late_ebd_r;
-  logic [OFFSET_W-1:0] late_ebd_last_r;  // end delimiter's last bit
+  logic late_at_n_r;  // the burst ended at N
+  logic [OFFSET_W-1:0] late_end_last_r;  // last bit of N
   logic [OFFSET_W-1:0] late_p3_first_r;  // fourth parity block's first bit
   logic [AGE_W-1:0] late_limit_r;  // latest age kept when the fourth goes
   logic late_close;
@@ -261,7 +292,7 @@ module bat_us_sync_align
   assign late_close = late_cycles_r != '0 && i_close && i_close_wid == late_wid_r;
   assign close_offset = ((late_cycles_r == 2'd2) ? OFFSET_W'(2 * PMA_W) : OFFSET_W'(3 * PMA_W))
       - OFFSET_W'(BITS_PER_FIFTH) * OFFSET_W'(i_close_over);
-  assign late_cut = late_close && late_ebd_r && close_offset < late_ebd_last_r;
+  assign late_cut = late_close && late_at_n_r && close_offset < late_end_last_r;
   assign late_trunc = late_close && close_offset < late_p3_first_r;
 
   always_ff @(posedge i_clk) begin
@@ -270,7 +301,8 @@ module bat_us_sync_align
       late_bid_r      <= '0;
       late_wid_r      <= '0;
       late_ebd_r      <= 1'b0;
-      late_ebd_last_r <= '0;
+      late_at_n_r     <= 1'b0;
+      late_end_last_r <= '0;
       late_p3_first_r <= '0;
       late_limit_r    <= '0;
     end else if (end_take && !cut_head) begin
@@ -278,7 +310,8 @@ module bat_us_sync_align
       late_bid_r <= head.bid;
       late_wid_r <= head.wid;
       late_ebd_r <= end_ebd;
-      late_ebd_last_r <= OFFSET_W'(ashift_r) + (end_slot ? OFFSET_W'(BLK_W) : '0) + OFFSET_W'(BLK_W - 1);
+      late_at_n_r <= end_ebd || head.disc;
+      late_end_last_r <= OFFSET_W'(ashift_r) + (end_slot ? OFFSET_W'(BLK_W) : '0) + OFFSET_W'(BLK_W - 1);
       late_p3_first_r <= OFFSET_W'(ashift_r) - (end_slot ? '0 : OFFSET_W'(BLK_W));
       late_limit_r <= p3_age - AGE_W'(SLOTS + 1);
     end else if (late_cycles_r != '0) begin
@@ -289,8 +322,9 @@ module bat_us_sync_align
   // TRUNCATION
   // An unfinished burst is truncated when the next one reaches stage 0, cut
   // when its window closes, or cut back by a late close. It then ends on its
-  // latest block that is not parity by position within the limit, so the
-  // decoder sees an unfinished codeword.
+  // latest block within the limit that is not the first, second or third
+  // parity block by position. Ending there leaves the decoder an unfinished
+  // codeword, or a whole one when that block is the fourth parity block.
   logic old_open;
   logic old_trunc;
   logic cut_trunc;
@@ -316,6 +350,13 @@ module bat_us_sync_align
     end
   end
 
+  // A late close counts only an end delimiter, because a discovery burst's
+  // header end was counted when it was taken
+  logic cut_event;
+
+  assign cut_event = (old_open && older.wid != head.wid) || cut_head || cut_drained || disc_cut
+      || (late_cut && late_ebd_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cut_pending_r   <= 1'b0;
@@ -327,7 +368,7 @@ module bat_us_sync_align
       cut_pending_r   <= head.first && close_head;
       cut_bid_r       <= head.bid;
       cut_limit_r     <= close_limit - AGE_W'(SLOTS);
-      o_evt_cut       <= (old_open && older.wid != head.wid) || cut_head || cut_drained || late_cut;
+      o_evt_cut       <= cut_event;
       o_evt_collision <= old_open && older.wid == head.wid;
     end
   end
@@ -341,7 +382,8 @@ module bat_us_sync_align
     for (int k = 0; k < LOOK; k++) begin
       for (int j = 0; j < SLOTS; j++) begin
         cand[age(k, j)] = stage_r[k].slot[j].valid && stage_r[k].bid == trunc_bid &&
-            stage_r[k].pkind[j] != BK_PARITY && age(k, j) <= int'(trunc_limit);
+            (stage_r[k].pkind[j] != BK_PARITY || stage_r[k].cw_end[j]) &&
+            age(k, j) <= int'(trunc_limit);
       end
     end
     last_keep  = '0;
@@ -393,16 +435,16 @@ module bat_us_sync_align
         end
       end
     end
-    rewritten[0].live  = head.live && !(ebd_end || cut_head || cut_drained);
+    rewritten[0].live  = head.live && !(end_at_n || cut_head || cut_drained);
     rewritten[0].drain = head.drain || drain_start;
   end
 
-  assign kill = lock_r && !i_start && bid_r == head.bid && (ebd_end || cut_head || cut_drained);
+  assign kill = lock_r && !i_start && bid_r == head.bid && (end_at_n || cut_head || cut_drained);
 
   // BURST END
   // o_busy holds the receiver reset off and must fall exactly 7 cycles after
-  // the word that held the end delimiter's last bit, or the first word past a
-  // cut burst's close. How early the end is found depends on its slot and the
+  // the word that held the last bit of N, or the first word past a cut
+  // burst's close. How early the end is found depends on its slot and the
   // bit offset, so it is held one or two cycles longer to make up the count.
   logic [1:0] hold;
   logic [1:0] hold_r;
