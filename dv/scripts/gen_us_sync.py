@@ -20,6 +20,8 @@ BURST_DELIM = 0x3_522B_AA45_E99C_7E50
 BURST_END_DELIM = 0x2_2CE3_79BB_167C_A406
 SYNC_PATTERN = 0x1_5555_5555_5555_5555
 PARITY_HEADERS = (0b00, 0b11, 0b11, 0b00)
+HEADER_TOL = 1  # parity header bit errors that still give an end delimiter the full tolerance
+BARE_TOL = 2  # end delimiter bit errors accepted without parity headers before it
 
 BK_DATA, BK_LAST_DATA, BK_PARITY = 0, 1, 2
 EV_BURST_OK = 10
@@ -318,16 +320,17 @@ class Line:
         self.sd_ranges.append((bd_bit - sync_bits - laser_bits, end + tail))
         return {"bd_bit": bd_bit, "blocks": blocks, "end": end, "data_blocks": data_blocks}
 
-    def output(self, window, bd_bit, blocks, low=None, high=None, cut=False, want=None):
+    def output(self, window, bd_bit, blocks, low=None, high=None, cut=False, want=None, trunc_word=None):
         """A burst leaving the receiver: exactly the given blocks, or with low and high any prefix of them of that
-        many blocks. The first block leaves a fixed time after the delimiter's first bit. A cut burst's end is
-        settled from the line once it is built, and want names the end that the scenario means to reach."""
+        many blocks. The first block leaves a fixed time after the delimiter's first bit. The end of a burst that is
+        cut, or truncated at a later delimiter in the word at trunc_word, is settled from the line once it is built,
+        and want names the end that the scenario means to reach."""
         tq, fifth, lbit = self.arrival(bd_bit)
         first = self.cycle_of(bd_bit) + FIRST_BLOCK_OUT
         tag = f"{window['llid']:x} {int(window['disc'])} {tq:x} {fifth} {lbit} {self.cfg['us_seed']:x}"
         record = {"first": first, "low": low, "high": high, "tag": tag, "blocks": blocks, "cut": cut,
                   "bd_bit": bd_bit, "limit": self.bit_at(window["stop"] + self.cfg["win_tol"]),
-                  "tol": self.tol_value, "want": want}
+                  "tol": self.tol_value, "want": want, "trunc_word": trunc_word}
         self.expect.append(("S", first, record))
 
     def expect_burst(self, window, burst, cut_at=None, ebd_guard=None, want=None):
@@ -360,9 +363,10 @@ class Line:
             self.event(EV_BURST_CUT, close - 1, close + EVENT_SLACK)
         self.output(window, bd_bit, blocks, cut=cut_at is not None, want=want)
 
-    def expect_truncated(self, window, burst, later_bd_bit):
-        """Records a discovery burst that a later delimiter truncates. Where it ends is left to the design, within
-        a few blocks of the later delimiter, but it must end on a block that is not parity by position."""
+    def expect_truncated(self, window, burst, later_bd_bit, exact=False, want=None):
+        """Records a discovery burst that a later delimiter truncates. It ends within a few blocks of the later
+        delimiter, on a block that is not the first, second or third parity block by position. With exact, the
+        blocks that it keeps are those of the specification's rule, settled from the line."""
         bd_bit = burst["bd_bit"]
         self.found_bd.add(bd_bit)
         self.found_in(window, bd_bit)
@@ -375,7 +379,38 @@ class Line:
         self.ebd_checks.append((bd_bit + BLK, high))
         self.hold_off(bd_bit, self.cycle_of(later_bd_bit))
         self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), self.cycle_of(bd_bit + BLK - 1) + EVENT_SLACK)
-        self.output(window, bd_bit, blocks, low, high)
+        if exact:
+            word = self.cycle_of(later_bd_bit) * WORD
+            self.output(window, bd_bit, blocks, cut=True, want=want, trunc_word=word)
+        else:
+            self.output(window, bd_bit, blocks, low, high)
+
+    def expect_ended_at(self, window, burst, end, by_headers=False):
+        """Records a burst whose last codeword ends at block end, the block N, with the four blocks before it as
+        parity. N is an end delimiter, or with by_headers follows parity headers in a discovery burst, which counts
+        as a cut. The burst holds the receiver reset off up to the cycle with the last bit of N, or up to the cut's
+        end cycle when its window closes first."""
+        bd_bit = burst["bd_bit"]
+        blocks = [list(block) for block in burst["blocks"][:end]]
+        for block in blocks:
+            block[4] = False
+        for index in range(end - CW_PAR, end):
+            blocks[index][1] = BK_PARITY
+        blocks[end - CW_PAR - 1][1] = BK_LAST_DATA
+        blocks[-1][4] = True
+        self.found_bd.add(bd_bit)
+        self.found_in(window, bd_bit)
+        self.ebd_checks.append((bd_bit + BLK, end))
+        n_last = bd_bit + BLK * (end + 2) - 1
+        done = self.cycle_of(n_last)
+        if by_headers:
+            limit = self.bit_at(window["stop"] + self.cfg["win_tol"])
+            if n_last > limit:
+                done = self.close_cycle(window)
+            self.event(EV_BURST_CUT, self.cycle_of(n_last) - 1, done + EVENT_SLACK)
+        self.hold_off(bd_bit, done)
+        self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), done + EVENT_SLACK)
+        self.output(window, bd_bit, blocks, want=("headers", end) if by_headers else "normal")
 
     # RESET
 
@@ -862,12 +897,12 @@ def plan_late_ebd(line, rng, args):
                 llid = llid + 1 if llid < 0x7F else 0x60
 
 
-def lost_burst(line, rng, llid, codewords, k, after, errors=0, where="both", header=None):
+def lost_burst(line, rng, llid, codewords, k, after, errors=0, where="both", header=None, into=None):
     """A burst whose end delimiter is lost and whose limit falls in the block that many blocks past its last
-    parity block (0: in the last parity block, -1: in the one before)."""
+    parity block (0: in the last parity block, -1: in the one before), at bit into of that block or anywhere."""
     data_blocks = CW_DATA * (codewords - 1) + k
     last_parity = data_blocks + CW_PAR * codewords - 1
-    reach = BLK * (last_parity + after + 1) + rng.randrange(BLK)
+    reach = BLK * (last_parity + after + 1) + (rng.randrange(BLK) if into is None else into)
     window, limit = placed_window(line, rng, reach, llid)
     burst = line.burst(limit - reach, data_blocks, rng.randrange(line.cfg["bd_tol"] + 1), 0)
     lose_end_delimiter(line, burst, rng, header)
@@ -889,6 +924,8 @@ def plan_lost_ebd(line, rng, args):
                 window, burst, limit, n = lost_burst(line, rng, llid, codewords, k, after, errors, where)
                 if after < 0:
                     want = ("limit", None)
+                elif k == CW_DATA and after == 0:
+                    want = ("whole", n)
                 elif k == CW_DATA:
                     want = ("after", n)
                 else:
@@ -953,12 +990,153 @@ def plan_lost_ebd(line, rng, args):
             llid = llid + 1 if llid < 0x3F else 0x10
         line.quiet_change(win_tol=2)
 
+    # a full last codeword with the limit on the first and on the last bit of its fourth parity block: the cut
+    # keeps the whole codeword. The window before closes 255 TQ past its end.
+    line.gap(4 * 255)
+    for codewords in (1, 2, 3):
+        for into in (0, BLK - 1):
+            window, burst, limit, n = lost_burst(line, rng, llid, codewords, CW_DATA, 0, into=into)
+            line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=("whole", n))
+            llid = llid + 1 if llid < 0x3F else 0x10
+
+
+def payload_errors(value, count, rng):
+    """Flips count bits of a block's payload, keeping its sync header."""
+    for position in rng.sample(range(2, BLK), count):
+        value ^= 1 << position
+    return value
+
+
+def parity_header_errors(line, burst, count, rng):
+    """Flips count of the eight sync header bits of the burst's last four parity blocks."""
+    first = len(burst["blocks"]) - CW_PAR
+    for bit in rng.sample(range(2 * CW_PAR), count):
+        index = first + bit // 2
+        set_block(line, burst, index, burst["blocks"][index][0] ^ (1 << (bit % 2)))
+
+
+def plan_end_rules(line, rng, args):
+    """Which blocks are taken for the end delimiter, by their distance from it and the sync headers before them;
+    bursts truncated by a later delimiter after a whole codeword; discovery bursts that end at their parity
+    headers."""
+    cfg = line.cfg
+    llid = 0x10
+
+    def next_llid():
+        nonlocal llid
+        llid = llid + 1 if llid < 0x3F else 0x10
+        return llid
+
+    def unicast(data_blocks, ebd_errors):
+        window = line.window(window_length(line, data_blocks), next_llid(), gap=rng.randrange(0, 30))
+        tol = cfg["bd_tol"]
+        return window, line.burst(unicast_offset(line, window, rng), data_blocks, rng.randrange(tol + 1), ebd_errors)
+
+    for tol in (8, 4, 2, 1):
+        line.set_bd_tol(tol)
+        line.gap(40)
+        bare = min(tol, BARE_TOL)
+
+        # data blocks at BD_TOL, one error past the bare tolerance and at it, at codeword positions 5 to 26 of a
+        # full codeword and of a last one: only the bare tolerance, which BD_TOL caps, ends the burst there
+        for errors in sorted({tol, bare, bare + 1}):
+            for index in (5, rng.randrange(6, 26), 26, CW_BLKS + 5, CW_BLKS + rng.randrange(6, 13)):
+                window, burst = unicast(40, rng.randrange(tol + 1))
+                set_block(line, burst, index, payload_errors(BURST_END_DELIM, errors, rng))
+                if errors <= bare:
+                    line.expect_ended_at(window, burst, index)
+                else:
+                    line.expect_burst(window, burst, want="normal")
+
+        # a data block at BD_TOL after a full codeword, where its parity headers precede it, ends the burst
+        for header_errors in (0, 1, 2):
+            window, burst = unicast(40, rng.randrange(tol + 1))
+            set_block(line, burst, CW_BLKS, payload_errors(BURST_END_DELIM, tol, rng))
+            for bit in rng.sample(range(2 * CW_PAR), header_errors):
+                index = CW_DATA + bit // 2
+                set_block(line, burst, index, burst["blocks"][index][0] ^ (1 << (bit % 2)))
+            if header_errors <= HEADER_TOL or tol <= bare:
+                line.expect_ended_at(window, burst, CW_BLKS)
+            else:
+                line.expect_burst(window, burst, want="normal")
+
+        # the end delimiter at BD_TOL after intact parity headers and after one and two header errors, and at the
+        # bare tolerance and one past it after two
+        for data_blocks in (13, 27, 40):
+            k = data_blocks % CW_DATA or CW_DATA
+            for header_errors, errors in ((0, tol), (1, tol), (2, tol), (2, bare), (2, bare + 1)):
+                window, burst = unicast(data_blocks, errors)
+                parity_header_errors(line, burst, header_errors, rng)
+                n = len(burst["blocks"])
+                if header_errors <= HEADER_TOL or errors <= bare:
+                    line.expect_burst(window, burst, want="normal")
+                else:
+                    limit = line.bit_at(window["stop"] + cfg["win_tol"])
+                    want = ("after", n) if k == CW_DATA else ("limit", None)
+                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=want)
+    line.set_bd_tol(4)
+
+    # a discovery burst whose end delimiter is lost ends at its parity headers and counts as cut, so a later
+    # burst in the window that does not overlap it is not a collision
+    laser_sync = (cfg["laser_on"] + cfg["sync_time"]) * BITS_PER_TQ
+    for k in (1, 4, 13, 26, 27):
+        window = line.window(700, 0x00, disc=True, span=0, gap=rng.randrange(0, 30))
+        bd_bit = line.bit_at(window["start"] + 20) + rng.randrange(WORD)
+        for _ in range(2):
+            burst = line.burst(bd_bit, k, rng.randrange(5), 0, sd_tail=0)
+            lose_end_delimiter(line, burst, rng)
+            end = len(burst["blocks"])
+            if k < CW_DATA:
+                line.expect_ended_at(window, burst, end, by_headers=True)
+            else:
+                # a full codeword has no parity header end, so its burst stays open and runs on to the next
+                # delimiter, which counts a collision
+                later_bit = burst["end"] + laser_sync + rng.randrange(BLK)
+                line.expect_truncated(window, burst, later_bit, exact=True, want=("after", end))
+                line.event(EV_COLLISION, line.cycle_of(later_bit), line.close_cycle(window) + EVENT_SLACK)
+            # the next laser starts right after the lost end delimiter
+            bd_bit = burst["end"] + laser_sync + rng.randrange(BLK)
+        burst = line.burst(bd_bit, rng.randint(1, 30), rng.randrange(5), rng.randrange(5))
+        line.expect_burst(window, burst)
+
+    # the same near the window's limit, with the last bit of N before it, on it and past it, so that the next
+    # window's receiver reset waits for the hold of the burst or of its cut
+    for d in (200, 131, 66, 1, 0, -1, -66, -131):
+        for phase in range(4):
+            k = rng.choice((2, 13, 26))
+            length = 120
+            gap = 4 * rng.randrange(0, 2)
+            gap += (phase - (line.cursor + gap + length + cfg["win_tol"])) % 4
+            window = line.window(length, 0x00, disc=True, span=0, gap=gap)
+            limit = line.bit_at(window["stop"] + cfg["win_tol"])
+            n_last = limit - d
+            bd_bit = n_last - BLK * (k + CW_PAR + 2) + 1
+            burst = line.burst(bd_bit, k, rng.randrange(5), 0, sd_tail=0)
+            lose_end_delimiter(line, burst, rng)
+            line.expect_ended_at(window, burst, len(burst["blocks"]), by_headers=True)
+            normal(line, rng, next_llid(), rng.randint(1, 30))
+
+    # a discovery burst truncated by a later delimiter keeps a whole codeword when its latest kept block is a
+    # fourth parity block, and otherwise ends before the parity
+    for last_kept, want in ((61, ("whole", 62)), (123, ("whole", 124)), (59, ("limit", None)),
+                            (29, ("limit", None)), (31, ("limit", None))):
+        window = line.window(900, 0x00, disc=True, span=0, gap=rng.randrange(0, 30))
+        bd_bit = line.bit_at(window["start"] + 20) + rng.randrange(WORD)
+        burst = line.burst(bd_bit, 150, rng.randrange(5), 0)
+        pairs = last_kept // 2
+        word = ((bd_bit + 2 * BLK * pairs) // WORD + 1) * WORD
+        later_bit = word + rng.randrange(WORD)
+        later = line.burst(later_bit, 120, rng.randrange(5), rng.randrange(5))
+        line.expect_truncated(window, burst, later_bit, exact=True, want=want)
+        line.event(EV_COLLISION, line.cycle_of(later_bit), line.close_cycle(window) + EVENT_SLACK)
+        line.expect_burst(window, later)
+
 
 PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke,
-         "cut": plan_cut, "late_ebd": plan_late_ebd, "lost_ebd": plan_lost_ebd}
+         "cut": plan_cut, "late_ebd": plan_late_ebd, "lost_ebd": plan_lost_ebd, "end_rules": plan_end_rules}
 PLAN_CFG = {"smoke": SMOKE_CFG}
 # Each mode keeps its own random stream, so a new mode does not change the others' stimulus
-MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd"]
+MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd", "end_rules"]
 
 
 # CHECKS
@@ -992,7 +1170,8 @@ def check_line(line, bits):
         for index in range(blocks):
             at = first + index * BLK
             if at < len(ebd):
-                assert ebd[at] > tolerance[at], f"a block at line bit {at} reads as an end delimiter"
+                assert not reads_as_end(bits, ebd, at, tolerance[at]), \
+                    f"a block at line bit {at} reads as an end delimiter"
     return ebd
 
 
@@ -1020,19 +1199,32 @@ def block_header(bits, at):
     return int(bits[at]) | (int(bits[at + 1]) << 1)
 
 
-def find_end(bits, ebd, record):
+def parity_header_distance(bits, at):
+    """Bit errors of the sync headers of the four blocks before the block at line bit at, against the parity
+    headers."""
+    return sum(bin(block_header(bits, at - BLK * (CW_PAR - q)) ^ PARITY_HEADERS[q]).count("1")
+               for q in range(CW_PAR))
+
+
+def reads_as_end(bits, ebd, at, tol):
+    """The block at line bit at is taken for the end delimiter: within BARE_TOL (and BD_TOL) bit errors, or within
+    BD_TOL after four blocks whose sync headers are within HEADER_TOL of the parity headers."""
+    if ebd[at] <= min(tol, BARE_TOL):
+        return True
+    return ebd[at] <= tol and parity_header_distance(bits, at) <= HEADER_TOL
+
+
+def find_end(bits, ebd, record, last_n):
     """The block N that ends the burst's last codeword, as the interface specification states it: the first block
-    at codeword position 5 to 30, or 0 after a whole codeword, that is an end delimiter or follows four parity
-    headers without carrying 11 itself, while the block before it is within the limit. Returns its index and
-    whether it is an end delimiter."""
+    at codeword position 5 to 30, or 0 after a whole codeword, up to block last_n, that is an end delimiter or
+    follows four parity headers without carrying 11 itself. Returns its index and whether it is an end delimiter."""
     bd_bit = record["bd_bit"]
-    within = (record["limit"] - bd_bit) // BLK  # blocks that start no later than the limit
-    for index in range(1, within + 1):
+    for index in range(1, last_n + 1):
         position = index % CW_BLKS
         if 0 < position <= CW_PAR:
             continue
         at = bd_bit + BLK * (index + 1)
-        if ebd[at] <= record["tol"]:
+        if reads_as_end(bits, ebd, at, record["tol"]):
             return index, True
         headers = [block_header(bits, at - BLK * (CW_PAR - q)) for q in range(CW_PAR)]
         if position > CW_PAR and headers == list(PARITY_HEADERS) and block_header(bits, at) != 0b11:
@@ -1040,11 +1232,25 @@ def find_end(bits, ebd, record):
     return None, False
 
 
+def blocks_within(record):
+    """Blocks that start no later than the limit, or for a burst truncated by a later delimiter the blocks it keeps:
+    each pair whose first block starts before the start of the word with the later delimiter plus 66 bits."""
+    bd_bit = record["bd_bit"]
+    if record.get("trunc_word") is None:
+        return (record["limit"] - bd_bit) // BLK
+    # block 2i starts at bd_bit + 66 (2i + 1)
+    pairs = -(-(record["trunc_word"] - bd_bit) // (2 * BLK))
+    return 2 * pairs
+
+
 def settle(record, bits, ebd):
-    """Cuts a burst at its limit. It ends on the codeword that N closes, or else on its latest block within the limit
-    that is not parity by its codeword position."""
+    """Cuts a burst at its limit, or truncates it at a later delimiter. It ends on the codeword that N closes, or
+    else on its latest block that it keeps and that is not the first, second or third parity block by position."""
     blocks = record["blocks"]
-    end, is_ebd = find_end(bits, ebd, record)
+    within = blocks_within(record)
+    # a cut examines the first block past the limit as N, a truncation only the blocks it keeps
+    last_n = within if record.get("trunc_word") is None else within - 1
+    end, is_ebd = find_end(bits, ebd, record, last_n)
     if end is not None:
         assert end <= len(blocks)
         del blocks[end:]
@@ -1052,7 +1258,8 @@ def settle(record, bits, ebd):
             blocks[index][1] = BK_PARITY
         blocks[end - CW_PAR - 1][1] = BK_LAST_DATA
     else:
-        last = max(index for index, block in enumerate(blocks) if block[1] != BK_PARITY)
+        last = max(index for index in range(min(within, len(blocks)))
+                   if blocks[index][1] != BK_PARITY or index % CW_BLKS == CW_BLKS - 1)
         del blocks[last + 1 :]
     blocks[-1][4] = True
     return end, is_ebd
@@ -1071,8 +1278,12 @@ def fill_blocks(line, bits, ebd):
         want = record["want"]
         if not record["cut"]:
             if want is not None:
-                end, is_ebd = find_end(bits, ebd, record)
-                assert end == len(record["blocks"]) and is_ebd, f"burst at {record['bd_bit']} does not end normally"
+                end, is_ebd = find_end(bits, ebd, record, blocks_within(record))
+                if want == "normal":
+                    assert end == len(record["blocks"]) and is_ebd, \
+                        f"burst at {record['bd_bit']} does not end normally"
+                else:
+                    assert want == ("headers", end) and not is_ebd, f"burst at {record['bd_bit']}: end {end}, {want}"
             continue
         count = len(record["blocks"])
         end, is_ebd = settle(record, bits, ebd)
@@ -1088,6 +1299,12 @@ def fill_blocks(line, bits, ebd):
         elif kind == "after":
             assert end is None or end > at, f"burst at {record['bd_bit']}: ends at {end}, within its first {at}"
             assert count >= at
+        elif kind == "whole":
+            blocks = len(record["blocks"])
+            assert end is None and blocks == at, f"burst at {record['bd_bit']}: {blocks} blocks, expected {at}"
+            assert at % CW_BLKS == 0
+        else:
+            raise ValueError(f"unknown burst end {kind}")
 
 
 def write(folder, line, cycles, bits, sd, mode):

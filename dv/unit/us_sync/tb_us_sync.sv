@@ -449,7 +449,8 @@ module tb_us_sync;
       if (block_count + 1 < current.low || block_count + 1 > current.high)
         fail($sformatf("truncated burst %0d ends after %0d blocks, expected %0d to %0d", bursts_checked,
                        block_count + 1, current.low, current.high));
-      if (got.kind === BK_PARITY) fail($sformatf("truncated burst %0d ends on a parity block", bursts_checked));
+      if (got.kind === BK_PARITY && (block_count + 1) % CW_BLKS != 0)
+        fail($sformatf("truncated burst %0d ends inside the parity of a codeword", bursts_checked));
       if (block_count + 1 < loose_min) loose_min = block_count + 1;
       if (block_count + 1 > loose_max) loose_max = block_count + 1;
     end else begin
