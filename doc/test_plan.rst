@@ -452,9 +452,22 @@ means that the test is not the main cover for any finding.
        of the largest length put the limit over 163,000 blocks past the last
        codeword. Header errors: the block after the parity reading 11, a hit
        parity header, and one, three and four header errors in bursts that
-       keep their end delimiter.
+       keep their end delimiter. Full last codewords with the limit on the
+       first and last bit of the fourth parity block are kept whole.
      - a shortened last codeword with errors only in parity
-     - \-
+     - E1, E3
+   * - ``us_sync_end_rules``
+     - At ``BD_TOL`` 8, 4, 2 and 1: data blocks at ``BD_TOL``, 3 and 2 bit
+       errors from the end delimiter at positions 5 to 26 of full and last
+       codewords, a data block at ``BD_TOL`` after a full codeword's parity
+       with zero to two header errors, and end delimiters at ``BD_TOL``, 3
+       and 2 errors after zero to two parity header errors. Discovery bursts
+       that lose their end delimiter followed by others in the same window,
+       and ended near the limit with the next receiver reset waiting.
+       Discovery bursts truncated with their latest kept block at positions
+       0, 28, 29 and 30.
+     - a delimiter with the tolerated bit errors and one more
+     - E1, E2, E4
    * - ``us_sync_smoke``
      - Every scenario kind above on one short line, with the whole window
        list written at reset: each bit offset, the tolerance edges, lost
