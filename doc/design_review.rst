@@ -311,3 +311,56 @@ are the rows L1 to L5.
      - The interface specification gives the spacing decoded in full in
        line blocks and refers closer codewords to the lane rule.
      - ``top_collision_in_burst`` and ``top_deny``
+
+The burst end rule of the burst receiver, for late and lost end delimiters,
+was reviewed the same way from the specification alone, and gave the rows E1
+to E4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - E1
+     - A 27-block last codeword loses its end delimiter and the limit falls
+       in its fourth parity block. No N is found, and the cut ended on the
+       27th data block, so a complete codeword was dropped and marked.
+     - high
+     - A cut or a truncation whose latest kept block is at position 30 ends
+       there and keeps the whole codeword. Only positions 27 to 29 are
+       left out.
+     - ``us_sync_lost_ebd`` (limit on the first and last bit of the fourth
+       parity block, one to three codewords), ``us_sync_end_rules``
+       (truncation keeping blocks up to position 30)
+   * - E2
+     - An error-free burst with a data block within ``BD_TOL`` of the end
+       delimiter in its payload ends there, because the rule checked nothing
+       before N. The four blocks before it fail as parity and the rest of
+       the burst is lost, at about 6.6 x 10^-9 of codewords at ``BD_TOL`` 8.
+     - medium
+     - The full ``BD_TOL`` is given only when the sync headers of P0 to P3
+       are within one bit error of the parity headers, and otherwise the end
+       delimiter must be within ``min(BD_TOL, 2)``. The residual rates are
+       stated in the interface specification.
+     - ``us_sync_end_rules`` (data blocks at ``BD_TOL``, 3 and 2 errors;
+       end delimiters at ``BD_TOL`` after zero, one and two header errors)
+   * - E3
+     - The lost end delimiter rule read as if a 27-block last codeword needed
+       its parity headers.
+     - low
+     - The sentence names last codewords of 1 to 26 data blocks.
+     - ``us_sync_lost_ebd``
+   * - E4
+     - A discovery burst that lost its end delimiter stayed open to the
+       discovery limit after its parity headers, so a later burst of another
+       ONU in the window, not overlapping it, counted a collision.
+     - low
+     - A discovery burst ends at N after parity headers and counts a cut
+       there. Unicast bursts still stay open to their limit.
+     - ``us_sync_end_rules`` (three bursts in one discovery window, and
+       header ends before, on and past the limit with the next receiver reset
+       waiting)
