@@ -100,7 +100,7 @@ def parse_known(path, tests):
 # RUNNING
 
 
-def run_logged(command, log, timeout):
+def run_logged(command, log, timeout, env=None):
     with open(log, "w") as out:
         out.write(" ".join(str(word) for word in command) + "\n\n")
         out.flush()
@@ -110,6 +110,7 @@ def run_logged(command, log, timeout):
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
             start_new_session=True,
+            env=env,
         )
         try:
             return process.wait(timeout=timeout)
@@ -127,6 +128,7 @@ class Outcome:
         self.results = list(results)
         self.binary = None
         self.seconds = 0.0
+        self.not_run = False  # did not build or could not start, which a known failure does not excuse
 
 
 def missing_inputs(test):
@@ -296,11 +298,87 @@ def run_on_simulator(options, tests):
 
 
 # VERILATOR
+# Each testbench (top, file list and C model) is verilated once for all its
+# tests and seeds. Every process started here holds one token of a job pool
+# that make shares as its jobserver, so the C++ compiles of several benches,
+# their verilation and the runs of benches already built never take more than
+# the job count together. Waiting tasks take tokens by priority: builds first,
+# then the runs expected to take longest, from the times of the last run.
 
 VERILATOR_FLAGS = [
     "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
 ]
+
+# Generated code is split into small functions and files, which the compiler
+# handles far faster than a few large ones. The test sequence of a bench is one
+# coroutine that cannot be split, because the tasks it calls are inlined into
+# it, so a file holding a coroutine longer than COLD_LINES is compiled without
+# optimisation. The sequence spends its time waiting on the clock, so this
+# costs little run time.
+SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "5000", "--output-groups", "0"]
+COLD_LINES = 20000
+OPT_FLAGS = ["OPT_SLOW=-O0"]
+BUILD_TIMEOUT = 3600
+
+# The time limits of the test list are set for the simulator. A run under
+# Verilator with coverage takes several times as long, so its limit is scaled.
+# Each testbench also stops a run that passes its own cycle limit.
+VERILATOR_TIME_FACTOR = 6
+
+
+class JobPool:
+    """Tokens in a named pipe that make reads as its jobserver."""
+
+    def __init__(self, folder, jobs):
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / f"jobserver-{os.getpid()}"
+        if self.path.exists():
+            self.path.unlink()
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        self.jobs = jobs
+        os.write(self.fd, b"+" * jobs)
+        self.condition = threading.Condition()
+        self.waiting = []
+        self.reading = False
+        self.count = 0
+
+    def acquire(self, priority):
+        # One waiter reads the pipe at a time, the most urgent first
+        with self.condition:
+            self.count += 1
+            entry = (priority, self.count)
+            self.waiting.append(entry)
+            while self.reading or min(self.waiting) != entry:
+                self.condition.wait()
+            self.waiting.remove(entry)
+            self.reading = True
+        try:
+            token = os.read(self.fd, 1)
+        finally:
+            with self.condition:
+                self.reading = False
+                self.condition.notify_all()
+        return token
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def environment(self):
+        return dict(os.environ, MAKEFLAGS=f" -j{self.jobs} --jobserver-auth=fifo:{self.path}")
+
+    def close(self):
+        os.close(self.fd)
+        self.path.unlink(missing_ok=True)
+
+
+def run_with_token(pool, priority, command, log, timeout, **keywords):
+    token = pool.acquire(priority)
+    try:
+        return run_logged(command, log, timeout, **keywords)
+    finally:
+        pool.release(token)
 
 
 def lint_testbenches(options, tests):
@@ -337,72 +415,149 @@ def lint_testbenches(options, tests):
     return 1 if failed else 0
 
 
+def not_built(reason, log=None):
+    outcome = Outcome("ERROR", reason, log)
+    outcome.not_run = True
+    return outcome
+
+
+def bench_key(test):
+    return " ".join([test.top, test.filelist] + test.models)
+
+
+def longest_coroutine(path):
+    """Lines of the longest coroutine in a generated C++ file."""
+    longest = 0
+    start = None
+    with open(path, errors="replace") as text:
+        for number, line in enumerate(text, 1):
+            if line.startswith("}"):
+                if start is not None:
+                    longest = max(longest, number - start)
+                start = None
+            elif line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                start = number
+    return longest
+
+
+def move_cold_files(obj, top):
+    """Moves the generated files with a very long coroutine to the unoptimised list; returns their names."""
+    classes = obj / f"V{top}_classes.mk"
+    lines = classes.read_text().splitlines()
+    cold = []
+    section = None
+    kept = []
+    for line in lines:
+        words = line.split()
+        if line.startswith("VM_CLASSES_FAST"):
+            section = "fast"
+        elif line.startswith("VM_CLASSES_SLOW"):
+            section = "slow"
+        elif not line.startswith(" "):
+            section = None
+        if section == "fast" and line.startswith(" ") and words and words[0] != "\\":
+            name = words[0]
+            source = obj / f"{name}.cpp"
+            if source.is_file() and longest_coroutine(source) > COLD_LINES:
+                cold.append(name)
+                continue
+        kept.append(line)
+    text = "\n".join(kept) + "\n"
+    if cold:
+        text += "VM_CLASSES_SLOW += " + " ".join(cold) + "\n"
+    classes.write_text(text)
+    return cold
+
+
 class VerilatorBuilds:
-    def __init__(self, options):
+    def __init__(self, options, pool):
         self.options = options
+        self.pool = pool
         self.lock = threading.Lock()
         self.builds = {}
+        self.seconds = {}
 
-    def get(self, test):
-        key = " ".join([test.top, test.filelist] + test.models)
+    def get(self, test, priority=(0, 0)):
+        key = bench_key(test)
         with self.lock:
             entry = self.builds.setdefault(key, [threading.Lock(), None])
         with entry[0]:
             if entry[1] is None:
                 digest = hashlib.sha1(key.encode()).hexdigest()[:8]
-                entry[1] = self.build(test, self.options.build / "verilator" / f"{test.top}-{digest}")
+                start = time.monotonic()
+                try:
+                    entry[1] = self.build(test, self.options.build / "verilator" / f"{test.top}-{digest}", priority)
+                except Exception as error:
+                    entry[1] = not_built(f"runner error in the Verilator build: {error}")
+                with self.lock:
+                    self.seconds[key] = time.monotonic() - start
         return entry[1]
 
-    def build(self, test, folder):
+    def build(self, test, folder, priority):
         folder = folder.resolve()
-        folder.mkdir(parents=True, exist_ok=True)
+        obj = folder / "obj"
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
         log = folder / "build.log"
-        if os.path.exists(log):
-            os.remove(log)
 
         # The simulator compiles C, Verilator compiles C++, so the model is built here as C.
         objects = []
         try:
             root = subprocess.check_output(["verilator", "--getenv", "VERILATOR_ROOT"], text=True).strip()
         except (OSError, subprocess.CalledProcessError) as error:
-            return Outcome("ERROR", f"cannot run Verilator: {error}")
+            return not_built(f"cannot run Verilator: {error}")
         include = Path(root) / "include" / "vltstd"
         for index, source in enumerate(test.models):
             target = folder / f"model{index}_{Path(source).stem}.o"
             command = ["cc", "-O2", "-std=gnu11", "-I", include, "-c", source, "-o", target]
-            if run_logged(command, folder / f"model{index}.log", 600) != 0:
-                return Outcome("ERROR", "the C model did not compile", folder / f"model{index}.log")
+            if run_with_token(self.pool, priority, command, folder / f"model{index}.log", 600) != 0:
+                return not_built("the C model did not compile", folder / f"model{index}.log")
             objects.append(target)
 
-        command = ["verilator", "--binary"] + VERILATOR_FLAGS + [
-            "--build-jobs", str(self.options.jobs),
-            "-f", test.filelist, "--top-module", test.top, "-Mdir", folder / "obj", "-o", "sim",
+        command = ["verilator", "--cc", "--exe", "--main"] + VERILATOR_FLAGS + SPLIT_FLAGS + [
+            "-f", test.filelist, "--top-module", test.top, "-Mdir", obj, "-o", "sim",
         ] + objects
-        code = run_logged(command, log, 1800)
+        code = run_with_token(self.pool, priority, command, log, BUILD_TIMEOUT)
         if code != 0:
-            return Outcome("ERROR", "the Verilator build failed", log)
+            reason = "timed out" if code is None else f"exit {code}"
+            return not_built(f"the testbench did not build: Verilator {reason}", log)
+        cold = move_cold_files(obj, test.top)
+
+        make_log = folder / "make.log"
+        command = ["make", "-C", obj, "-f", f"V{test.top}.mk", "sim"] + OPT_FLAGS
+        code = run_with_token(self.pool, priority, command, make_log, BUILD_TIMEOUT, env=self.pool.environment())
+        with open(make_log, "a") as out:
+            out.write(f"\ncompiled without optimisation: {' '.join(cold) or 'none'}\n")
+        if code != 0 or not (obj / "sim").is_file():
+            reason = "timed out" if code is None else f"exit {code}"
+            return not_built(f"the testbench did not build: C++ compile {reason}", make_log)
         built = Outcome("PASS", log=log)
-        built.binary = folder / "obj" / "sim"
+        built.binary = obj / "sim"
         return built
 
 
-def run_verilator(options, builds, test, seed):
+def run_verilator(options, builds, test, seed, priority=(1, 0)):
     built = builds.get(test)
     if built.status != "PASS":
         return built
     folder = seed_folder(options, test, seed)
-    failed = run_generator(test, seed, folder)
-    if failed:
-        return failed
+    token = builds.pool.acquire(priority)
+    try:
+        failed = run_generator(test, seed, folder)
+        if failed:
+            failed.not_run = True
+            return failed
 
-    log = folder / "sim.log"
-    command = [built.binary, f"+verilator+seed+{seed}", f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
-    if test.random_init:
-        command.append("+verilator+rand+reset+2")
-    command += test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
-    code = run_logged(command, log, test.timeout)
+        log = folder / "sim.log"
+        command = [built.binary, f"+verilator+seed+{seed}", f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
+        if test.random_init:
+            command.append("+verilator+rand+reset+2")
+        command += test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
+        code = run_logged(command, log, test.timeout * VERILATOR_TIME_FACTOR)
+    finally:
+        builds.pool.release(token)
     if code is None:
-        return Outcome("ERROR", f"timed out after {test.timeout} s", log)
+        return Outcome("ERROR", f"timed out after {test.timeout * VERILATOR_TIME_FACTOR} s", log)
     finished = any("Verilog $finish" in line for line in open(log, errors="replace"))
     if code == 0 and finished:
         return Outcome("PASS", log=log, results=result_lines(log))
@@ -410,6 +565,76 @@ def run_verilator(options, builds, test, seed):
         return Outcome("ERROR", "the run ended without $finish", log)
     status = "FAIL" if code == 1 else "ERROR"
     return Outcome(status, f"exit {code}", log, result_lines(log))
+
+
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.rsplit(" ", 1)
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def run_all_verilator(options, tests):
+    """Builds every bench and runs every seed; returns the outcomes by (name, seed)."""
+    folder = (options.build / "verilator").resolve()
+    pool = JobPool(folder, options.jobs)
+    builds = VerilatorBuilds(options, pool)
+    times_path = folder / "times.txt"
+    times = read_times(times_path)
+    outcomes = {}
+    lock = threading.Lock()
+    benches = {}
+    for test in tests:
+        benches.setdefault(bench_key(test), []).append(test)
+
+    def run_seed(test, seed, priority):
+        start = time.monotonic()
+        try:
+            outcome = run_verilator(options, builds, test, seed, priority)
+        except Exception as error:
+            outcome = Outcome("ERROR", f"runner error: {error}")
+        outcome.seconds = time.monotonic() - start
+        with lock:
+            outcomes[(test.name, seed)] = outcome
+
+    def bench(key, members, rank):
+        builds.get(members[0], (0, rank))
+        threads = []
+        for test in members:
+            for seed in test.seeds:
+                expected = times.get(f"run {test.name} {seed}", float(test.timeout * VERILATOR_TIME_FACTOR))
+                thread = threading.Thread(target=run_seed, args=(test, seed, (1, -expected)))
+                thread.start()
+                threads.append(thread)
+        for thread in threads:
+            thread.join()
+
+    # The benches expected to take longest to build go first
+    order = sorted(benches, key=lambda key: -times.get(f"build {key}", 1000.0 if "bat_tb" in key else 100.0))
+    threads = [threading.Thread(target=bench, args=(key, benches[key], rank)) for rank, key in enumerate(order)]
+    try:
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+    finally:
+        pool.close()
+
+    for key, seconds in builds.seconds.items():
+        times[f"build {key}"] = seconds
+    for (name, seed), outcome in outcomes.items():
+        if outcome.status == "PASS":
+            times[f"run {name} {seed}"] = outcome.seconds
+    times_path.write_text("".join(f"{key} {value:.1f}\n" for key, value in sorted(times.items())))
+    for key, seconds in sorted(builds.seconds.items(), key=lambda item: -item[1]):
+        print(f"build  {key.split()[0]:28} {key.split()[1]} in {seconds:.0f} s")
+    return outcomes
 
 
 # COVERAGE
@@ -632,14 +857,6 @@ def main():
         print("test: SIM must name the simulator wrapper; run this through make")
         return 2
 
-    builds = VerilatorBuilds(options)
-
-    def run_seed(test, seed):
-        start = time.monotonic()
-        outcome = run_verilator(options, builds, test, seed)
-        outcome.seconds = time.monotonic() - start
-        return outcome
-
     if options.only:
         test = tests[options.only]
         missing = missing_inputs(test)
@@ -647,15 +864,11 @@ def main():
             print(f"ERROR  {test.name}: missing {' '.join(missing)}")
             return 2
         if options.verilator:
-            outcomes = []
-            for seed in test.seeds:
-                outcomes.append((seed, run_seed(test, seed)))
-                if outcomes[-1][1].status != "PASS":
-                    break
+            results = run_all_verilator(options, [test])
         else:
             options.jobs = 1
             results = run_on_simulator(options, [test])
-            outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
+        outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
         outcome = combine(outcomes)
         if outcome.status != "PASS":
             print(f"{outcome.status:6} {test.name} {outcome.reason} ({outcome.log})")
@@ -664,11 +877,8 @@ def main():
         return 0
 
     runnable = [test for test in tests.values() if not missing_inputs(test)]
-    results = {}
     if options.verilator:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            jobs = {(test.name, seed): pool.submit(run_seed, test, seed) for test in runnable for seed in test.seeds}
-        results = {key: job.result() for key, job in jobs.items()}
+        results = run_all_verilator(options, runnable)
     else:
         results = run_on_simulator(options, runnable)
 
