@@ -156,15 +156,16 @@ module tb_ds_pcs;
       if (evt[EV_FEC_BUF_FATAL] === 1'b1) overflows++;
 
       // INPUTS
+      // Only the two buffer assertions go off, so the cover properties keep counting
       if (stim_mode == 1 && !overflow_seen) begin
         overflow_seen = 1'b1;
-        $assertoff(0, tb_ds_pcs.u_dut.a_occupancy_bound);
-        $assertoff(0, tb_ds_pcs.u_dut.a_no_overflow);
+        $assertcontrol(4, 1, 1, 0, tb_ds_pcs.u_dut.a_occupancy_bound);
+        $assertcontrol(4, 1, 1, 0, tb_ds_pcs.u_dut.a_no_overflow);
       end
       if (!stim_rst_n) begin
         if (overflow_seen) begin
-          $asserton(0, tb_ds_pcs.u_dut.a_occupancy_bound);
-          $asserton(0, tb_ds_pcs.u_dut.a_no_overflow);
+          $assertcontrol(3, 1, 1, 0, tb_ds_pcs.u_dut.a_occupancy_bound);
+          $assertcontrol(3, 1, 1, 0, tb_ds_pcs.u_dut.a_no_overflow);
           if (fatal_events != 1) fail($sformatf("%0d overflow events", fatal_events));
         end
         overflow_seen = 1'b0;
