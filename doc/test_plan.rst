@@ -416,6 +416,11 @@ means that the test is not the main cover for any finding.
        the wrap, so windows and their tolerance zones span it.
      - ``localTime`` wrapping during a grant
      - R5
+   * - ``us_sync_burst_wrap``
+     - The tolerance scenarios with ``localTime`` starting 5,596 TQ before
+       the wrap, so that it wraps while a burst leaves the receiver.
+     - ``localTime`` wrapping during a grant
+     - \-
    * - ``us_sync_cut``
      - Bursts with the end delimiter lost, cut with the window close in the
        third or fourth parity block of the last codeword or in the block
