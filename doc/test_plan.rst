@@ -692,16 +692,25 @@ timing. The fiber model's faults are:
 Cover points
 ------------
 
-The cover points are ``cover property`` statements in ``dv/tb/bat_cover.sv``.
-Each group is a module bound to the ports of ``bat_olt`` or of one unit, so no
-point reads a signal inside a unit. A point is counted in every testbench
-whose file list includes the file, and Verilator counts it with
-``--coverage-user``. The coverage summary lists each point with its hits and
-the tests that hit it. Every point must be hit at least once.
+The cover points are ``cover property`` statements in ``dv/tb/bat_cover.sv``,
+with those of the allocator in ``dv/tb/bat_cover_dba.sv`` and those of the
+statistics in ``dv/tb/bat_cover_stats.sv``, which only the file lists with
+those units include. Each group is a module bound to one unit. Most groups
+read only the unit's ports. The allocator's scan, REPORT table and excess
+phase decide their rules inside a pass, so their groups also read named
+pipeline signals of those submodules, and the queue group of
+``bat_stats_group`` reads the pop of each slow queue. A rename of such a
+signal breaks the coverage build, which ``make lint`` reads as well.
+
+A point is counted in every testbench whose file list includes its file, and
+Verilator counts it with ``--coverage-user``. The coverage summary lists each
+point with its hits and the tests that hit it. Every point must be hit at
+least once, unless the table of unreachable points below gives the reason
+that no stimulus can reach it. ``make coverage`` also fails when a compiled
+point is missing from the table or a point of the table is not compiled.
 
 The last column gives the first two tests, in list order, that hit each point
-in a run of the whole list under Verilator with the file in every testbench
-that contains the bound unit.
+in a run of the whole list under Verilator.
 
 .. list-table::
    :header-rows: 1
@@ -718,11 +727,11 @@ that contains the bound unit.
    * - ``c_presetn_mid_traffic``
      - ``bat_olt``
      - ``i_presetn`` asserted alone with the downstream laser on
-     - ``top_rst_apb``
+     - ``top_rst_apb``, ``top_apb_windows``
    * - ``c_presetn_mid_upstream``
      - ``bat_olt``
      - ``i_presetn`` low while an upstream frame is offered
-     - ``top_rst_apb``
+     - ``top_rst_apb``, ``top_apb_windows``
    * - ``c_gate_cancel_late``
      - ``bat_ds_mac``
      - a GATE for an active LLID cancelled, which only lateness can cause
@@ -734,7 +743,7 @@ that contains the bound unit.
    * - ``c_gate_four_grants``
      - ``bat_ds_mac``
      - a GATE with four grants sent
-     - ``ds_mac_smoke``, ``ds_cw_boundary``
+     - ``top_stats_back_to_back``, ``ds_mac_smoke``
    * - ``c_gate_discovery``
      - ``bat_ds_mac``
      - a discovery GATE taken
@@ -742,7 +751,7 @@ that contains the bound unit.
    * - ``c_reg_deny_taken``
      - ``bat_ds_mac``
      - a REGISTER with the deny flag taken
-     - ``ds_decode``, ``ds_reset``
+     - ``top_deny``, ``ds_decode``
    * - ``c_reg_dereg_taken``
      - ``bat_ds_mac``
      - a REGISTER with the deregister flag taken
@@ -750,7 +759,7 @@ that contains the bound unit.
    * - ``c_reg_meets_gate``
      - ``bat_ds_mac``
      - REGISTER and GATE offered together, REGISTER taken
-     - ``ds_mac_smoke``, ``ds_decode``
+     - ``dba_many_llids``, ``top_stats_mib``
    * - ``c_rst_mid_ds_frame``
      - ``bat_ds_mac``
      - ``i_rst_n`` asserted inside a client frame
@@ -770,7 +779,7 @@ that contains the bound unit.
    * - ``c_error_block``
      - ``bat_ds_mac``
      - a block of eight /E/ leaves the MAC
-     - ``top_ds_errors``, ``ds_mac_smoke``
+     - ``top_ds_errors``, ``top_stats_mib``
    * - ``c_cw_end_exact``
      - ``bat_ds_pcs``
      - a frame's last byte is the last byte of codeword data position 26
@@ -794,19 +803,19 @@ that contains the bound unit.
    * - ``c_fec_buf_above_40``
      - ``bat_ds_pcs``
      - FEC buffer occupancy above 40 blocks
-     - not hit
+     - ``ds_pcs_overflow``
    * - ``c_tol_plus_mod0`` to ``c_tol_plus_mod4``
      - ``bat_us_sync``
      - a unicast delimiter exactly ``WIN_TOL`` late, the burst's line blocks (data, parity, both delimiters) 0 to 4 mod 5
-     - ``us_sync_smoke``, ``us_sync_delim``
+     - ``us_sync_smoke``, ``us_sync_tolerance``
    * - ``c_tol_minus_mod0`` to ``c_tol_minus_mod4``
      - ``bat_us_sync``
      - the same exactly ``WIN_TOL`` early
-     - ``us_sync_smoke``, ``us_sync_delim``
+     - ``us_sync_smoke``, ``us_sync_tolerance``
    * - ``c_wrap_in_burst``
      - ``bat_us_sync``
      - ``localTime`` wraps at 2^32 while a burst leaves the receiver
-     - not hit
+     - ``us_sync_burst_wrap``
    * - ``c_window_over_wrap``
      - ``bat_us_sync``
      - a window that spans the wrap is popped
@@ -834,7 +843,7 @@ that contains the bound unit.
    * - ``c_fec_short_parity_only``
      - ``bat_us_fec``
      - a shortened last codeword corrected while its data blocks leave unchanged (errors in parity only)
-     - ``us_fec_correct``, ``us_fec_miscorrect``
+     - ``top_stats_mib``, ``top_stats_snapshot``
    * - ``c_fec_single_block``
      - ``bat_us_fec``
      - a codeword of one data block
@@ -842,15 +851,15 @@ that contains the bound unit.
    * - ``c_fec_sixteen_corrected``
      - ``bat_us_fec``
      - a codeword with 16 symbols corrected
-     - ``us_fec_correct``, ``us_fec_miscorrect``
+     - ``top_stats_window_bound``, ``us_fec_correct``
    * - ``c_fec_lane_taken``
      - ``bat_us_fec``
      - a codeword whose first pair is less than 17 cycles after that of the codeword two places back
-     - ``us_fec_spacing``, ``us_fec_overlap`` (see below)
+     - ``top_collision_in_burst``, ``top_deny``
    * - ``c_fec_tags_full``
      - ``bat_us_fec``
      - a burst that starts with 8 others started in the 54 cycles before it
-     - ``us_fec_overlap`` (see below)
+     - ``us_fec_overlap``
    * - ``c_rtt_over_wrap``
      - ``bat_us_mac``
      - an MPCP message whose timestamp lies before the wrap and its arrival after it
@@ -870,15 +879,15 @@ that contains the bound unit.
    * - ``c_us_hold_long``
      - ``bat_us_mac``
      - upstream TVALID held for 1,000 cycles without TREADY
-     - ``top_us_backpressure``
+     - ``top_us_backpressure``, ``top_stats_mib``
    * - ``c_longest_frame``
      - ``bat_us_mac``
      - an upstream frame of 1,996 bytes delivered
-     - ``top_wrap``, ``us_mac_smoke``
+     - ``top_rst_datapath``, ``top_apb_windows``
    * - ``c_shortest_frame``
      - ``bat_us_mac``
      - an upstream frame of 60 bytes delivered
-     - ``us_mac_smoke``
+     - ``dba_efficiency``, ``dba_exact_fit``
    * - ``c_dereg_host``
      - ``bat_disc``
      - a deregister REGISTER after a DEREG write
@@ -886,7 +895,7 @@ that contains the bound unit.
    * - ``c_dereg_onu_request``
      - ``bat_disc``
      - a deregister REGISTER after an ONU's deregister request
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``top_stats_mib``, ``disc_smoke``
    * - ``c_dereg_ack_refused``
      - ``bat_disc``
      - a deregister REGISTER after a refused REGISTER_ACK
@@ -894,7 +903,7 @@ that contains the bound unit.
    * - ``c_dereg_timeout``
      - ``bat_disc``
      - a deregister REGISTER for a registered LLID with no other cause (MPCP timeout)
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``dba_polling``, ``disc_smoke``
    * - ``c_dereg_no_ack``
      - ``bat_disc``
      - a deregister REGISTER for an LLID never registered (missing REGISTER_ACK)
@@ -902,7 +911,7 @@ that contains the bound unit.
    * - ``c_register_deny``
      - ``bat_disc``
      - a REGISTER with the deny flag queued
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``top_deny``, ``disc_smoke``
    * - ``c_llid_reused``
      - ``bat_disc``
      - an LLID registered again after its quarantine
@@ -930,7 +939,7 @@ that contains the bound unit.
    * - ``c_gate_four_placed``
      - ``bat_grant``
      - a GATE group of four grants leaves
-     - ``grant_smoke``, ``grant_smoke_rinit``
+     - ``top_stats_back_to_back``, ``grant_smoke``
    * - ``c_discovery_meets_host``
      - ``bat_grant``
      - a discovery request and a host request in one cycle
@@ -954,11 +963,11 @@ that contains the bound unit.
    * - ``c_apb_first_after_rst``
      - ``bat_regs``
      - APB setup phase in the first cycle after ``i_rst_n`` is released
-     - ``top_rst_datapath``, ``regs_smoke``
+     - ``top_rst_datapath``, ``dba_rst``
    * - ``c_apb_first_after_presetn``
      - ``bat_regs``
      - APB setup phase in the first cycle after ``i_presetn`` is released
-     - ``top_rst_apb``, ``regs_smoke``
+     - ``top_rst_apb``, ``top_apb_windows``
    * - ``c_apb_in_rst``
      - ``bat_regs``
      - an access completes while ``i_rst_n`` is low
@@ -966,27 +975,29 @@ that contains the bound unit.
    * - ``c_presetn_mid_access``
      - ``bat_regs``
      - ``i_presetn`` asserted while an access waits for PREADY
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``top_apb_cut``, ``full_apb_cut``
    * - ``c_presetn_cuts_window``
      - ``bat_regs``
      - the same for a RAM window access
-     - ``regs_smoke``, ``regs_smoke_rinit``
-   * - ``c_window_llid_cfg`` to ``c_window_llid_state``
+     - ``top_apb_cut``, ``full_apb_cut``
+   * - ``c_window_llid_cfg``, ``c_window_llid_report``, ``c_window_rtt``,
+       ``c_window_onu_mac_lo``, ``c_window_onu_mac_hi``,
+       ``c_window_last_seen``, ``c_window_llid_state``
      - ``bat_regs``
      - an access completes without error in each of the seven RAM windows
-     - ``top_register``, ``top_timestamp``
+     - ``top_apb_windows``, ``top_apb_cut``
    * - ``c_window_in_sweep``
      - ``bat_regs``
      - a RAM window access ends with PSLVERR during the sweep
-     - ``top_rst_datapath``, ``regs_smoke``
+     - ``top_rst_datapath``, ``dba_rst``
    * - ``c_window_most_waits``
      - ``bat_regs``
      - a RAM window access with 7 wait states
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``top_apb_cut``, ``full_apb_cut``
    * - ``c_undefined_address``
      - ``bat_regs``
      - PSLVERR outside the RAM windows
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``top_stats_snapshot``, ``top_stats_rst``
    * - ``c_w1c_meets_event``
      - ``bat_regs``
      - a W1C write of an interrupt bit in the cycle of its event
@@ -1001,24 +1012,100 @@ that contains the bound unit.
      - ``regs_smoke``, ``regs_smoke_rinit``
    * - ``c_report_backpressure``
      - ``bat_regs``
-     - a REPORT waits for the LLID_REPORT RAM
-     - not hit
+     - a REPORT offered while ``o_rpt_ready`` is low
+     - unreachable
    * - ``c_irq``
      - ``bat_regs``
      - ``o_irq`` high
-     - ``top_rst_apb``, ``regs_smoke``
+     - ``top_rst_apb``, ``full_rst_apb``
    * - ``c_clear_meets_event``
      - ``bat_stats_port``
      - CNT_CLEAR in the cycle of an event
-     - ``stats_port_smoke``
-   * - ``c_ev_`` and the event name
+     - ``stats_port_smoke``, ``stats_rate``
+   * - ``c_ev_*``, the event name in lower case
      - each owning unit
-     - each of the 32 port events pulses, from the unit that owns it, so every port counter becomes non-zero
-     - not hit: ``c_ev_fec_buf_fatal``
+     - each of the 32 port events pulses, from the unit that owns it, so every
+       port counter becomes non-zero
+     - each by one test at least, listed in the summary
+   * - ``c_dba_overload``
+     - ``bat_dba``
+     - the overload pulse, at the end of a pass that left an LLID out or
+       served its first LLID with less than ``F(gb)``
+     - ``dba_many_llids``, ``dba_random``
+   * - ``c_dba_split``
+     - ``bat_dba``
+     - the first half of a grant split at 65,535 TQ is taken
+     - ``dba_random``, ``dba_split``
+   * - ``c_dba_credit_carried``
+     - ``bat_dba_scan``
+     - an eligible LLID enters a pass with credit kept from a pass that left
+       it out
+     - ``dba_many_llids``, ``dba_random``
+   * - ``c_dba_first_cut``
+     - ``bat_dba_scan``
+     - the first LLID that wants a grant is served with footprint ``K``,
+       because its ``F(gb)`` exceeds ``K``
+     - ``dba_random``, ``dba_midpass``
+   * - ``c_dba_poll_age``
+     - ``bat_dba_scan``
+     - an LLID that was eligible in the last pass and wants no bytes is polled
+       because its age reached the threshold
+     - ``dba_efficiency``, ``dba_exact_fit``
+   * - ``c_dba_poll_clamp``
+     - ``bat_dba_scan``
+     - the same with the threshold at 16,382 units, set by the clamped
+       ``ONU_TIMEOUT``
+     - ``dba_poll_clamp``
+   * - ``c_dba_report_meets_pass``
+     - ``bat_dba_rpt``
+     - a queued REPORT waits a cycle because the scan reads its LLID
+     - ``dba_random``, ``dba_midpass``
+   * - ``c_dba_round1`` to ``c_dba_round4``
+     - ``bat_dba_excess``
+     - excess round 1, 2, 3 or 4 gives a served LLID part of its share
+     - ``dba_efficiency``, ``dba_rates``
+   * - ``c_dba_remainder``
+     - ``bat_dba_excess``
+     - a served LLID takes part of what the rounds left
+     - ``dba_efficiency``, ``dba_rates``
+   * - ``c_stats_forward_1`` to ``c_stats_forward_3``
+     - ``bat_stats_bank``
+     - an operation whose nearest write ahead to the same link is one, two or
+       three operations ahead, so it takes the forwarded word
+     - ``top_stats_back_to_back``, ``top_stats_err_rate``
+   * - ``c_stats_snap_meets_event``
+     - ``bat_stats_bank``
+     - a snapshot and an event of one link on one RAM, at most three cycles
+       apart
+     - ``top_stats_snapshot``, ``top_stats_err_rate``
+   * - ``c_stats_clear_meets_event``
+     - ``bat_stats_bank``
+     - CLEAR_ALL reaches a link while an event of that link is in the RAM's
+       pipeline
+     - ``stats_clear``, ``stats_reset``
+   * - ``c_stats_queue_high``
+     - ``bat_stats_group``
+     - an event offered to a slow queue that holds two entries, the most that
+       the unit notes (bat_stats, Queues) derive
+     - ``top_stats_err_rate``, ``stats_sent_rate``
 
-The points ``c_fec_lane_taken`` and ``c_fec_tags_full`` were counted in a run
-of the ``us_fec`` tests alone under Verilator. The top-level tests ahead of
-them in the list were not rerun under Verilator for these two points.
+Unreachable points
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - cover point
+     - reason
+   * - ``c_report_backpressure``
+     - REPORTs reach ``bat_regs`` at most one in 4 cycles (the outcome lane of
+       ``bat_us_mac``), and its FIFO of 8 drains in every cycle in which the
+       host does not use the LLID_REPORT RAM, which one APB access does for
+       one cycle at most. The FIFO therefore never fills, which
+       ``bat_regs_win`` asserts, and ``o_rpt_ready`` is low only in reset and
+       the sweep. No REPORT arrives then, because ``i_rst_n`` empties the
+       expected-arrival list and every burst after it is unexpected.
 
 The FEC buffer occupancy is rebuilt from the PCS ports as the kept input
 blocks less the data blocks on the line, with the idle deletion mirrored from

@@ -9,3 +9,4 @@ dv/tb/bat_tb_axis_sink.sv
 dv/tb/bat_tb_pma.sv
 dv/tb/bat_tb.sv
 dv/tb/bat_cover.sv
+dv/tb/bat_cover_dba.sv

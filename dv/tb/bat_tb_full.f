@@ -10,3 +10,5 @@ dv/tb/bat_tb_axis_sink.sv
 dv/tb/bat_tb_pma.sv
 dv/tb/bat_tb.sv
 dv/tb/bat_cover.sv
+dv/tb/bat_cover_dba.sv
+dv/tb/bat_cover_stats.sv

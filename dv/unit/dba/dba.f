@@ -13,3 +13,4 @@ rtl/bat_dba.sv
 dv/unit/dba/tb_dba_pkg.sv
 dv/unit/dba/tb_dba.sv
 dv/tb/bat_cover.sv
+dv/tb/bat_cover_dba.sv

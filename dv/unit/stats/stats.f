@@ -8,3 +8,5 @@ rtl/bat_stats_bank.sv
 rtl/bat_stats_group.sv
 rtl/bat_stats.sv
 dv/unit/stats/tb_stats.sv
+dv/tb/bat_cover.sv
+dv/tb/bat_cover_stats.sv
