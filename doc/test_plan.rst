@@ -914,8 +914,9 @@ in a run of the whole list under Verilator.
      - ``top_deny``, ``disc_smoke``
    * - ``c_llid_reused``
      - ``bat_disc``
-     - an LLID registered again after its quarantine
-     - not hit
+     - a REGISTER hands out again an LLID that was deregistered since the
+       reset, so its quarantine has ended
+     - ``disc_smoke``, ``disc_smoke_rinit``
    * - ``c_request_in_hold``
      - ``bat_disc``
      - a REGISTER_REQ offered while discovery is held after reset

@@ -802,7 +802,6 @@ module bat_cover_disc
   logic [LLID_N-1:0] ack_refused;
   logic [LLID_N-1:0] was_registered;
   logic [LLID_N-1:0] was_released;  // deregistered since the reset
-  logic [LLID_N-1:0] registered_q;
   logic hold_q;
   logic reused;
   cause_e cause;
@@ -816,14 +815,12 @@ module bat_cover_disc
     cause <= CAUSE_NONE;
     reused <= 1'b0;
     hold_q <= o_disc_hold;
-    registered_q <= o_llid_registered;
     if (!i_rst_n) begin
       host_asked <= '0;
       onu_asked <= '0;
       ack_refused <= '0;
       was_registered <= '0;
       was_released <= '0;
-      registered_q <= '0;
     end else begin
       if (i_hdereg_valid && o_hdereg_ready && o_llid_active[i_hdereg_llid])
         host_asked[i_hdereg_llid] <= 1'b1;
@@ -833,8 +830,9 @@ module bat_cover_disc
         ack_refused[i_msg.llid] <= 1'b1;
       for (int llid = 0; llid < LLID_N; llid++) begin
         if (o_llid_registered[llid]) was_registered[llid] <= 1'b1;
-        if (o_llid_registered[llid] && !registered_q[llid] && was_released[llid]) reused <= 1'b1;
       end
+      if (o_reg_valid && i_reg_ready && o_reg.flags == REG_FLAG_REGISTER && was_released[o_reg.llid])
+        reused <= 1'b1;
       if (dereg_sent) begin
         if (host_asked[o_reg.llid]) cause <= CAUSE_HOST;
         else if (onu_asked[o_reg.llid]) cause <= CAUSE_ONU;
@@ -870,6 +868,7 @@ module bat_cover_disc
   c_register_deny :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_reg_valid && i_reg_ready && o_reg.flags == REG_FLAG_DENY);
 
+  // An LLID handed out again once its quarantine has released it
   c_llid_reused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) reused);
 
