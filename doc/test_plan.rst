@@ -1119,13 +1119,43 @@ blocks, and ``c_fec_buf_above_40`` to be reached only by the overflow test.
 Coverage
 --------
 
-The target is 90% of the RTL's lines and 90% of its branches over the whole
-test list. Verilator 5.052 has no separate branch switch. Its line coverage
-also records both arms of each ``if``, ``case`` and conditional operator, and
-the summary reports those as branches. A run that fails writes no coverage
-data, so the summary states how many runs contributed. ``make coverage``
-fails when either figure is below the target, when a cover point is not hit,
-or when the exclusion list does not match the source.
+The target is 90% of the lines and 90% of the branches of the shipped RTL,
+which is every source file of the three shipped file lists, each counted once
+with the hits of every test merged. Verilator 5.052 has no separate branch
+switch. Its line coverage also records both arms of each ``if``, ``case`` and
+conditional operator, and the summary reports those as branches. The summary
+gives both figures before and after the exclusions below, each file's own
+figures, and every cover point with its hits and the tests that hit it.
+
+``make coverage`` runs every test of the list under Verilator with its seeds
+and fails when:
+
+- a test fails that is not in ``dv/tests/known_fail.txt``,
+- a test does not build or cannot start (missing input, failed generator),
+  whether it is a known failure or not,
+- a figure after the exclusions is below 90%,
+- a cover point is not hit and the plan does not list it as unreachable, or a
+  point listed as unreachable is hit,
+- the points compiled into the testbenches and the table above differ,
+- a shipped file is compiled by no testbench of the list, or the exclusion
+  list does not match the source.
+
+A run that fails writes no coverage data, so the summary states how many runs
+contributed. The time limits of the test list are set for the simulator, and
+a run under Verilator gets six times as long. Each testbench still stops at
+its own cycle limit.
+
+Each testbench is verilated once for all its tests and seeds. The benches are
+built in parallel, and the C++ compiles and the runs share one pool of
+``JOBS`` tokens with make's jobserver, builds first and then the runs that
+took longest last time. Verilator splits the generated code into small
+functions. The test sequence of a bench is one coroutine of about 250,000
+lines, because Verilator inlines every task it calls, and it is compiled
+without optimisation, in about a minute and a half. It only runs between
+clock waits, so this costs little run time. With Verilator's default
+optimisation that file of the allocator bench took more than 11 minutes of
+compiler time, and the build did not finish in 30 minutes on a loaded
+machine.
 
 Lines that cannot be reached, or that have no meaning for coverage, are
 listed in ``dv/tests/coverage_exclude.txt``, one line each with the line's
@@ -1137,23 +1167,33 @@ these kinds of line are excluded:
 - functions that run only at elaboration (constant tables, macro sizing),
 - defaults of a ``case`` that lists every value of its selector.
 
-Two behaviours of Verilator 5.052 matter here:
+Three behaviours of Verilator 5.052 matter here:
 
 - It records no hits in a function whose ``case`` or ``if`` arms end in
   ``return``, although the function runs. Such lines in ``bat_regs``
-  (``cfg_known``, ``cfg_word``) and ``bat_us_sync_align`` (``count_kind``)
-  count as missed and are not excluded.
+  (``cfg_known``, ``cfg_word``, ``dba_cycle_clamp``), ``bat_stats_pkg``
+  (``slow_fields``, ``bank_count``) and ``bat_us_sync_align``
+  (``count_kind``) count as missed and are not excluded.
 - ``$assertoff`` on one assertion also stops every cover property. A
   testbench that silences an RTL assertion must use
   ``$assertcontrol(4, 1, 1, 0, <assertion>)`` and ``$assertcontrol(3, 1, 1,
   0, <assertion>)`` to turn it off and on, which leave cover properties
   running.
+- It inlines every task, and an automatic variable that a ``wait`` or event
+  expression of the task reads is kept in one place for all callers. Forked
+  processes that run such a task at once therefore share it. Before the
+  exact-fit test stepped its ONUs in one loop, it forked one task per ONU that
+  waited on its own ``llid``, and under Verilator each ONU checked the grants
+  of the ONU forked last (a REPORT of 132 bytes where 84 were expected). The
+  simulator keeps one copy per process, so the test passed there. A test must
+  not fork a task that waits on its own automatic variables.
 
 Open gaps
 ---------
 
-These are reachable lines and cover points that no test reaches yet, with
-the stimulus that reaches them.
+These are the lines and branches of the shipped RTL that no test reaches,
+outside the exclusions and the functions above, with the stimulus that
+would reach them. Every cover point but the unreachable one is hit.
 
 .. list-table::
    :header-rows: 1
@@ -1180,6 +1220,13 @@ the stimulus that reaches them.
      - a frame whose terminate block is lost so that the next start falls
        inside it, and one of 520 data blocks with no terminate
        (``us_mac_smoke`` faults)
+   * - ``bat_regs``, ``SYNC_TIME`` write
+     - the clamp of a value below 5
+     - a ``SYNC_TIME`` write of 0 to 4 (``regs_smoke``)
+   * - ``bat_stats_group``, read age check
+     - the saturation of the read age counter, which only a failed
+       ``a_read_bound`` reaches
+     - none, the counter could count without saturating
    * - ``bat_us_sync_search``, tolerance clamp
      - a BD_TOL above 8 at the unit's input (``bat_regs`` clamps the
        register, so only a unit test reaches it)
@@ -1192,21 +1239,3 @@ the stimulus that reaches them.
      - windows whose ``LASER_ON``, ``SYNC_TIME`` and ``RX_RESET_LEAD``
        together are under 4 TQ plus ``WIN_TOL``, packed as close as
        placement allows
-   * - ``c_wrap_in_burst``
-     - ``localTime`` wrapping while a burst is received
-     - a grant of a few thousand TQ whose delimiter arrives less than 20 TQ
-       before the wrap (``top_wrap`` or ``us_sync_wrap``)
-   * - ``c_llid_reused``
-     - an LLID handed out again after its quarantine
-     - a deregistration, the quarantine allowed to expire, then enough
-       registrations for the free list to come round to it
-       (``disc_smoke``)
-   * - ``c_report_backpressure``
-     - the REPORT FIFO of ``bat_regs`` full (the GATE rate keeps it from
-       filling at the top level)
-     - a REPORT every cycle while the host keeps the LLID RAMs busy
-       (``regs_smoke``)
-   * - ``c_fec_buf_above_40``, ``c_ev_fec_buf_fatal``
-     - reached by ``ds_pcs_overflow`` but not counted, because its
-       testbench silences the buffer assertions with ``$assertoff``
-     - ``$assertcontrol`` in that testbench, as above

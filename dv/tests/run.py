@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import hashlib
 import os
 import re
@@ -542,6 +543,7 @@ def run_verilator(options, builds, test, seed, priority=(1, 0)):
         return built
     folder = seed_folder(options, test, seed)
     token = builds.pool.acquire(priority)
+    start = time.monotonic()
     try:
         failed = run_generator(test, seed, folder)
         if failed:
@@ -556,15 +558,18 @@ def run_verilator(options, builds, test, seed, priority=(1, 0)):
         code = run_logged(command, log, test.timeout * VERILATOR_TIME_FACTOR)
     finally:
         builds.pool.release(token)
-    if code is None:
-        return Outcome("ERROR", f"timed out after {test.timeout * VERILATOR_TIME_FACTOR} s", log)
+    seconds = time.monotonic() - start
     finished = any("Verilog $finish" in line for line in open(log, errors="replace"))
-    if code == 0 and finished:
-        return Outcome("PASS", log=log, results=result_lines(log))
-    if code == 0:
-        return Outcome("ERROR", "the run ended without $finish", log)
-    status = "FAIL" if code == 1 else "ERROR"
-    return Outcome(status, f"exit {code}", log, result_lines(log))
+    if code is None:
+        outcome = Outcome("ERROR", f"timed out after {test.timeout * VERILATOR_TIME_FACTOR} s", log)
+    elif code == 0 and finished:
+        outcome = Outcome("PASS", log=log, results=result_lines(log))
+    elif code == 0:
+        outcome = Outcome("ERROR", "the run ended without $finish", log)
+    else:
+        outcome = Outcome("FAIL" if code == 1 else "ERROR", f"exit {code}", log, result_lines(log))
+    outcome.seconds = seconds
+    return outcome
 
 
 def read_times(path):
@@ -594,12 +599,10 @@ def run_all_verilator(options, tests):
         benches.setdefault(bench_key(test), []).append(test)
 
     def run_seed(test, seed, priority):
-        start = time.monotonic()
         try:
             outcome = run_verilator(options, builds, test, seed, priority)
         except Exception as error:
             outcome = Outcome("ERROR", f"runner error: {error}")
-        outcome.seconds = time.monotonic() - start
         with lock:
             outcomes[(test.name, seed)] = outcome
 
@@ -677,7 +680,7 @@ def check_exclusions(exclusions, files):
 
 
 def cover_points(data):
-    """Hits of each cover property, keyed by its bind instance and label, with the tests that hit it."""
+    """Hits of each cover property, keyed by its label, with the tests that hit it and its bind instances."""
     record = re.compile(r"^C '(.*)' (\d+)$")
     points = {}
     for path in data:
@@ -689,12 +692,105 @@ def cover_points(data):
             fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01") if "\x02" in field)
             if not fields.get("page", "").startswith("v_user"):
                 continue
-            name = ".".join(fields.get("h", "").split(".")[-2:])
-            entry = points.setdefault(name, [0, set()])
+            hierarchy = fields.get("h", "").split(".")
+            entry = points.setdefault(hierarchy[-1], [0, set(), set()])
             entry[0] += int(match.group(2))
             if int(match.group(2)):
                 entry[1].add(test)
+            if len(hierarchy) > 1:
+                entry[2].add(hierarchy[-2].split("*")[-1])
     return points
+
+
+def list_tables(path):
+    """Rows of every list-table of an RST file, each row a list of its cells' text."""
+    tables = []
+    rows = None
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+        elif rows is None:
+            continue
+        elif stripped.startswith("* - "):
+            rows.append([stripped[4:]])
+        elif stripped.startswith("- ") and rows:
+            rows[-1].append(stripped[2:])
+        elif stripped and rows and line.startswith("       "):
+            rows[-1][-1] += " " + stripped
+        elif stripped and not line.startswith(" "):
+            rows = None
+    return tables
+
+
+def plan_names(cell):
+    """Names and patterns of a plan cell: literal names, globs ending in *, and ranges A0 to A4."""
+    names = re.findall(r"``([^`]+)``", cell)
+    if len(names) == 2 and " to " in cell:
+        first = re.match(r"(.*?)(\d+)$", names[0])
+        last = re.match(r"(.*?)(\d+)$", names[1])
+        if first and last and first.group(1) == last.group(1):
+            return [f"{first.group(1)}{n}" for n in range(int(first.group(2)), int(last.group(2)) + 1)]
+    return names
+
+
+def read_plan(path):
+    """Cover point names and patterns of the test plan, and the unreachable ones with their reasons."""
+    listed = []
+    unreachable = {}
+    for rows in list_tables(path):
+        if not rows:
+            continue
+        header = [cell.strip().lower() for cell in rows[0]]
+        if header[:2] == ["cover point", "bound to"]:
+            for row in rows[1:]:
+                listed += plan_names(row[0])
+        elif header == ["cover point", "reason"]:
+            for row in rows[1:]:
+                for name in plan_names(row[0]):
+                    unreachable[name] = row[1].strip() if len(row) > 1 else ""
+    return listed, unreachable
+
+
+def check_points(points, listed, unreachable):
+    """Problems between the compiled cover points and the plan; returns them and the points missed."""
+    problems = []
+    for name in sorted(points):
+        if not any(fnmatch.fnmatchcase(name, pattern) for pattern in listed):
+            problems.append(f"cover point {name} is not in the test plan")
+    for pattern in listed:
+        if not any(fnmatch.fnmatchcase(name, pattern) for name in points):
+            problems.append(f"the test plan lists {pattern}, which no testbench compiles")
+    for name, reason in sorted(unreachable.items()):
+        if not reason:
+            problems.append(f"unreachable cover point {name} has no reason in the test plan")
+        if name in points and points[name][0]:
+            problems.append(f"cover point {name} is listed as unreachable but was hit")
+    missed = sorted(name for name, (hits, _, _) in points.items() if not hits and name not in unreachable)
+    return problems, missed
+
+
+def listed_sources(filelist, seen=None):
+    """Sources of a file list and of the lists it includes with -f, in list order."""
+    seen = {} if seen is None else seen
+    if not Path(filelist).is_file():
+        raise ListError(f"{filelist} is missing")
+    words = Path(filelist).read_text().split()
+    for index, word in enumerate(words):
+        if word in ("-f", "-F") and index + 1 < len(words):
+            listed_sources(words[index + 1], seen)
+        elif word.endswith(".sv") or word.endswith(".v"):
+            seen[os.path.normpath(word)] = True
+    return seen
+
+
+def shipped_files(lists):
+    """RTL sources of the shipped file lists, each once, in list order."""
+    files = {}
+    for filelist in lists:
+        listed_sources(filelist, files)
+    return list(files)
 
 
 def coverage_report(options, tests):
@@ -713,6 +809,7 @@ def coverage_report(options, tests):
         return False
 
     files = {}
+    current = None
     for line in info.read_text().splitlines():
         key, _, value = line.partition(":")
         if key == "SF":
@@ -728,17 +825,31 @@ def coverage_report(options, tests):
 
     try:
         exclusions = parse_exclusions(options.exclude)
+        shipped = shipped_files(options.shipped)
+        compiled = {}
+        for filelist in dict.fromkeys(test.filelist for test in tests):
+            listed_sources(filelist, compiled)
+        listed, unreachable = read_plan(options.plan)
     except ListError as error:
         print(f"coverage: {error}")
         return False
     problems = check_exclusions(exclusions, files)
+    if not listed:
+        problems.append(f"{options.plan} lists no cover point")
 
     # Raw figures first, then the same with the excluded lines and their branches left out
+    # A package or a file of bare instances has no coverage point, so it has no
+    # data although a testbench compiles it
     rows = []
     raw = [0, 0, 0, 0]
     totals = [0, 0, 0, 0]
-    for name in sorted(files):
-        if not name.startswith("rtl/"):
+    pointless = []
+    for name in shipped:
+        if name not in compiled:
+            problems.append(f"{name} is shipped but no testbench of the list compiles it")
+            continue
+        if name not in files:
+            pointless.append(name)
             continue
         lines = files[name]["lines"]
         branches = files[name]["branches"]
@@ -757,7 +868,9 @@ def coverage_report(options, tests):
     def percent(hit, total):
         return f"{100.0 * hit / total:6.1f}%" if total else "     -"
 
-    text = [f"coverage data from {len(data)} of {len(runs)} test runs (a failing run writes none)", ""]
+    text = [f"coverage data from {len(data)} of {len(runs)} test runs (a failing run writes none)",
+            f"shipped RTL of {', '.join(options.shipped)}, each file counted once; branches are the arms of "
+            "each if, case and conditional that Verilator's line coverage records", ""]
     text.append(f"{'file':40} {'lines':17} {'branches':17}")
     for name, (line_hit, line_total, branch_hit, branch_total) in rows:
         text.append(
@@ -765,29 +878,45 @@ def coverage_report(options, tests):
             f"{percent(branch_hit, branch_total)} {branch_hit:4}/{branch_total:<4}"
         )
     text.append(f"{len(exclusions)} lines excluded by {options.exclude}")
+    if pointless:
+        text.append(f"compiled, with no coverage point: {' '.join(pointless)}")
 
     points = cover_points(data)
-    missed = sorted(name for name, (hits, _) in points.items() if not hits)
-    text += ["", f"{'cover point':52} {'hits':>9}  tests"]
+    point_problems, missed = check_points(points, listed, unreachable)
+    problems += point_problems
+    text += ["", f"{'cover point':36} {'bound in':24} {'hits':>9}  tests"]
     for name in sorted(points):
-        hits, hit_by = points[name]
-        text.append(f"{name:52} {hits:9}  {' '.join(sorted(hit_by))}")
-    text.append(f"cover points: {len(points) - len(missed)} of {len(points)} hit")
+        hits, hit_by, instances = points[name]
+        note = " (unreachable in the plan)" if name in unreachable else ""
+        tests_hit = " ".join(sorted(hit_by))
+        text.append(f"{name:36} {','.join(sorted(instances)):24} {hits:9}  {tests_hit}{note}")
+    reached = sum(1 for hits, _, _ in points.values() if hits)
+    text.append(f"cover points: {reached} of {len(points)} hit, {len(missed)} missed, "
+                f"{sum(1 for name in unreachable if name in points)} unreachable in the plan")
+    for name in missed:
+        problems.append(f"cover point {name} was not hit")
 
     line_percent = 100.0 * totals[0] / totals[1] if totals[1] else 0.0
     branch_percent = 100.0 * totals[2] / totals[3] if totals[3] else 0.0
-    met = line_percent >= COVERAGE_TARGET and branch_percent >= COVERAGE_TARGET and points and not missed
+    raw_line = 100.0 * raw[0] / raw[1] if raw[1] else 0.0
+    raw_branch = 100.0 * raw[2] / raw[3] if raw[3] else 0.0
+    if line_percent < COVERAGE_TARGET:
+        problems.append(f"line coverage {line_percent:.1f}% is below {COVERAGE_TARGET:.0f}%")
+    if branch_percent < COVERAGE_TARGET:
+        problems.append(f"branch coverage {branch_percent:.1f}% is below {COVERAGE_TARGET:.0f}%")
     if not points:
         problems.append("no cover point was compiled in")
+    met = not problems
     text += [""] + problems
     text.append(
-        f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}% against {COVERAGE_TARGET:.0f}%, "
-        f"{len(missed)} cover points not hit: {'met' if met and not problems else 'NOT MET'}"
+        f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}% after exclusions "
+        f"({raw_line:.1f}% and {raw_branch:.1f}% before) against {COVERAGE_TARGET:.0f}%, "
+        f"{reached} of {len(points)} cover points hit: {'met' if met else 'NOT MET'}"
     )
     (folder / "summary.txt").write_text("\n".join(text) + "\n")
     print("\n".join(text))
     print(f"coverage: annotated sources in {folder / 'annotated'}, summary in {folder / 'summary.txt'}")
-    return bool(met) and not problems
+    return met
 
 
 # REPORT
@@ -797,13 +926,17 @@ def combine(outcomes):
     for status in ("ERROR", "FAIL"):
         for seed, outcome in outcomes:
             if outcome.status == status:
-                return Outcome(status, f"seed {seed}: {outcome.reason}", outcome.log)
+                combined = Outcome(status, f"seed {seed}: {outcome.reason}", outcome.log)
+                combined.not_run = any(seed_outcome.not_run for _, seed_outcome in outcomes)
+                return combined
     return Outcome("PASS")
 
 
-def report(test, outcome, outcomes, known):
+def report(test, outcome, outcomes, known, strict=False):
+    """Prints a test's line; with strict set, a known failure that did not build or start still fails."""
     status = outcome.status
-    if test.name in known:
+    excused = test.name in known and not (strict and outcome.not_run)
+    if excused:
         status = "XPASS" if status == "PASS" else "XFAIL"
     if outcome.status == "PASS":
         detail = f"seeds {','.join(str(seed) for seed in test.seeds)}"
@@ -814,6 +947,8 @@ def report(test, outcome, outcomes, known):
         detail = f"{outcome.reason} ({outcome.log})"
     if test.name in known:
         detail += f"; known failure: {known[test.name]}"
+        if not excused:
+            detail += ", but a known failure must still build and run"
     print(f"{status:6} {test.name:28} {detail}")
     for seed, seed_outcome in outcomes:
         for line in seed_outcome.results:
@@ -831,6 +966,10 @@ def main():
     parser.add_argument("--verilator", action="store_true", help="run the tests under Verilator with coverage")
     parser.add_argument("--coverage", action="store_true", help="with --verilator, write the coverage summary")
     parser.add_argument("--exclude", type=Path, default=Path("dv/tests/coverage_exclude.txt"))
+    parser.add_argument("--plan", type=Path, default=Path("doc/test_plan.rst"), help="test plan with the cover points")
+    parser.add_argument("--shipped", type=lambda text: text.split(","),
+                        default=["rtl/bat_olt_min.f", "rtl/bat_olt_dba.f", "rtl/bat_olt.f"],
+                        help="file lists of the shipped builds, whose sources the coverage figures count")
     parser.add_argument("--lint", action="store_true", help="read each testbench of the list with Verilator")
     parser.add_argument("--only", help="run one test on one job; exit 0 pass, 1 fail, 2 error")
     options = parser.parse_args()
@@ -886,11 +1025,11 @@ def main():
     for test in tests.values():
         missing = missing_inputs(test)
         if missing:
-            outcome = Outcome("ERROR", f"missing {' '.join(missing)}", options.tests)
-            counts[report(test, outcome, [], known)] += 1
+            outcome = not_built(f"missing {' '.join(missing)}", options.tests)
+            counts[report(test, outcome, [], known, options.verilator)] += 1
             continue
         outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
-        counts[report(test, combine(outcomes), outcomes, known)] += 1
+        counts[report(test, combine(outcomes), outcomes, known, options.verilator)] += 1
 
     coverage_ok = True
     if options.verilator and options.coverage:
