@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import concurrent.futures
+import fnmatch
 import hashlib
 import os
 import re
@@ -100,7 +101,7 @@ def parse_known(path, tests):
 # RUNNING
 
 
-def run_logged(command, log, timeout):
+def run_logged(command, log, timeout, env=None):
     with open(log, "w") as out:
         out.write(" ".join(str(word) for word in command) + "\n\n")
         out.flush()
@@ -110,6 +111,7 @@ def run_logged(command, log, timeout):
             stderr=subprocess.STDOUT,
             stdin=subprocess.DEVNULL,
             start_new_session=True,
+            env=env,
         )
         try:
             return process.wait(timeout=timeout)
@@ -127,6 +129,7 @@ class Outcome:
         self.results = list(results)
         self.binary = None
         self.seconds = 0.0
+        self.not_run = False  # did not build or could not start, which a known failure does not excuse
 
 
 def missing_inputs(test):
@@ -296,11 +299,87 @@ def run_on_simulator(options, tests):
 
 
 # VERILATOR
+# Each testbench (top, file list and C model) is verilated once for all its
+# tests and seeds. Every process started here holds one token of a job pool
+# that make shares as its jobserver, so the C++ compiles of several benches,
+# their verilation and the runs of benches already built never take more than
+# the job count together. Waiting tasks take tokens by priority: builds first,
+# then the runs expected to take longest, from the times of the last run.
 
 VERILATOR_FLAGS = [
     "--timing", "--assert", "--coverage-line", "--coverage-user",
     "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
 ]
+
+# Generated code is split into small functions and files, which the compiler
+# handles far faster than a few large ones. The test sequence of a bench is one
+# coroutine that cannot be split, because the tasks it calls are inlined into
+# it, so a file holding a coroutine longer than COLD_LINES is compiled without
+# optimisation. The sequence spends its time waiting on the clock, so this
+# costs little run time.
+SPLIT_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "5000", "--output-groups", "0"]
+COLD_LINES = 20000
+OPT_FLAGS = ["OPT_SLOW=-O0"]
+BUILD_TIMEOUT = 3600
+
+# The time limits of the test list are set for the simulator. A run under
+# Verilator with coverage takes several times as long, so its limit is scaled.
+# Each testbench also stops a run that passes its own cycle limit.
+VERILATOR_TIME_FACTOR = 6
+
+
+class JobPool:
+    """Tokens in a named pipe that make reads as its jobserver."""
+
+    def __init__(self, folder, jobs):
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / f"jobserver-{os.getpid()}"
+        if self.path.exists():
+            self.path.unlink()
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        self.jobs = jobs
+        os.write(self.fd, b"+" * jobs)
+        self.condition = threading.Condition()
+        self.waiting = []
+        self.reading = False
+        self.count = 0
+
+    def acquire(self, priority):
+        # One waiter reads the pipe at a time, the most urgent first
+        with self.condition:
+            self.count += 1
+            entry = (priority, self.count)
+            self.waiting.append(entry)
+            while self.reading or min(self.waiting) != entry:
+                self.condition.wait()
+            self.waiting.remove(entry)
+            self.reading = True
+        try:
+            token = os.read(self.fd, 1)
+        finally:
+            with self.condition:
+                self.reading = False
+                self.condition.notify_all()
+        return token
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def environment(self):
+        return dict(os.environ, MAKEFLAGS=f" -j{self.jobs} --jobserver-auth=fifo:{self.path}")
+
+    def close(self):
+        os.close(self.fd)
+        self.path.unlink(missing_ok=True)
+
+
+def run_with_token(pool, priority, command, log, timeout, **keywords):
+    token = pool.acquire(priority)
+    try:
+        return run_logged(command, log, timeout, **keywords)
+    finally:
+        pool.release(token)
 
 
 def lint_testbenches(options, tests):
@@ -337,79 +416,228 @@ def lint_testbenches(options, tests):
     return 1 if failed else 0
 
 
+def not_built(reason, log=None):
+    outcome = Outcome("ERROR", reason, log)
+    outcome.not_run = True
+    return outcome
+
+
+def bench_key(test):
+    return " ".join([test.top, test.filelist] + test.models)
+
+
+def longest_coroutine(path):
+    """Lines of the longest coroutine in a generated C++ file."""
+    longest = 0
+    start = None
+    with open(path, errors="replace") as text:
+        for number, line in enumerate(text, 1):
+            if line.startswith("}"):
+                if start is not None:
+                    longest = max(longest, number - start)
+                start = None
+            elif line.startswith("VlCoroutine ") and line.rstrip().endswith("{"):
+                start = number
+    return longest
+
+
+def move_cold_files(obj, top):
+    """Moves the generated files with a very long coroutine to the unoptimised list; returns their names."""
+    classes = obj / f"V{top}_classes.mk"
+    lines = classes.read_text().splitlines()
+    cold = []
+    section = None
+    kept = []
+    for line in lines:
+        words = line.split()
+        if line.startswith("VM_CLASSES_FAST"):
+            section = "fast"
+        elif line.startswith("VM_CLASSES_SLOW"):
+            section = "slow"
+        elif not line.startswith(" "):
+            section = None
+        if section == "fast" and line.startswith(" ") and words and words[0] != "\\":
+            name = words[0]
+            source = obj / f"{name}.cpp"
+            if source.is_file() and longest_coroutine(source) > COLD_LINES:
+                cold.append(name)
+                continue
+        kept.append(line)
+    text = "\n".join(kept) + "\n"
+    if cold:
+        text += "VM_CLASSES_SLOW += " + " ".join(cold) + "\n"
+    classes.write_text(text)
+    return cold
+
+
 class VerilatorBuilds:
-    def __init__(self, options):
+    def __init__(self, options, pool):
         self.options = options
+        self.pool = pool
         self.lock = threading.Lock()
         self.builds = {}
+        self.seconds = {}
 
-    def get(self, test):
-        key = " ".join([test.top, test.filelist] + test.models)
+    def get(self, test, priority=(0, 0)):
+        key = bench_key(test)
         with self.lock:
             entry = self.builds.setdefault(key, [threading.Lock(), None])
         with entry[0]:
             if entry[1] is None:
                 digest = hashlib.sha1(key.encode()).hexdigest()[:8]
-                entry[1] = self.build(test, self.options.build / "verilator" / f"{test.top}-{digest}")
+                start = time.monotonic()
+                try:
+                    entry[1] = self.build(test, self.options.build / "verilator" / f"{test.top}-{digest}", priority)
+                except Exception as error:
+                    entry[1] = not_built(f"runner error in the Verilator build: {error}")
+                with self.lock:
+                    self.seconds[key] = time.monotonic() - start
         return entry[1]
 
-    def build(self, test, folder):
+    def build(self, test, folder, priority):
         folder = folder.resolve()
-        folder.mkdir(parents=True, exist_ok=True)
+        obj = folder / "obj"
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
         log = folder / "build.log"
-        if os.path.exists(log):
-            os.remove(log)
 
         # The simulator compiles C, Verilator compiles C++, so the model is built here as C.
         objects = []
         try:
             root = subprocess.check_output(["verilator", "--getenv", "VERILATOR_ROOT"], text=True).strip()
         except (OSError, subprocess.CalledProcessError) as error:
-            return Outcome("ERROR", f"cannot run Verilator: {error}")
+            return not_built(f"cannot run Verilator: {error}")
         include = Path(root) / "include" / "vltstd"
         for index, source in enumerate(test.models):
             target = folder / f"model{index}_{Path(source).stem}.o"
             command = ["cc", "-O2", "-std=gnu11", "-I", include, "-c", source, "-o", target]
-            if run_logged(command, folder / f"model{index}.log", 600) != 0:
-                return Outcome("ERROR", "the C model did not compile", folder / f"model{index}.log")
+            if run_with_token(self.pool, priority, command, folder / f"model{index}.log", 600) != 0:
+                return not_built("the C model did not compile", folder / f"model{index}.log")
             objects.append(target)
 
-        command = ["verilator", "--binary"] + VERILATOR_FLAGS + [
-            "--build-jobs", str(self.options.jobs),
-            "-f", test.filelist, "--top-module", test.top, "-Mdir", folder / "obj", "-o", "sim",
+        command = ["verilator", "--cc", "--exe", "--main"] + VERILATOR_FLAGS + SPLIT_FLAGS + [
+            "-f", test.filelist, "--top-module", test.top, "-Mdir", obj, "-o", "sim",
         ] + objects
-        code = run_logged(command, log, 1800)
+        code = run_with_token(self.pool, priority, command, log, BUILD_TIMEOUT)
         if code != 0:
-            return Outcome("ERROR", "the Verilator build failed", log)
+            reason = "timed out" if code is None else f"exit {code}"
+            return not_built(f"the testbench did not build: Verilator {reason}", log)
+        cold = move_cold_files(obj, test.top)
+
+        make_log = folder / "make.log"
+        command = ["make", "-C", obj, "-f", f"V{test.top}.mk", "sim"] + OPT_FLAGS
+        code = run_with_token(self.pool, priority, command, make_log, BUILD_TIMEOUT, env=self.pool.environment())
+        with open(make_log, "a") as out:
+            out.write(f"\ncompiled without optimisation: {' '.join(cold) or 'none'}\n")
+        if code != 0 or not (obj / "sim").is_file():
+            reason = "timed out" if code is None else f"exit {code}"
+            return not_built(f"the testbench did not build: C++ compile {reason}", make_log)
         built = Outcome("PASS", log=log)
-        built.binary = folder / "obj" / "sim"
+        built.binary = obj / "sim"
         return built
 
 
-def run_verilator(options, builds, test, seed):
+def run_verilator(options, builds, test, seed, priority=(1, 0)):
     built = builds.get(test)
     if built.status != "PASS":
         return built
     folder = seed_folder(options, test, seed)
-    failed = run_generator(test, seed, folder)
-    if failed:
-        return failed
+    token = builds.pool.acquire(priority)
+    start = time.monotonic()
+    try:
+        failed = run_generator(test, seed, folder)
+        if failed:
+            failed.not_run = True
+            return failed
 
-    log = folder / "sim.log"
-    command = [built.binary, f"+verilator+seed+{seed}", f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
-    if test.random_init:
-        command.append("+verilator+rand+reset+2")
-    command += test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
-    code = run_logged(command, log, test.timeout)
-    if code is None:
-        return Outcome("ERROR", f"timed out after {test.timeout} s", log)
+        log = folder / "sim.log"
+        command = [built.binary, f"+verilator+seed+{seed}", f"+verilator+coverage+file+{folder / 'coverage.dat'}"]
+        if test.random_init:
+            command.append("+verilator+rand+reset+2")
+        command += test.plusargs + [f"+seed={seed}", f"+data_dir={folder}"]
+        code = run_logged(command, log, test.timeout * VERILATOR_TIME_FACTOR)
+    finally:
+        builds.pool.release(token)
+    seconds = time.monotonic() - start
     finished = any("Verilog $finish" in line for line in open(log, errors="replace"))
-    if code == 0 and finished:
-        return Outcome("PASS", log=log, results=result_lines(log))
-    if code == 0:
-        return Outcome("ERROR", "the run ended without $finish", log)
-    status = "FAIL" if code == 1 else "ERROR"
-    return Outcome(status, f"exit {code}", log, result_lines(log))
+    if code is None:
+        outcome = Outcome("ERROR", f"timed out after {test.timeout * VERILATOR_TIME_FACTOR} s", log)
+    elif code == 0 and finished:
+        outcome = Outcome("PASS", log=log, results=result_lines(log))
+    elif code == 0:
+        outcome = Outcome("ERROR", "the run ended without $finish", log)
+    else:
+        outcome = Outcome("FAIL" if code == 1 else "ERROR", f"exit {code}", log, result_lines(log))
+    outcome.seconds = seconds
+    return outcome
+
+
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            words = line.rsplit(" ", 1)
+            if len(words) == 2:
+                try:
+                    times[words[0]] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def run_all_verilator(options, tests):
+    """Builds every bench and runs every seed; returns the outcomes by (name, seed)."""
+    folder = (options.build / "verilator").resolve()
+    pool = JobPool(folder, options.jobs)
+    builds = VerilatorBuilds(options, pool)
+    times_path = folder / "times.txt"
+    times = read_times(times_path)
+    outcomes = {}
+    lock = threading.Lock()
+    benches = {}
+    for test in tests:
+        benches.setdefault(bench_key(test), []).append(test)
+
+    def run_seed(test, seed, priority):
+        try:
+            outcome = run_verilator(options, builds, test, seed, priority)
+        except Exception as error:
+            outcome = Outcome("ERROR", f"runner error: {error}")
+        with lock:
+            outcomes[(test.name, seed)] = outcome
+
+    def bench(key, members, rank):
+        builds.get(members[0], (0, rank))
+        threads = []
+        for test in members:
+            for seed in test.seeds:
+                expected = times.get(f"run {test.name} {seed}", float(test.timeout * VERILATOR_TIME_FACTOR))
+                thread = threading.Thread(target=run_seed, args=(test, seed, (1, -expected)))
+                thread.start()
+                threads.append(thread)
+        for thread in threads:
+            thread.join()
+
+    # The benches expected to take longest to build go first
+    order = sorted(benches, key=lambda key: -times.get(f"build {key}", 1000.0 if "bat_tb" in key else 100.0))
+    threads = [threading.Thread(target=bench, args=(key, benches[key], rank)) for rank, key in enumerate(order)]
+    try:
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+    finally:
+        pool.close()
+
+    for key, seconds in builds.seconds.items():
+        times[f"build {key}"] = seconds
+    for (name, seed), outcome in outcomes.items():
+        if outcome.status == "PASS":
+            times[f"run {name} {seed}"] = outcome.seconds
+    times_path.write_text("".join(f"{key} {value:.1f}\n" for key, value in sorted(times.items())))
+    for key, seconds in sorted(builds.seconds.items(), key=lambda item: -item[1]):
+        print(f"build  {key.split()[0]:28} {key.split()[1]} in {seconds:.0f} s")
+    return outcomes
 
 
 # COVERAGE
@@ -452,7 +680,7 @@ def check_exclusions(exclusions, files):
 
 
 def cover_points(data):
-    """Hits of each cover property, keyed by its bind instance and label, with the tests that hit it."""
+    """Hits of each cover property, keyed by its label, with the tests that hit it and its bind instances."""
     record = re.compile(r"^C '(.*)' (\d+)$")
     points = {}
     for path in data:
@@ -464,12 +692,105 @@ def cover_points(data):
             fields = dict(field.split("\x02", 1) for field in match.group(1).split("\x01") if "\x02" in field)
             if not fields.get("page", "").startswith("v_user"):
                 continue
-            name = ".".join(fields.get("h", "").split(".")[-2:])
-            entry = points.setdefault(name, [0, set()])
+            hierarchy = fields.get("h", "").split(".")
+            entry = points.setdefault(hierarchy[-1], [0, set(), set()])
             entry[0] += int(match.group(2))
             if int(match.group(2)):
                 entry[1].add(test)
+            if len(hierarchy) > 1:
+                entry[2].add(hierarchy[-2].split("*")[-1])
     return points
+
+
+def list_tables(path):
+    """Rows of every list-table of an RST file, each row a list of its cells' text."""
+    tables = []
+    rows = None
+    for line in path.read_text().splitlines():
+        stripped = line.strip()
+        if stripped.startswith(".. list-table::"):
+            rows = []
+            tables.append(rows)
+        elif rows is None:
+            continue
+        elif stripped.startswith("* - "):
+            rows.append([stripped[4:]])
+        elif stripped.startswith("- ") and rows:
+            rows[-1].append(stripped[2:])
+        elif stripped and rows and line.startswith("       "):
+            rows[-1][-1] += " " + stripped
+        elif stripped and not line.startswith(" "):
+            rows = None
+    return tables
+
+
+def plan_names(cell):
+    """Names and patterns of a plan cell: literal names, globs ending in *, and ranges A0 to A4."""
+    names = re.findall(r"``([^`]+)``", cell)
+    if len(names) == 2 and " to " in cell:
+        first = re.match(r"(.*?)(\d+)$", names[0])
+        last = re.match(r"(.*?)(\d+)$", names[1])
+        if first and last and first.group(1) == last.group(1):
+            return [f"{first.group(1)}{n}" for n in range(int(first.group(2)), int(last.group(2)) + 1)]
+    return names
+
+
+def read_plan(path):
+    """Cover point names and patterns of the test plan, and the unreachable ones with their reasons."""
+    listed = []
+    unreachable = {}
+    for rows in list_tables(path):
+        if not rows:
+            continue
+        header = [cell.strip().lower() for cell in rows[0]]
+        if header[:2] == ["cover point", "bound to"]:
+            for row in rows[1:]:
+                listed += plan_names(row[0])
+        elif header == ["cover point", "reason"]:
+            for row in rows[1:]:
+                for name in plan_names(row[0]):
+                    unreachable[name] = row[1].strip() if len(row) > 1 else ""
+    return listed, unreachable
+
+
+def check_points(points, listed, unreachable):
+    """Problems between the compiled cover points and the plan; returns them and the points missed."""
+    problems = []
+    for name in sorted(points):
+        if not any(fnmatch.fnmatchcase(name, pattern) for pattern in listed):
+            problems.append(f"cover point {name} is not in the test plan")
+    for pattern in listed:
+        if not any(fnmatch.fnmatchcase(name, pattern) for name in points):
+            problems.append(f"the test plan lists {pattern}, which no testbench compiles")
+    for name, reason in sorted(unreachable.items()):
+        if not reason:
+            problems.append(f"unreachable cover point {name} has no reason in the test plan")
+        if name in points and points[name][0]:
+            problems.append(f"cover point {name} is listed as unreachable but was hit")
+    missed = sorted(name for name, (hits, _, _) in points.items() if not hits and name not in unreachable)
+    return problems, missed
+
+
+def listed_sources(filelist, seen=None):
+    """Sources of a file list and of the lists it includes with -f, in list order."""
+    seen = {} if seen is None else seen
+    if not Path(filelist).is_file():
+        raise ListError(f"{filelist} is missing")
+    words = Path(filelist).read_text().split()
+    for index, word in enumerate(words):
+        if word in ("-f", "-F") and index + 1 < len(words):
+            listed_sources(words[index + 1], seen)
+        elif word.endswith(".sv") or word.endswith(".v"):
+            seen[os.path.normpath(word)] = True
+    return seen
+
+
+def shipped_files(lists):
+    """RTL sources of the shipped file lists, each once, in list order."""
+    files = {}
+    for filelist in lists:
+        listed_sources(filelist, files)
+    return list(files)
 
 
 def coverage_report(options, tests):
@@ -488,6 +809,7 @@ def coverage_report(options, tests):
         return False
 
     files = {}
+    current = None
     for line in info.read_text().splitlines():
         key, _, value = line.partition(":")
         if key == "SF":
@@ -503,17 +825,31 @@ def coverage_report(options, tests):
 
     try:
         exclusions = parse_exclusions(options.exclude)
+        shipped = shipped_files(options.shipped)
+        compiled = {}
+        for filelist in dict.fromkeys(test.filelist for test in tests):
+            listed_sources(filelist, compiled)
+        listed, unreachable = read_plan(options.plan)
     except ListError as error:
         print(f"coverage: {error}")
         return False
     problems = check_exclusions(exclusions, files)
+    if not listed:
+        problems.append(f"{options.plan} lists no cover point")
 
     # Raw figures first, then the same with the excluded lines and their branches left out
+    # A package or a file of bare instances has no coverage point, so it has no
+    # data although a testbench compiles it
     rows = []
     raw = [0, 0, 0, 0]
     totals = [0, 0, 0, 0]
-    for name in sorted(files):
-        if not name.startswith("rtl/"):
+    pointless = []
+    for name in shipped:
+        if name not in compiled:
+            problems.append(f"{name} is shipped but no testbench of the list compiles it")
+            continue
+        if name not in files:
+            pointless.append(name)
             continue
         lines = files[name]["lines"]
         branches = files[name]["branches"]
@@ -532,7 +868,9 @@ def coverage_report(options, tests):
     def percent(hit, total):
         return f"{100.0 * hit / total:6.1f}%" if total else "     -"
 
-    text = [f"coverage data from {len(data)} of {len(runs)} test runs (a failing run writes none)", ""]
+    text = [f"coverage data from {len(data)} of {len(runs)} test runs (a failing run writes none)",
+            f"shipped RTL of {', '.join(options.shipped)}, each file counted once; branches are the arms of "
+            "each if, case and conditional that Verilator's line coverage records", ""]
     text.append(f"{'file':40} {'lines':17} {'branches':17}")
     for name, (line_hit, line_total, branch_hit, branch_total) in rows:
         text.append(
@@ -540,29 +878,45 @@ def coverage_report(options, tests):
             f"{percent(branch_hit, branch_total)} {branch_hit:4}/{branch_total:<4}"
         )
     text.append(f"{len(exclusions)} lines excluded by {options.exclude}")
+    if pointless:
+        text.append(f"compiled, with no coverage point: {' '.join(pointless)}")
 
     points = cover_points(data)
-    missed = sorted(name for name, (hits, _) in points.items() if not hits)
-    text += ["", f"{'cover point':52} {'hits':>9}  tests"]
+    point_problems, missed = check_points(points, listed, unreachable)
+    problems += point_problems
+    text += ["", f"{'cover point':36} {'bound in':24} {'hits':>9}  tests"]
     for name in sorted(points):
-        hits, hit_by = points[name]
-        text.append(f"{name:52} {hits:9}  {' '.join(sorted(hit_by))}")
-    text.append(f"cover points: {len(points) - len(missed)} of {len(points)} hit")
+        hits, hit_by, instances = points[name]
+        note = " (unreachable in the plan)" if name in unreachable else ""
+        tests_hit = " ".join(sorted(hit_by))
+        text.append(f"{name:36} {','.join(sorted(instances)):24} {hits:9}  {tests_hit}{note}")
+    reached = sum(1 for hits, _, _ in points.values() if hits)
+    text.append(f"cover points: {reached} of {len(points)} hit, {len(missed)} missed, "
+                f"{sum(1 for name in unreachable if name in points)} unreachable in the plan")
+    for name in missed:
+        problems.append(f"cover point {name} was not hit")
 
     line_percent = 100.0 * totals[0] / totals[1] if totals[1] else 0.0
     branch_percent = 100.0 * totals[2] / totals[3] if totals[3] else 0.0
-    met = line_percent >= COVERAGE_TARGET and branch_percent >= COVERAGE_TARGET and points and not missed
+    raw_line = 100.0 * raw[0] / raw[1] if raw[1] else 0.0
+    raw_branch = 100.0 * raw[2] / raw[3] if raw[3] else 0.0
+    if line_percent < COVERAGE_TARGET:
+        problems.append(f"line coverage {line_percent:.1f}% is below {COVERAGE_TARGET:.0f}%")
+    if branch_percent < COVERAGE_TARGET:
+        problems.append(f"branch coverage {branch_percent:.1f}% is below {COVERAGE_TARGET:.0f}%")
     if not points:
         problems.append("no cover point was compiled in")
+    met = not problems
     text += [""] + problems
     text.append(
-        f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}% against {COVERAGE_TARGET:.0f}%, "
-        f"{len(missed)} cover points not hit: {'met' if met and not problems else 'NOT MET'}"
+        f"coverage: lines {line_percent:.1f}%, branches {branch_percent:.1f}% after exclusions "
+        f"({raw_line:.1f}% and {raw_branch:.1f}% before) against {COVERAGE_TARGET:.0f}%, "
+        f"{reached} of {len(points)} cover points hit: {'met' if met else 'NOT MET'}"
     )
     (folder / "summary.txt").write_text("\n".join(text) + "\n")
     print("\n".join(text))
     print(f"coverage: annotated sources in {folder / 'annotated'}, summary in {folder / 'summary.txt'}")
-    return bool(met) and not problems
+    return met
 
 
 # REPORT
@@ -572,13 +926,17 @@ def combine(outcomes):
     for status in ("ERROR", "FAIL"):
         for seed, outcome in outcomes:
             if outcome.status == status:
-                return Outcome(status, f"seed {seed}: {outcome.reason}", outcome.log)
+                combined = Outcome(status, f"seed {seed}: {outcome.reason}", outcome.log)
+                combined.not_run = any(seed_outcome.not_run for _, seed_outcome in outcomes)
+                return combined
     return Outcome("PASS")
 
 
-def report(test, outcome, outcomes, known):
+def report(test, outcome, outcomes, known, strict=False):
+    """Prints a test's line; with strict set, a known failure that did not build or start still fails."""
     status = outcome.status
-    if test.name in known:
+    excused = test.name in known and not (strict and outcome.not_run)
+    if excused:
         status = "XPASS" if status == "PASS" else "XFAIL"
     if outcome.status == "PASS":
         detail = f"seeds {','.join(str(seed) for seed in test.seeds)}"
@@ -589,6 +947,8 @@ def report(test, outcome, outcomes, known):
         detail = f"{outcome.reason} ({outcome.log})"
     if test.name in known:
         detail += f"; known failure: {known[test.name]}"
+        if not excused:
+            detail += ", but a known failure must still build and run"
     print(f"{status:6} {test.name:28} {detail}")
     for seed, seed_outcome in outcomes:
         for line in seed_outcome.results:
@@ -606,6 +966,10 @@ def main():
     parser.add_argument("--verilator", action="store_true", help="run the tests under Verilator with coverage")
     parser.add_argument("--coverage", action="store_true", help="with --verilator, write the coverage summary")
     parser.add_argument("--exclude", type=Path, default=Path("dv/tests/coverage_exclude.txt"))
+    parser.add_argument("--plan", type=Path, default=Path("doc/test_plan.rst"), help="test plan with the cover points")
+    parser.add_argument("--shipped", type=lambda text: text.split(","),
+                        default=["rtl/bat_olt_min.f", "rtl/bat_olt_dba.f", "rtl/bat_olt.f"],
+                        help="file lists of the shipped builds, whose sources the coverage figures count")
     parser.add_argument("--lint", action="store_true", help="read each testbench of the list with Verilator")
     parser.add_argument("--only", help="run one test on one job; exit 0 pass, 1 fail, 2 error")
     options = parser.parse_args()
@@ -632,14 +996,6 @@ def main():
         print("test: SIM must name the simulator wrapper; run this through make")
         return 2
 
-    builds = VerilatorBuilds(options)
-
-    def run_seed(test, seed):
-        start = time.monotonic()
-        outcome = run_verilator(options, builds, test, seed)
-        outcome.seconds = time.monotonic() - start
-        return outcome
-
     if options.only:
         test = tests[options.only]
         missing = missing_inputs(test)
@@ -647,15 +1003,11 @@ def main():
             print(f"ERROR  {test.name}: missing {' '.join(missing)}")
             return 2
         if options.verilator:
-            outcomes = []
-            for seed in test.seeds:
-                outcomes.append((seed, run_seed(test, seed)))
-                if outcomes[-1][1].status != "PASS":
-                    break
+            results = run_all_verilator(options, [test])
         else:
             options.jobs = 1
             results = run_on_simulator(options, [test])
-            outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
+        outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
         outcome = combine(outcomes)
         if outcome.status != "PASS":
             print(f"{outcome.status:6} {test.name} {outcome.reason} ({outcome.log})")
@@ -664,11 +1016,8 @@ def main():
         return 0
 
     runnable = [test for test in tests.values() if not missing_inputs(test)]
-    results = {}
     if options.verilator:
-        with concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs) as pool:
-            jobs = {(test.name, seed): pool.submit(run_seed, test, seed) for test in runnable for seed in test.seeds}
-        results = {key: job.result() for key, job in jobs.items()}
+        results = run_all_verilator(options, runnable)
     else:
         results = run_on_simulator(options, runnable)
 
@@ -676,11 +1025,11 @@ def main():
     for test in tests.values():
         missing = missing_inputs(test)
         if missing:
-            outcome = Outcome("ERROR", f"missing {' '.join(missing)}", options.tests)
-            counts[report(test, outcome, [], known)] += 1
+            outcome = not_built(f"missing {' '.join(missing)}", options.tests)
+            counts[report(test, outcome, [], known, options.verilator)] += 1
             continue
         outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
-        counts[report(test, combine(outcomes), outcomes, known)] += 1
+        counts[report(test, combine(outcomes), outcomes, known, options.verilator)] += 1
 
     coverage_ok = True
     if options.verilator and options.coverage:
