@@ -145,16 +145,11 @@ package bat_tb_pkg;
   // A planned burst as it was placed, in OLT line bits
   typedef struct {
     int     llid;
-    int     blocks;          // data blocks
-    int     codewords;
-    int     frames;
-    longint expected_bd;     // expected delimiter arrival of the window
-    longint close;           // window end plus WIN_TOL
-    longint bd_bit;          // delimiter's first bit
-    longint last_parity;     // first bit of the last parity block
-    longint end_bit;         // just past the burst's last bit
-    longint bd_cycle;
-    longint end_cycle;
+    longint expected_bd;  // expected delimiter arrival of the window
+    longint close;        // window end plus WIN_TOL
+    longint bd_bit;       // delimiter's first bit
+    longint last_parity;  // first bit of the last parity block
+    longint end_bit;      // just past the burst's last bit
   } landing_t;
 
   // A discovery GATE

@@ -507,9 +507,6 @@ module bat_tb_pma
     if (plan.errors > 0) corrupt_symbols(id, used, codewords - 1, plan.errors);
 
     land.llid = llid;
-    land.blocks = used;
-    land.codewords = codewords;
-    land.frames = bm_dpi_burst_info(id, BI_FRAMES);
     land.expected_bd = origin + (arrival_tq + olt_laser_on + olt_sync_time) * TQ_LINE_BITS;
     land.close = origin + (arrival_tq + bm_dpi_burst_info(id, BI_GRANT_TQ) + olt_win_tol) * TQ_LINE_BITS;
     case (plan.anchor)
@@ -525,8 +522,6 @@ module bat_tb_pma
     land.bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
     land.last_parity = at + parity_bit(id, used, codewords - 1, 3);
     land.end_bit = at + bm_dpi_burst_long(id, BL_BITS);
-    land.bd_cycle = land.bd_bit / CYCLE_LINE_BITS;
-    land.end_cycle = (land.end_bit - 1) / CYCLE_LINE_BITS;
     landings.push_back(land);
     return at;
   endfunction
