@@ -734,8 +734,8 @@ module bat_tb_pma
           count++;
           bm_dpi_burst_corrupt(id, ebd + flip);
         end
-        // The receiver takes parity and delimiter as data, so the last codeword fails
-        failed[codewords-1] = 1'b1;
+        // The last codeword has at most 20 data blocks, so the receiver ends
+        // it at its parity headers and decodes it, and the burst counts as cut
         burst.cut = 1'b1;
       end
       FAULT_CORRECTABLE: begin
@@ -778,8 +778,7 @@ module bat_tb_pma
     pending.push_back(burst);
   endfunction
 
-  // A frame fault needs a plain frame, and a cut needs room in the last
-  // codeword for the parity and delimiter that the receiver will take as data
+  // A frame fault needs a plain frame, and a cut needs a short last codeword
   function automatic bit fits(int fault, int plain_frames, int last_blocks);
     if (fault == FAULT_CRC8 || fault == FAULT_FCS) return plain_frames > 0;
     if (fault == FAULT_CUT) return last_blocks <= 20;
