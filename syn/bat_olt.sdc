@@ -8,10 +8,11 @@ set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # PORT BUDGET
-# Every port meets a register on the same clock outside the block. The far
-# side takes 30% of the period (3.84 ns) on each maximum delay, so 70% is left
-# inside. For hold, the far register launches no earlier than 5% of the period
-# (0.64 ns) after the edge and needs its data held for 0.1 ns.
+# Every port meets a register on the same clock outside the block, or outside
+# the unit when a unit is laid out alone. The far side takes 30% of the period
+# (3.84 ns) on each maximum delay, so 70% is left inside. For hold, the far
+# register launches no earlier than 5% of the period (0.64 ns) after the edge
+# and needs its data held for 0.1 ns.
 set io_max [expr {0.30 * $clock_period}]
 set in_min [expr {0.05 * $clock_period}]
 set out_min -0.1
@@ -21,12 +22,16 @@ set out_min -0.1
 set reset_max [expr {0.10 * $clock_period}]
 
 set clock_port [get_ports i_clk]
-set reset_ports [get_ports {i_rst_n i_presetn}]
+# A unit has i_rst_n and may lack i_presetn.
+set reset_ports [get_ports -quiet {i_rst_n i_presetn}]
 set data_inputs [delete_from_list [all_inputs] [concat $clock_port $reset_ports]]
 
 # INPUTS
-set_input_delay -max $io_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
+# A unit may have no input beside its clock and resets.
+if {[llength $data_inputs] > 0} {
+  set_input_delay -max $io_max -clock clk $data_inputs
+  set_input_delay -min $in_min -clock clk $data_inputs
+}
 set_input_delay -max $reset_max -clock clk $reset_ports
 set_input_delay -min $in_min -clock clk $reset_ports
 
@@ -42,4 +47,7 @@ set_load 0.01 [all_outputs]
 # Signal detect comes from the burst-mode receiver with no timing relation to
 # i_clk. It reaches only the first stage of the synchronizer in the burst
 # receiver, so the path is cut. The stages of the synchronizer stay timed.
-set_false_path -from [get_ports i_pma_rx_sd]
+set signal_detect [get_ports -quiet i_pma_rx_sd]
+if {[llength $signal_detect] > 0} {
+  set_false_path -from $signal_detect
+}
