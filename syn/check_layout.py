@@ -35,7 +35,7 @@ def read_signoff(path):
     figures = {}
     patterns = (
         (r"(setup_slack|hold_slack) (\w+) (-?\d+\.\d+)", lambda m: ((m[1], m[2]), float(m[3]))),
-        (r"(signal_nets|unrouted_nets|wiring_faults) (\d+)", lambda m: (m[1], int(m[2]))),
+        (r"(signal_nets|unrouted_nets|wiring_faults|power_grid_faults) (\d+)", lambda m: (m[1], int(m[2]))),
     )
     for number, line in enumerate(path.read_text().splitlines(), 1):
         for pattern, take in patterns:
@@ -85,6 +85,9 @@ def port_delays(sdc):
             if not match:
                 raise Miss(f"{sdc}:{number}: clock port not parsed")
             clocks.update(match[1].split())
+        if re.match(r"set_(false_path|multicycle_path|max_delay|min_delay)\b", line):
+            if re.search(r"\b(i_rst_n|i_presetn)\b", line):
+                raise Miss(f"{sdc}:{number}: the reset paths are not timed at the end")
         if not re.match(r"set_(input|output)_delay\b", line):
             continue
         match = re.fullmatch(
@@ -100,9 +103,10 @@ def port_delays(sdc):
     return found, clocks
 
 
-# A unit passes with every signal net routed and free of wiring faults, no
-# router DRC violation, no negative setup or hold slack at either corner, and a
-# minimum and a maximum delay on every port but the clock.
+# A unit passes with every signal net routed and free of wiring faults, both
+# supply nets joined, no router DRC violation, no negative setup or hold slack
+# at either corner, and a minimum and a maximum delay on every port but the
+# clock.
 def check(flow_dir, unit):
     logs = flow_dir / "logs" / PLATFORM / unit / VARIANT
     reports = flow_dir / "reports" / PLATFORM / unit / VARIANT
@@ -125,13 +129,15 @@ def check(flow_dir, unit):
     die = metric(final, "finish__design__die__area", final_path)
 
     figures = read_signoff(reports / "6_signoff.rpt")
-    for key in ("signal_nets", "unrouted_nets", "wiring_faults"):
+    for key in ("signal_nets", "unrouted_nets", "wiring_faults", "power_grid_faults"):
         if key not in figures:
             raise Miss(f"6_signoff.rpt has no {key}")
     if figures["unrouted_nets"]:
         misses.append(f"{figures['unrouted_nets']} unrouted nets")
     if figures["wiring_faults"]:
         misses.append(f"{figures['wiring_faults']} wiring faults")
+    if figures["power_grid_faults"]:
+        misses.append(f"{figures['power_grid_faults']} supply nets not joined")
     slacks = []
     for corner in CORNERS:
         for kind in ("setup_slack", "hold_slack"):
