@@ -32,5 +32,16 @@ puts $signoff "signal_nets $signal_nets"
 puts $signoff "unrouted_nets $unrouted"
 puts $signoff "wiring_faults [check_wiring]"
 
+# POWER GRID
+# check_power_grid fails a net whose shapes or instance pins, the supplies of
+# the SRAM macros among them, do not all join.
+set grid_faults 0
+foreach net {VDD VSS} {
+  if {[catch {check_power_grid -net $net} connected] || !$connected} {
+    incr grid_faults
+  }
+}
+puts $signoff "power_grid_faults $grid_faults"
+
 close $signoff
 puts "Sign-off figures in $signoff_path"
