@@ -110,7 +110,7 @@ layout() {
   make -f "$flow_home/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$flow" \
     FLOW_HOME="$flow_home" PNR_UNIT="$unit" PNR_NETLIST="$results/1_2_yosys.v" \
     PNR_MACROS="$macros" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
-    PRE_FLOORPLAN_TCL="$repo/tools/pnr_resets.tcl" POST_FLOORPLAN_TCL="$repo/tools/pnr_resets.tcl" \
+    PRE_FLOORPLAN_TCL="$repo/tools/pnr_floorplan.tcl" POST_FLOORPLAN_TCL="$repo/tools/pnr_floorplan.tcl" \
     POST_FINAL_REPORT_TCL="$repo/tools/pnr_signoff.tcl" \
     -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >"$dir/flow.log" 2>&1
   status=$?
