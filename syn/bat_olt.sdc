@@ -47,7 +47,8 @@ set_load 0.01 [all_outputs]
 # Signal detect comes from the burst-mode receiver with no timing relation to
 # i_clk. It reaches only the first stage of the synchronizer in the burst
 # receiver, so the path is cut. The stages of the synchronizer stay timed.
-set signal_detect [get_ports -quiet i_pma_rx_sd]
+# The port is i_pma_rx_sd at the top and i_pma_sd at the burst receiver.
+set signal_detect [get_ports -quiet {i_pma_rx_sd i_pma_sd}]
 if {[llength $signal_detect] > 0} {
   set_false_path -from $signal_detect
 }
