@@ -73,13 +73,28 @@ def port_bits(netlist, unit):
     return bits
 
 
+def sdc_commands(sdc):
+    """Commands of an SDC with their first line, as write_sdc breaks long ones."""
+    command, start = "", 0
+    for number, line in enumerate(sdc.read_text().splitlines(), 1):
+        if not command:
+            start = number
+        if line.endswith("\\"):
+            command += line[:-1].rstrip() + " "
+            continue
+        yield start, command + line.strip() if command else line
+        command = ""
+    if command:
+        yield start, command.rstrip()
+
+
 def port_delays(sdc):
     """Ports that carry each kind of delay in the flow's final SDC."""
     if not sdc.is_file():
         raise Miss(f"missing constraints {sdc}")
     found = {}
     clocks = set()
-    for number, line in enumerate(sdc.read_text().splitlines(), 1):
+    for number, line in sdc_commands(sdc):
         if line.startswith("create_clock"):
             match = re.search(r"\[get_ports \{?([^}\]]+)\}?\]", line)
             if not match:
