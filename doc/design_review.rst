@@ -442,7 +442,7 @@ to E4.
      - An error-free burst with a data block within ``BD_TOL`` of the end
        delimiter in its payload ends there, because the rule checked nothing
        before N. The four blocks before it fail as parity and the rest of
-       the burst is lost, at about 6.6 x 10^-9 of codewords at ``BD_TOL`` 8.
+       the burst is lost, at about 6.5 x 10^-9 of codewords at ``BD_TOL`` 8.
      - medium
      - The full ``BD_TOL`` is given only when the sync headers of P0 to P3
        are within one bit error of the parity headers, and otherwise the end

@@ -6,6 +6,12 @@ domain with two 66-bit blocks per cycle in each direction, and it carries
 stream RS(255,223) FEC both ways, burst-mode upstream reception and ranging to
 the 16 ns time quantum. The target process is IHP SG13G2.
 
+This version is not release 1.0. Every feature of the requirements is built
+and tested, but the layout (`make pnr`) is not complete: `bat_regs` was not
+laid out, and `bat_grant`, `bat_disc`, `bat_us_sync` and `bat_stats_bank`
+changed after their layout and were not laid out again. The CI run is also
+over its half-hour aim (Build and test).
+
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
                 ^ GATE         ^ REGISTER
@@ -57,7 +63,8 @@ not shipped or tested. The unit testbenches read the units' own file lists.
   scrambler, RS(255,223) encoding at 16 symbols per cycle and the 64-block FEC
   buffer with overflow as a sticky fatal error.
 - Burst receiver: delimiter search over all 132 bit offsets per cycle with a
-  configured bit-error tolerance, alignment, end-delimiter look-ahead, burst
+  configured bit-error tolerance, alignment, end-delimiter look-ahead, a last
+  codeword found from its parity headers when its end delimiter is lost, burst
   tags with the arrival time to the line bit, and the window check (accepted,
   unexpected, missed, cut, inactive LLID, collisions, receiver reset).
 - Upstream decoder: two lanes with 16-symbol syndromes, riBM at two
@@ -70,8 +77,10 @@ not shipped or tested. The unit testbenches read the units' own file lists.
 - Control plane: discovery windows, REGISTER handshake, LLID free list, deny,
   MPCP timeout, deregistration by timeout, host, ONU request and missing
   REGISTER_ACK, quarantine, discovery held after reset, RTT refreshed by every
-  REPORT, grant placement with non-overlapping windows, up to four grants per
-  GATE, late GATEs cancelled, the expected-arrival list.
+  REPORT, grant placement with non-overlapping windows and a gap after each
+  that keeps the decoder's spacing at every register setting, up to four
+  grants per GATE with both halves of a split grant always in one GATE, late
+  GATEs cancelled, the expected-arrival list.
 - Allocator: one pass per allocation cycle (250 us to 2 ms) over the 256
   LLIDs, pipelined over its tables and bounded at 4,096 cycles; guaranteed
   parts first in rotation with credit for LLIDs left out, excess shared in
@@ -101,73 +110,87 @@ measured on.
 | setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +4.15 ns (+1.35 ns in the netlist before repair), full build | `make synth` (outside CI) |
 | size of the full build | none | 455,357 cells, 61,322 registers, 57 SRAM macros, 12.31 mm2 of cells and macros | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
-| gate-level run of `full_ds_bcast` on the netlist in four-state simulation | passes | passes | `make synth-sim` (outside CI) |
-| line and branch coverage | 90% | 98.9% of lines and 98.7% of branches after exclusions (96.5% and 96.2% before), measured before the allocator and the statistics were added and not measured since | `make coverage` (outside CI, see known issues) |
-| mutants | every one killed | 27 of 30 killed, 2 proved equivalent, 1 waived with its reason | `make mutants` |
-| FEC buffer bound and window non-overlap | proved | both proved by induction for the PCS and for placement; the MAC side checked to 24 cycles | `make formal` |
+| gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
+| line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 99.1% of lines and 98.8% of branches after exclusions (97.4% and 97.0% before), 138 of 139 cover points hit and the other listed unreachable with its reason, measured before the burst end, gap and window-edge changes were merged | `make coverage` |
+| mutants | every one killed | 27 of 30 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason | `make mutants` |
+| FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement | `make formal` |
+| LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `stats_*_fv`) |
+
+### Layout
+
+`make pnr` synthesizes each unit of the full build alone and lays it out on
+IHP SG13G2 with the stock OpenROAD-flow-scripts flow, from one `syn/config.mk`
+and one SDC, `syn/bat_olt.sdc`, at 12.8 ns at the slow and fast corners, and
+proves each routed netlist equal to its RTL. The full build has about 455,000
+cells, far past what one layout run takes in reasonable time, so it is laid
+out unit by unit. `syn/check_layout.py` fails the target on any unrouted net,
+router DRC violation, negative setup or hold slack at either corner, or a
+missing or unparsed report. The figures below were taken with the RTL as it
+was before the changes to `bat_grant`, `bat_disc`, `bat_us_sync` and
+`bat_stats_bank` that this version carries, which were not laid out again.
+
+| unit | cells | SRAM macros | area, um2 (macros) | utilisation | setup slow / fast, ns | hold slow / fast, ns | DRC | nets routed | routed netlist against RTL |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| `bat_time` | 361 | 0 | 5,097 | 0.517 | +7.760 / +8.319 | +0.547 / +0.199 | 0 | 354 of 354 | equivalent |
+| `bat_ds_mac` | 26,259 | 0 | 372,270 | 0.440 | +3.858 / +4.432 | +0.325 / +0.185 | 0 | 26,885 of 26,885 | equivalent |
+| `bat_ds_pcs` | 47,319 | 0 | 711,470 | 0.435 | +5.616 / +7.830 | +0.350 / +0.184 | 0 | 46,473 of 46,473 | equivalent |
+| `bat_us_sync` | 53,863 | 0 | 648,098 | 0.416 | +6.320 / +7.748 | +0.308 / +0.181 | 0 | 53,525 of 53,525 | equivalent |
+| `bat_us_fec` | 172,444 | 5 | 2,385,164 (263,104) | 0.431 | +2.978 / +7.529 | +0.336 / +0.150 | 0 | 169,289 of 169,289 | equivalent |
+| `bat_us_mac` | 24,701 | 5 | 821,622 (481,333) | 0.426 | +4.397 / +4.674 | +0.215 / +0.097 | 0 | 24,640 of 24,640 | equivalent |
+| `bat_disc` | 97,364 | 1 | 1,492,450 (70,850) | 0.457 | +2.526 / +4.048 | +0.386 / +0.189 | 0 | 95,402 of 95,402 | equivalent |
+| `bat_dba` | 29,113 | 7 | 1,161,937 (728,250) | 0.431 | +2.934 / +4.082 | +0.163 / +0.143 | 0 | 29,113 of 29,113 | equivalent |
+| `bat_grant` | 44,260 | 4 | 1,251,253 (602,601) | 0.435 | +2.994 / +4.092 | +0.287 / +0.114 | 0 | 42,823 of 42,823 | equivalent |
+| `bat_stats` | 87,337 | 33 | 4,352,100 (3,176,800) | 0.422 | +4.453 / +6.973 | +0.093 / +0.111 | 0 | 86,689 of 86,689 | equivalent |
 
 ## Known issues
 
-- A burst whose end delimiter is lost and whose window closes two or more
-  blocks after its last codeword is cut with a shortened last codeword's
-  parity marked as data, so the decoder fails that codeword. Only a cut in or
-  just after the fourth parity block finds the codeword from its parity
-  headers.
-- An intact end delimiter that ends 1 to 131 line bits after the window end
-  plus `WIN_TOL` mostly ends the burst normally, with no `BURST_CUT` count,
-  where the specification says the burst is cut there. Block kinds are right.
-  This was seen in a probe run and has no committed test yet.
+- `RX_RESET_LEAD` must be at least `WIN_TOL + 7` TQ for each receiver reset
+  pulse to end before its own window's burst, and the host may raise
+  `WIN_TOL` or `RX_RESET_LEAD` only while no window is listed, because the
+  burst receiver reads both live (`doc/interface.rst`, Grant arithmetic and
+  Registers). The register file enforces neither rule and no test covers a
+  setting that breaks them.
+- The gap after a window keeps each burst clear of its neighbours from
+  delimiter to end delimiter, but a burst that lands `WIN_TOL` late keeps its
+  laser on until its window end plus `WIN_TOL + LASER_OFF`, which overlaps
+  an early neighbour's laser-on time whenever `GUARD` is below `2 WIN_TOL`.
+  The OLT does not rely on what is sent during laser-on time.
+- When the end delimiter after a full 27-block last codeword is lost, the
+  blocks that follow up to the window limit reach the decoder as codewords of
+  whatever the line carried. They fail and add to `FEC_CW_FAIL` and the MAC
+  drop counts.
+- The parity-header end and the end delimiter acceptance leave residual
+  rates of false burst ends, stated in numbers in the interface
+  specification (Upstream burst reception).
+- Releasing an LLID from quarantine before its deregistering REGISTER is
+  queued is caught by the `disc_free` proof but by no simulation test, because
+  every quarantine in the unit bench outlasts that REGISTER.
+- `.ci/run` is over its half-hour aim. `make coverage` alone needs about
+  234 CPU-minutes (five allocator tests take 75), and it took 78 minutes at
+  `JOBS=4` on a loaded 8-core machine, so a quiet 8-core machine needs about
+  half an hour for it and the whole run somewhat under an hour. The whole run
+  was not timed to its end in this version, and it was not timed on 2 cores,
+  where the CPU time alone points to more than two hours.
+- `make pnr` is not complete. `bat_regs` was not laid out, and `bat_grant`,
+  `bat_disc`, `bat_us_sync` and `bat_stats_bank` changed after their layout
+  and were not laid out again (Layout).
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
-- The decoder decodes every codeword of neighbouring bursts when
-  `LASER_ON + SYNC_TIME + LASER_OFF + GUARD` is at least `WIN_TOL + 4` TQ
-  (`doc/units.rst`, bat_us_fec). The register file keeps `SYNC_TIME` at 5 or
-  more, so this holds whenever `LASER_OFF + GUARD` is at least twice
-  `WIN_TOL`, as the specification requires of the host, but nothing checks
-  the host's setting. Below it, some codewords are marked bad instead of
-  decoded, never decoded wrongly.
-- `make coverage` is not in CI, although every unit now runs at the top.
-  Before the allocator and the statistics were added it reached 98.9% of
-  lines and 98.7% of branches, but 5 of its 119 cover points were never hit
-  (listed in `doc/test_plan.rst`). It has not been run since, the two new
-  units have no cover points of their own yet, and the Verilator build of the
-  full-build bench took over 30 minutes. Verilator 5.052 has no separate
-  branch coverage, so branches are the arms of each `if` and `case` that its
-  line coverage records.
-- The formal check of `bat_ds_mac`'s sideband rule is bounded at 24 cycles
-  from reset, which is shorter than a maximum frame. Induction did not close.
-- Under Verilator (`make coverage`), `dba_exact_fit` and `dba_random_init`
-  fail: a poll grant is seen carrying a REPORT of 132 bytes where 84 are
-  expected. They pass on the simulator, and `dba_exact_fit` failed the same
-  way under Verilator before the last allocator change, so the testbench is
-  suspected. The cause is not settled.
-- `make pnr` (layout) is not provided, so hold time, the fast corner and the
-  routed netlist are unchecked. `make synth-sim` runs one test on the
-  netlist in four-state simulation but does not check on its own that every
-  control output is known when reset ends.
-- The equivalence proofs of mutants 1 and 30 (`dv/mutants/equivalent.txt`)
-  were run by hand and are not rerun in CI.
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
-- `bat_disc` takes the missed-window report from the burst receiver but does
-  not use it, because a missing REGISTER_ACK is found by its deadline.
 
-- A grant that the allocator splits at the 16-bit length is sent as two
-  requests with the GATE group left open between them. A discovery or
-  REGISTER_ACK request taken between the two closes the group, so the halves
-  then go in two GATEs. This follows from the grouping rule of `bat_grant`
-  and has no test.
 ## Build and test
 
 The tools and the step each one runs are listed in `tools/README.rst`. The
 test command, which CI runs through `.ci/run`, is:
 
-    make lint elab test mutants formal
+    make lint elab test coverage mutants formal
 
-`make coverage`, `make model` (the Murphi models, which need the `rumur`
-package), `make synth`, `make synth-eq` and `make synth-sim` run outside CI.
+`make model` (the Murphi models, which need the `rumur` package),
+`make synth`, `make synth-eq`, `make synth-sim` and `make pnr` run outside
+CI.
 Build products go under `build/`. `JOBS` sets the number of parallel jobs and
 defaults to the number of cores.
 
@@ -179,7 +202,12 @@ defaults to the number of cores.
 | `make mutants` | the deliberate RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make coverage` | the tests under Verilator with line and branch coverage and the cover points; each testbench is built once for all its tests and seeds |
+| `make pnr` | synthesis, layout and the routed-netlist equivalence proof of each unit of the full build, checked by `syn/check_layout.py` (`PNR_UNITS` picks units) |
 
-A clean run of `.ci/run` (a fresh clone, an empty `HOME`, the Python
-environment built by the run) took 7 minutes 57 seconds on a machine of 8
-cores, with `make test` running 98 tests. It was not timed on 2 cores.
+`make coverage` builds each testbench once under Verilator and runs every
+test of the list with its seeds. It fails on a failing test that is not in
+`dv/tests/known_fail.txt`, on a test that does not build or start, on either
+figure below 90% of the shipped RTL (the three builds merged) and on a cover
+point of the test plan that is neither hit nor listed as unreachable.
+Verilator 5.052 has no separate branch coverage, so branches are the arms of
+each `if` and `case` that its line coverage records.
