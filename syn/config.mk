@@ -21,6 +21,9 @@ export ADDITIONAL_TYP_LIBS = $(foreach macro,$(PNR_MACROS),$(SRAM_REF)/lib/$(mac
 export ADDITIONAL_FAST_LIBS = $(foreach macro,$(PNR_MACROS),$(SRAM_REF)/lib/$(macro)_fast_1p32V_m55C.lib)
 
 # FLOORPLAN
+# The platform's macro halo of 40 um leaves wide empty channels between the
+# SRAMs, which are up to 700 um long. 10 um gives room enough for their pins
+# and their power grid.
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO ?= 10 10
