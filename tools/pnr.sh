@@ -9,7 +9,8 @@ unit_params=$4
 repo=$(pwd)
 cores=${PNR_CORES:-4}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
-pdk_ref=${PDK_ROOT:-/opt/pdk}/ihp-sg13g2/libs.ref
+pdk_root=${PDK_ROOT:-/opt/pdk}
+pdk_ref=$pdk_root/ihp-sg13g2/libs.ref
 corner=slow_1p08V_125C
 cell_lib=$pdk_ref/sg13g2_stdcell/lib/sg13g2_stdcell_$corner.lib
 eq_budget=${PNR_EQ_BUDGET_S:-3600}
@@ -108,7 +109,7 @@ layout() {
   cp "$dir/synth/$unit.v" "$results/1_2_yosys.v"
   cp syn/bat_olt.sdc "$results/1_2_yosys.sdc"
   make -f "$flow_home/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$flow" \
-    FLOW_HOME="$flow_home" PNR_UNIT="$unit" PNR_NETLIST="$results/1_2_yosys.v" \
+    FLOW_HOME="$flow_home" PDK_ROOT="$pdk_root" PNR_UNIT="$unit" PNR_NETLIST="$results/1_2_yosys.v" \
     PNR_MACROS="$macros" OPENROAD_EXE="$(command -v laypnr)" NUM_CORES="$cores" \
     PRE_FLOORPLAN_TCL="$repo/tools/pnr_floorplan.tcl" POST_FLOORPLAN_TCL="$repo/tools/pnr_floorplan.tcl" \
     POST_FINAL_REPORT_TCL="$repo/tools/pnr_signoff.tcl" \
@@ -117,6 +118,7 @@ layout() {
   log "$unit: flow exit $status after $(( ($(date +%s) - start) / 60 )) min, log in $dir/flow.log"
 
   local failed=0
+  ((status == 0)) || failed=1
   python3 "$check" "$flow" "$unit" || failed=1
   if [[ -s $results/6_final.v ]]; then
     equivalence "$unit" "$dir" "$results/6_final.v" "$params" || failed=1
