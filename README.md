@@ -7,9 +7,9 @@ stream RS(255,223) FEC both ways, burst-mode upstream reception and ranging to
 the 16 ns time quantum. The target process is IHP SG13G2.
 
 This version is not release 1.0. Every feature of the requirements is built
-and tested, but the layout (`make pnr`) is not complete: `bat_regs` was not
-laid out, and `bat_grant`, `bat_disc`, `bat_us_sync` and `bat_stats_bank`
-changed after their layout and were not laid out again. The CI run is also
+and tested, but the layout (`make pnr`) is not complete: `bat_grant`, `bat_disc`,
+`bat_us_sync` and `bat_stats_bank` changed after their layout and were not
+laid out again. The CI run is also
 over its half-hour aim (Build and test).
 
 ```
@@ -128,6 +128,8 @@ router DRC violation, negative setup or hold slack at either corner, or a
 missing or unparsed report. The figures below were taken with the RTL as it
 was before the changes to `bat_grant`, `bat_disc`, `bat_us_sync` and
 `bat_stats_bank` that this version carries, which were not laid out again.
+`bat_stats_port` is laid out inside `bat_stats`. A full run took 95 minutes
+with 4 cores on a shared machine.
 
 | unit | cells | SRAM macros | area, um2 (macros) | utilisation | setup slow / fast, ns | hold slow / fast, ns | DRC | nets routed | routed netlist against RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -141,6 +143,7 @@ was before the changes to `bat_grant`, `bat_disc`, `bat_us_sync` and
 | `bat_dba` | 29,113 | 7 | 1,161,937 (728,250) | 0.431 | +2.934 / +4.082 | +0.163 / +0.143 | 0 | 29,113 of 29,113 | equivalent |
 | `bat_grant` | 44,260 | 4 | 1,251,253 (602,601) | 0.435 | +2.994 / +4.092 | +0.287 / +0.114 | 0 | 42,823 of 42,823 | equivalent |
 | `bat_stats` | 87,337 | 33 | 4,352,100 (3,176,800) | 0.422 | +4.453 / +6.973 | +0.093 / +0.111 | 0 | 86,689 of 86,689 | equivalent |
+| `bat_regs` (with `STATS_EN = 1`) | 15,535 | 2 | 290,485 (98,977) | 0.473 | +3.959 / +4.501 | +0.350 / +0.195 | 0 | 18,043 of 18,043 | equivalent |
 
 ## Known issues
 
@@ -171,9 +174,11 @@ was before the changes to `bat_grant`, `bat_disc`, `bat_us_sync` and
   half an hour for it and the whole run somewhat under an hour. The whole run
   was not timed to its end in this version, and it was not timed on 2 cores,
   where the CPU time alone points to more than two hours.
-- `make pnr` is not complete. `bat_regs` was not laid out, and `bat_grant`,
-  `bat_disc`, `bat_us_sync` and `bat_stats_bank` changed after their layout
-  and were not laid out again (Layout).
+- `make pnr` is not complete. `bat_grant`, `bat_disc`, `bat_us_sync` and
+  `bat_stats_bank` changed after their layout and were not laid out again
+  (Layout). The glue of `bat_olt` (an OR of the event vectors and three gates
+  on the REPORT handshake, no registers) is not laid out alone, and a path
+  from one unit into another is timed whole only by `make synth`.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
