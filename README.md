@@ -171,9 +171,11 @@ with 4 cores on a shared machine.
 - `.ci/run` is over its half-hour aim. `make coverage` alone needs about
   234 CPU-minutes (five allocator tests take 75), and it took 78 minutes at
   `JOBS=4` on a loaded 8-core machine, so a quiet 8-core machine needs about
-  half an hour for it and the whole run somewhat under an hour. The whole run
-  was not timed to its end in this version, and it was not timed on 2 cores,
-  where the CPU time alone points to more than two hours.
+  half an hour for it. A clean run of `.ci/run` (a fresh clone, an empty
+  `HOME`) passed in 75 minutes on the 8-core machine while other jobs kept it
+  loaded, using 368 CPU-minutes, so it needs at least 46 minutes on 8 quiet
+  cores. It was not timed on 2 cores, where the CPU time alone points to more
+  than three hours, past the two-hour limit.
 - `make pnr` is not complete. `bat_grant`, `bat_disc`, `bat_us_sync` and
   `bat_stats_bank` changed after their layout and were not laid out again
   (Layout). The glue of `bat_olt` (an OR of the event vectors and three gates
