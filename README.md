@@ -164,7 +164,16 @@ with 4 cores on a shared machine.
   drop counts.
 - The parity-header end and the end delimiter acceptance leave residual
   rates of false burst ends, stated in numbers in the interface
-  specification (Upstream burst reception).
+  specification (Upstream burst reception). The largest is a scrambled data
+  block at codeword position 0, after a full codeword, that comes within
+  `BD_TOL` of the end delimiter: at `BD_TOL` 8 it ends an error-free burst
+  early, with no count, at about 2.8 x 10^-10 of codewords (about every 12
+  minutes at full upstream load), and at `BD_TOL` 4 at about 3.7 x 10^-14
+  (about every 62 days). A client frame can also be built to scramble into
+  the end delimiter and end its own ONU's burst.
+- A discovery burst whose last codeword has 27 data blocks and whose end
+  delimiter is lost has no parity-header end, so it stays open to the
+  discovery limit and a later burst in that window counts a collision.
 - Releasing an LLID from quarantine before its deregistering REGISTER is
   queued is caught by the `disc_free` proof but by no simulation test, because
   every quarantine in the unit bench outlasts that REGISTER.
