@@ -348,9 +348,10 @@ cover the longest fiber round trip (12,500 TQ), Lds and rounding.
 
 Every window, unicast or discovery, is followed by the gap
 
-    ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7)`` TQ,
+    ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, LEAD + WIN_TOL + 7)`` TQ,
 
-with the third term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
+where ``LEAD = max(RX_RESET_LEAD, WIN_TOL + 7)`` is the receiver reset lead
+in use (Registers), with the third term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
 ``WIN_TOL + 4``, and the next window starts no earlier than the end plus
 ``G``. Each term keeps one rule at every register setting:
 
@@ -363,7 +364,7 @@ with the third term counted as zero when ``LASER_ON + SYNC_TIME`` is at least
   overhead below ``WIN_TOL + 4`` TQ, the least that the upstream decoder
   needs to decode every codeword of neighbouring bursts
   (`Upstream burst reception`_).
-- ``RX_RESET_LEAD + WIN_TOL + 7`` makes the receiver reset pulse of the next
+- ``LEAD + WIN_TOL + 7`` makes the receiver reset pulse of the next
   window come due only after the previous burst's hold is over. That burst
   ends at the latest in the first cycle past its window end plus
   ``WIN_TOL`` (its limit), a cycle that starts at most 4/5 TQ after the
@@ -611,10 +612,11 @@ first block, and let P0 to P3 be the four blocks before it. The first N that
 meets either rule below ends the burst's last codeword, with P0 to P3 as its
 parity:
 
-- End delimiter. N is within ``BD_TOL`` bit errors of the end delimiter and
-  the sync headers of P0 to P3 differ from 00, 11, 11 and 00 in at most one
-  bit, or N is within ``min(BD_TOL, 2)`` bit errors of the end delimiter. P3
-  is within the limit.
+- End delimiter. N is within ``T`` bit errors of the end delimiter and P3 is
+  within the limit. When the sync headers of P0 to P3 differ from 00, 11, 11
+  and 00 in at most one bit, ``T`` is ``BD_TOL`` for N at position 5 to 30
+  and ``min(BD_TOL, 3)`` for N at position 0. Otherwise ``T`` is
+  ``min(BD_TOL, 2)``.
 - Parity headers. P0 to P3 have the sync headers 00, 11, 11 and 00, P0 is at
   position 1 to 26, P3 is within the limit, and the sync header of N is not
   11.
@@ -652,14 +654,14 @@ A scrambled data block carries the end delimiter's sync header, so the full
 are 4 header bit errors from the parity headers, and the threshold of one
 error stays below half of that. The threshold of 2 without parity headers,
 like ``BD_TOL``, stays far below half of the end delimiter's distances from
-the BD and the sync pattern. With random scrambled payloads, an error-free
-burst can still end early in two ways:
+the BD and the sync pattern. Position 0 after a full codeword is the one
+place where true parity headers are followed by a data block, so there the
+threshold is 3. With random scrambled payloads, an error-free burst can
+still end early in two ways:
 
-- A data block at position 0 after a full codeword follows true parity
-  headers, so it ends the burst when it is within ``BD_TOL`` bit errors of
-  the end delimiter. That happens to 2.8 x 10^-10 of full codewords at
-  ``BD_TOL`` 8 (about every 12 minutes of full upstream traffic) and to
-  3.7 x 10^-14 at ``BD_TOL`` 4 (about every 62 days).
+- A data block at position 0 after a full codeword is within 3 bit errors
+  of the end delimiter. That happens to 2.4 x 10^-15 of full codewords
+  (about every 2.6 years of full upstream traffic).
 - A block at position 5 to 30 ends it only within 2 bit errors, which
   happens to 2.5 x 10^-15 of codewords (about every 2.5 years).
 
@@ -668,7 +670,8 @@ Line errors that bring data headers within one bit of the parity headers add
 less than 10^-15 of codewords at a bit error ratio of 10^-3. The rule also
 misses an end delimiter with more than 2 bit errors when two of its eight
 parity header bits are hit as well, which happens to about 1.3 x 10^-9 of
-bursts at 10^-3.
+bursts at 10^-3, and an end delimiter at position 0 with more than 3 bit
+errors, about 7.2 x 10^-7 of bursts whose last codeword is full at 10^-3.
 
 A full last codeword's parity is known by its position, so it is kept whole
 whenever its fourth parity block is within the limit. When its end
@@ -691,7 +694,7 @@ error or dropped, exactly as for a codeword that cannot be corrected.
 ``o_pma_rx_reset`` gives each window, cancelled ones included, one pulse of 8
 cycles. The pulse rises in the first cycle that meets all of these:
 
-- its ``localTime`` has reached the window's start less ``RX_RESET_LEAD``,
+- its ``localTime`` has reached the window's start less ``LEAD``,
 - no accepted burst holds the reset off in it,
 - it is at least 9 cycles after the previous pulse rose.
 
@@ -992,13 +995,14 @@ A DEREG write while the previous one has not been taken completes with PSLVERR
 and is dropped. An event in the cycle of the W1C write of its bit leaves the
 bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.
 
-``RX_RESET_LEAD`` must be at least ``WIN_TOL + 7`` TQ. A receiver reset
-pulse that rises when it comes due ends at most 7 TQ later, because it rises
-within 3/5 TQ and lasts 32/5 TQ. With this lead the gap keeps every pulse
-from being held off or delayed, so each one ends before the earliest arrival
-of its window's burst, ``WIN_TOL`` before the window start. The register file
-does not enforce the rule, and the reset value of 16 TQ meets it for a
-``WIN_TOL`` of up to 9.
+The receiver reset lead in use is ``max(RX_RESET_LEAD, WIN_TOL + 7)`` TQ,
+in the gap ``G`` and in the burst receiver alike, and a read of
+``RX_RESET_LEAD`` returns the value written. A receiver reset pulse that
+rises when it comes due ends at most 7 TQ later, because it rises within 3/5
+TQ and lasts 32/5 TQ. With this lead the gap keeps every pulse from being
+held off or delayed, so each one ends before the earliest arrival of its
+window's burst, ``WIN_TOL`` before the window start. The reset value of 16
+TQ is used as written for a ``WIN_TOL`` of up to 9.
 
 The host grant FIFO is 16 deep. A write to HGRANT when it is full is dropped
 and sets HGRANT_OVERFLOW. A write to DEREG of an LLID that is not REGISTERING

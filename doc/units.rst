@@ -634,12 +634,14 @@ Gap
 The gap after every window, unicast or discovery, is the ``G`` of the
 interface specification (Grant arithmetic),
 
-    ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7)``
+    ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, LEAD + WIN_TOL + 7)``
 
 with the third term taken as zero when ``LASER_ON + SYNC_TIME`` is at least
 ``WIN_TOL + 4``. The unit compares the two sums before it subtracts, so no
-register setting makes it underflow. With the 16-bit burst overheads and
-``RX_RESET_LEAD`` and the 8-bit ``WIN_TOL`` of ``cfg_t``, the four terms are
+register setting makes it underflow. ``LEAD`` is the receiver reset lead in
+use, ``max(RX_RESET_LEAD, WIN_TOL + 7)``, which bat_regs forms and passes in
+``cfg_t`` (bat_regs). With the 16-bit burst overheads and ``LEAD`` and the
+8-bit ``WIN_TOL`` of ``cfg_t``, the four terms are
 at most 131,070, 510, 259 and 65,797 TQ, so ``G`` fits 17 bits.
 
 The 7 TQ of the last term come from the receiver reset rule of
@@ -649,7 +651,7 @@ and an end delimiter ends no later), and the burst holds the reset off for
 the 7 cycles after it, 28/5 TQ. The last held cycle therefore starts at most
 32/5 TQ after the limit. The next window's pulse comes due in the first
 cycle whose ``localTime`` reaches that window's start less
-``RX_RESET_LEAD``, a whole TQ, and that cycle must come after the last held
+``LEAD``, a whole TQ, and that cycle must come after the last held
 cycle, so 32/5 is rounded up to 7.
 
 The last term is at least ``WIN_TOL + 7``, so it always exceeds the
@@ -659,7 +661,7 @@ reset values ``G`` is ``LASER_OFF + GUARD``.
 
 ``G`` is a register formed in two stages: the sums ``LASER_OFF + GUARD``,
 ``LASER_ON + SYNC_TIME``, ``WIN_TOL + 4``, ``2 WIN_TOL`` and
-``RX_RESET_LEAD + WIN_TOL + 7`` in the first, the compare, difference and
+``LEAD + WIN_TOL + 7`` in the first, the compare, difference and
 maximum in the second. The delimiter offset ``LASER_ON + SYNC_TIME`` of the
 window entry is delayed with it. A request taken in cycle ``c`` is therefore
 placed with the values that ``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``,
@@ -735,6 +737,12 @@ by the matching events of ``i_evt`` and by ``i_fatal``. REPORTs from
 the host does not use. Every host write of ``LLID_CFG`` that completes
 without PSLVERR is passed to the allocator on ``o_cfg_wr`` with the stored
 fields, one cycle after the access starts its window.
+
+The ``rx_reset_lead`` field of ``o_cfg`` carries ``LEAD``, the larger of the
+stored ``RX_RESET_LEAD`` and ``WIN_TOL + 7``, formed from the two registers
+without a further register stage, so a write of either reaches the gap and
+the burst receiver with the same timing as before. A read of
+``RX_RESET_LEAD`` returns the stored value.
 
 
 bat_stats
