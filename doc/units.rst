@@ -1,5 +1,5 @@
 Batna-OLT units
-==============
+===============
 
 The block is eleven units in one clock domain. The shared types are in
 ``bat_pkg``, and ``bat_olt`` connects the units by name. This note gives each
@@ -237,8 +237,9 @@ Special cases
   cycles after the end at the pins.
 - A window is popped 4 TQ plus ``WIN_TOL`` before its earliest accepted
   delimiter, so ``bat_grant`` must mark a cancelled window before then.
-  ``EV_BURST_MISSED`` follows ``localTime`` by about 5 cycles. The window
-check pops ``i_win`` in time order as described in the interface
+  ``EV_BURST_MISSED`` follows ``localTime`` by about 5 cycles.
+
+The window check pops ``i_win`` in time order as described in the interface
 specification, Upstream burst reception. The missed-window link event
 carries the LLID of each missed unicast window, and no other unit takes a
 missed-window report.
