@@ -466,3 +466,73 @@ to E4.
      - ``us_sync_end_rules`` (three bursts in one discovery window, and
        header ends before, on and past the limit with the next receiver reset
        waiting)
+
+Two later changes, the end delimiter threshold at codeword position 0 and the
+receiver reset lead in use (``LEAD``), were reviewed the same way from the
+specification alone, and gave the rows T1 to T6. ``LEAD`` replaces the host
+rule of row G4.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 7 28 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - At ``BD_TOL`` 8 an end delimiter with 8 errors after a full last
+       codeword is now missed, but the test plan still expected end
+       delimiters at ``BD_TOL`` to be taken after a full codeword, and the
+       pair at 3 and 4 errors at position 0 was not planned.
+     - medium
+     - The plan has position-0 end delimiters at ``min(BD_TOL, 3)`` and one
+       more error at ``BD_TOL`` 8, 4, 3 and 2, and ``LEAD`` cases at the
+       register boundary.
+     - ``us_sync_end_rules``, ``top_ebd_tolerance``, ``top_rx_lead``,
+       ``regs_smoke``
+   * - T2
+     - A 27-block burst whose end delimiter has 4 errors at ``BD_TOL`` 8 now
+       runs to its limit (6.9 x 10^-7 of such bursts at a bit error ratio of
+       10^-3). It counts a cut, and the end delimiter with a quiet line after
+       it decodes as a correctable codeword, so "they normally fail" was
+       wrong.
+     - medium
+     - The specification states the counts. Nothing of the burst is lost
+       and the next window is unaffected. Confirming the end from the next
+       codeword's parity headers was not taken, because it would hold a
+       whole codeword back in the receiver to correct counts only.
+     - ``top_ebd_tolerance`` (one error past the threshold at position 0)
+   * - T3
+     - With ``LEAD`` the last term of ``G`` is at least ``2 WIN_TOL + 14``,
+       so ``2 WIN_TOL`` and the decoder's term can no longer be the largest
+       at the top, which ``grant_gap`` asked for.
+     - medium
+     - The unit notes state the bound. ``grant_gap`` sets each term
+       largest at ``bat_grant``'s own inputs, which take ``LEAD`` as given.
+     - ``grant_gap``
+   * - T4
+     - ``BD_TOL`` read as the tolerance of every delimiter, while an end
+       delimiter after a full codeword is taken only within 3 errors.
+     - medium
+     - ``BD_TOL`` is named as the burst delimiter's tolerance, and the end
+       delimiter points to its own threshold.
+     - text only
+   * - T5
+     - Figures and words: 7.2 x 10^-7 was the leading term only, the
+       threshold of 3 holds only from ``BD_TOL`` 3 up, and a read returns
+       the stored value, not the value written.
+     - low
+     - 6.9 x 10^-7, ``min(BD_TOL, 3)`` and "stored" in the text.
+     - text only
+   * - T6
+     - With ``GATE_LEAD`` 0 and ``WIN_TOL`` 255 a discovery window on an idle
+       schedule is placed 200 TQ ahead, so its pulse, due ``LEAD`` ahead of
+       the window start, is already past and cannot end before the earliest
+       arrival.
+     - low
+     - The claim holds when a window is placed at least ``LEAD`` ahead,
+       always when ``GATE_LEAD + 200`` is at least ``LEAD``. The reset
+       ``GATE_LEAD`` of 625 TQ meets it for every ``WIN_TOL``. Not enforced.
+     - no test

@@ -536,8 +536,9 @@ Burst framing
      - 66'h1_5555_5555_5555_5555
      - alternating, repeated as whole blocks
 
-The receiver accepts a delimiter within ``BD_TOL`` bit errors (0 to 8), which
-keeps it below half of every listed distance.
+The receiver accepts a burst delimiter within ``BD_TOL`` bit errors (0 to 8),
+which keeps it below half of every listed distance. The end delimiter has
+its own threshold, at most ``BD_TOL`` (Upstream burst reception).
 
 Codeword mapping
 ~~~~~~~~~~~~~~~~
@@ -656,12 +657,13 @@ error stays below half of that. The threshold of 2 without parity headers,
 like ``BD_TOL``, stays far below half of the end delimiter's distances from
 the BD and the sync pattern. Position 0 after a full codeword is the one
 place where true parity headers are followed by a data block, so there the
-threshold is 3. With random scrambled payloads, an error-free burst can
+threshold is at most 3. With random scrambled payloads, an error-free burst can
 still end early in two ways:
 
-- A data block at position 0 after a full codeword is within 3 bit errors
-  of the end delimiter. That happens to 2.4 x 10^-15 of full codewords
-  (about every 2.6 years of full upstream traffic).
+- A data block at position 0 after a full codeword is within
+  ``min(BD_TOL, 3)`` bit errors of the end delimiter. At ``BD_TOL`` 3 and
+  above that happens to 2.4 x 10^-15 of full codewords (about every 2.6
+  years of full upstream traffic).
 - A block at position 5 to 30 ends it only within 2 bit errors, which
   happens to 2.5 x 10^-15 of codewords (about every 2.5 years).
 
@@ -671,15 +673,20 @@ less than 10^-15 of codewords at a bit error ratio of 10^-3. The rule also
 misses an end delimiter with more than 2 bit errors when two of its eight
 parity header bits are hit as well, which happens to about 1.3 x 10^-9 of
 bursts at 10^-3, and an end delimiter at position 0 with more than 3 bit
-errors, about 7.2 x 10^-7 of bursts whose last codeword is full at 10^-3.
+errors, about 6.9 x 10^-7 of bursts whose last codeword is full at 10^-3
+(7 x 10^-11 at 10^-4).
 
 A full last codeword's parity is known by its position, so it is kept whole
 whenever its fourth parity block is within the limit. When its end
-delimiter is lost, the blocks after it are passed on as further codewords
-until a parity-header end or the limit. They hold whatever the line carried
-after the burst, which the OLT does not rely on, so they normally fail and
-their count in ``FEC_CW_FAIL`` and the drop counts of what the MAC finds in
-them depend on the line.
+delimiter is missed, the end delimiter and the blocks after it are passed on
+as further codewords until a parity-header end or the limit, and the burst
+counts in ``BURST_CUT``. No block of the burst is lost. The further
+codewords hold the end delimiter and whatever the line carried after the
+burst, which the OLT does not rely on, so the FEC counts they add
+(``FEC_CW_OK``, ``FEC_CW_CORR``, ``FEC_SYMBOLS`` or ``FEC_CW_FAIL``) and the
+drop counts of what the MAC finds in them depend on the line. A quiet line
+after the burst, for example, makes the first of them a correctable
+codeword.
 
 Every codeword is decoded when its first block arrives at least 34 line
 blocks (17 cycles) after the first block of the codeword two places before it
@@ -808,7 +815,7 @@ only.
      - BD_TOL
      - RW
      - 4
-     - [3:0] delimiter bit errors tolerated, 0 to 8
+     - [3:0] burst delimiter bit errors tolerated, 0 to 8
    * - 0x0048
      - GATE_LEAD
      - RW
@@ -995,14 +1002,15 @@ A DEREG write while the previous one has not been taken completes with PSLVERR
 and is dropped. An event in the cycle of the W1C write of its bit leaves the
 bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.
 
-The receiver reset lead in use is ``max(RX_RESET_LEAD, WIN_TOL + 7)`` TQ,
-in the gap ``G`` and in the burst receiver alike, and a read of
-``RX_RESET_LEAD`` returns the value written. A receiver reset pulse that
-rises when it comes due ends at most 7 TQ later, because it rises within 3/5
-TQ and lasts 32/5 TQ. With this lead the gap keeps every pulse from being
-held off or delayed, so each one ends before the earliest arrival of its
-window's burst, ``WIN_TOL`` before the window start. The reset value of 16
-TQ is used as written for a ``WIN_TOL`` of up to 9.
+The gap ``G`` and the burst receiver use the receiver reset lead ``LEAD``
+of the Grant arithmetic, and a read of ``RX_RESET_LEAD`` returns the stored
+value. A receiver reset pulse that rises when it comes due ends at most 7
+TQ later, because it rises within 3/5 TQ and lasts 32/5 TQ. With this lead
+the gap keeps every pulse from being held off or delayed, so each one ends
+before the earliest arrival of its window's burst, ``WIN_TOL`` before the
+window start, whenever the window is placed at least ``LEAD`` ahead of
+``localTime`` (always when ``GATE_LEAD + 200`` is at least ``LEAD``). The
+reset value of 16 TQ is used as stored for a ``WIN_TOL`` of up to 9.
 
 The host grant FIFO is 16 deep. A write to HGRANT when it is full is dropped
 and sets HGRANT_OVERFLOW. A write to DEREG of an LLID that is not REGISTERING

@@ -560,8 +560,9 @@ means that the test is not the main cover for any finding.
        first request waits for room
      - G1, G8
    * - ``grant_gap``
-     - Burst register settings at which each term of the gap is the
-       largest, ``WIN_TOL`` at 0 and 255 and ``RX_RESET_LEAD`` at 0 and
+     - Settings at the unit's inputs at which each term of the gap is the
+       largest (at the top, where bat_regs forms ``LEAD``, the last term
+       always exceeds the second and third), ``WIN_TOL`` at 0 and 255 and ``RX_RESET_LEAD`` at 0 and
        65,535 (among them the overheads zero with ``SYNC_TIME`` 5, and every
        field at its largest), each with requests of all sources placed back
        to back and a window sequence of 40, 3 and 3 TQ past the burst

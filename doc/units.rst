@@ -655,9 +655,11 @@ cycle whose ``localTime`` reaches that window's start less
 ``LEAD``, a whole TQ, and that cycle must come after the last held
 cycle, so 32/5 is rounded up to 7.
 
-The last term is at least ``WIN_TOL + 7``, so it always exceeds the
-decoder's term. That term is kept so that the decoder's spacing (bat_us_fec,
-Spacing decoded in full) does not rest on the receiver reset rule. With the
+With ``LEAD`` from bat_regs the last term is at least ``2 WIN_TOL + 14``,
+so it always exceeds the second and the third term. Both are kept because
+bat_grant takes ``LEAD`` as given, and so that the decoder's spacing
+(bat_us_fec, Spacing decoded in full) and the non-overlap rule do not rest
+on the receiver reset rule. With the
 reset values ``G`` is ``LASER_OFF + GUARD``.
 
 ``G`` is a register formed in two stages: the sums ``LASER_OFF + GUARD``,
