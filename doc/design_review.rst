@@ -534,5 +534,6 @@ rule of row G4.
      - low
      - The claim holds when a window is placed at least ``LEAD`` ahead,
        always when ``GATE_LEAD + 200`` is at least ``LEAD``. The reset
-       ``GATE_LEAD`` of 625 TQ meets it for every ``WIN_TOL``. Not enforced.
+       ``GATE_LEAD`` of 625 TQ meets it for every ``WIN_TOL`` while
+       ``RX_RESET_LEAD`` is at most 825 TQ. Not enforced.
      - no test
