@@ -6,5 +6,6 @@ rtl/bat_disc_req.sv
 rtl/bat_disc.sv
 formal/bat_fv_disc_chk.sv
 formal/bat_fv_disc_bind.sv
+dv/unit/disc/tb_disc_owner.sv
 dv/unit/disc/tb_disc.sv
 dv/tb/bat_cover.sv

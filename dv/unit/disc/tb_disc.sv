@@ -1,4 +1,4 @@
-// Smoke test of bat_disc with simple models of the grant placer and the MAC.
+// Unit bench of bat_disc with simple models of the grant placer and the MAC.
 module tb_disc;
   import bat_pkg::*;
 
@@ -21,6 +21,7 @@ module tb_disc;
   int jump_tq;  // extra TQ per cycle to reach timeouts sooner
   longint cycle;
   int errors;
+  string test_name;
 
   logic [63:0] rng_state;
 
@@ -102,6 +103,34 @@ module tb_disc;
       .o_host_ack       (host_ack),
       .o_host_rdata     (host_rdata),
       .o_evt            (evt)
+  );
+
+  // OWNERSHIP SCOREBOARD
+  int owner_errors;
+  int owed;
+  int handouts;
+  int releases;
+
+  tb_disc_owner u_owner (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_sweep_busy (sweep_busy),
+      .i_now64      (now64),
+      .i_jump_tq    (jump_tq),
+      .i_onu_timeout(cfg.onu_timeout),
+      .i_horizon    (horizon),
+      .i_llid_active(llid_active),
+      .i_reg_valid  (reg_valid),
+      .i_reg_ready  (reg_ready),
+      .i_reg        (reg_desc),
+      .i_host_valid (host_valid),
+      .i_host       (host),
+      .i_host_ack   (host_ack),
+      .i_host_rdata (host_rdata),
+      .o_errors     (owner_errors),
+      .o_owed       (owed),
+      .o_handouts   (handouts),
+      .o_releases   (releases)
   );
 
   // TIME BASE AND SWEEP
@@ -363,44 +392,13 @@ module tb_disc;
     end
   endtask
 
-  // TEST
-  initial begin
-    longint seed;
+  // SMOKE TEST
+  task automatic run_smoke();
     logic [31:0] data;
     longint t0, t1, td;
     longint last_sent, last_taken;
     longint last_report[4];
     int free_left;
-
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng_state = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
-    errors = 0;
-    cycle = 0;
-    jump_tq = 0;
-    n_reg_done = 0;
-    n_dereg = 0;
-    n_deny = 0;
-    place_ahead = 3000;
-    place_align = 1'b0;
-    reg_ready_pct = 60;
-    horizon = tq_t'(20_000);
-    cfg = '0;
-    cfg.disc_en = 1'b1;
-    cfg.disc_period = 32'd20_000;
-    cfg.disc_len = 16'd200;
-    cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
-    cfg.ack_len = 16'd100;
-    msg_valid = 1'b0;
-    host_valid = 1'b0;
-    host = '0;
-    hdereg_valid = 1'b0;
-    hdereg_llid = '0;
-    msg = '0;
-    rst_n = 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
-    @(posedge clk);
-    while (sweep_busy) @(posedge clk);
 
     // RESET HOLD
     $display("tb_disc: reset hold");
@@ -458,7 +456,7 @@ module tb_disc;
       fail($sformatf("silent LLID deregistered at %0d TQ, rule gives %0d", now64, td));
     if (now64 - ack_time64[3] <= TIMEOUT_TQ) fail("silent LLID deregistered before ONU_TIMEOUT");
     for (int i = 0; i < 3; i++)
-    if (!llid_registered[i]) fail($sformatf("reporting LLID %0d lost", i));
+      if (!llid_registered[i]) fail($sformatf("reporting LLID %0d lost", i));
     expect_reg(REG_FLAG_DEREGISTER, 8'd3, onu_mac(3), 200);
     if (last_dereg != 3) fail("LAST_LLID does not show the deregistration");
     host_read(8'd0, 2'd2, data);
@@ -608,6 +606,49 @@ module tb_disc;
         fail($sformatf("last LLID heard deregistered at %0d TQ, rule gives %0d to %0d", td, t0, t1));
       expect_reg(REG_FLAG_DEREGISTER, 8'd0, onu_mac(7), 200);
     end
+
+  endtask
+
+  // TEST
+  initial begin
+    longint seed;
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    rng_state = 64'hD1B5_4A32_D192_ED03 ^ 64'(seed);
+    errors = 0;
+    cycle = 0;
+    jump_tq = 0;
+    n_reg_done = 0;
+    n_dereg = 0;
+    n_deny = 0;
+    place_ahead = 3000;
+    place_align = 1'b0;
+    reg_ready_pct = 60;
+    horizon = tq_t'(20_000);
+    cfg = '0;
+    cfg.disc_en = 1'b1;
+    cfg.disc_period = 32'd20_000;
+    cfg.disc_len = 16'd200;
+    cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
+    cfg.ack_len = 16'd100;
+    msg_valid = 1'b0;
+    host_valid = 1'b0;
+    host = '0;
+    hdereg_valid = 1'b0;
+    hdereg_llid = '0;
+    msg = '0;
+    rst_n = 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    while (sweep_busy) @(posedge clk);
+
+    case (test_name)
+      "smoke": run_smoke();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    errors += owner_errors;
 
     $display("tb_disc: %0d registrations, %0d deregistrations, %0d denials", n_reg_done, n_dereg,
              n_deny);
