@@ -609,6 +609,215 @@ module tb_disc;
 
   endtask
 
+  // QUARANTINE RELEASE TEST
+  // LLID_STATE scan in the background, so that the scoreboard sees every
+  // release while the main thread drives messages.
+  logic scan_on;
+  logic scan_busy;
+  int   scan_passes;
+  int   scan_free;  // FREE LLIDs in the last whole pass
+
+  task automatic scan_states();
+    logic [31:0] data;
+    int free_count;
+    scan_busy = 1'b1;
+    while (scan_on) begin
+      free_count = 0;
+      for (int l = 0; l < LLID_N && scan_on; l++) begin
+        host_read(llid_t'(l), 2'd3, data);
+        if (data == 0) free_count++;
+        if (l == LLID_N - 1) begin
+          scan_free = free_count;
+          scan_passes++;
+        end
+      end
+    end
+    scan_busy = 1'b0;
+  endtask
+
+  task automatic scan_start();
+    scan_on = 1'b1;
+    scan_passes = 0;
+    fork
+      scan_states();
+    join_none
+  endtask
+
+  task automatic scan_stop();
+    scan_on = 1'b0;
+    while (scan_busy) @(negedge clk);
+  endtask
+
+  task automatic wait_quiet();
+    int quiet = 0;
+    while (quiet < 40) begin
+      @(posedge clk);
+      quiet = (req_valid || place_due || reg_valid) ? 0 : quiet + 1;
+    end
+  endtask
+
+  task automatic run_quar_release();
+    logic [31:0] data;
+    longint t0;
+    longint last_dereg_tq;
+    int handed;
+    int pass_mark;
+
+    jump_tq = 20;
+    while (disc_hold) @(posedge clk);
+    jump_tq = 0;
+    repeat (20) @(posedge clk);
+
+    // FILL THE TABLE
+    // LLIDs 0 to 7 register fully, the rest stay REGISTERING with their
+    // REGISTER_ACK windows far ahead.
+    $display("tb_disc: fill the table");
+    place_ahead = 200_000;
+    for (int i = 0; i < 8; i++) register(i, llid_t'(i));
+    for (int i = 8; i < LLID_N; i++) begin
+      send(MSG_REG_REQ, '0, 1'b1, onu_mac(i), REQ_FLAG_REGISTER, '0, 16'(i));
+      if (i % 16 == 15) begin
+        repeat (60) @(posedge clk);
+        reg_seen.delete();
+        req_seen.delete();
+      end
+    end
+    wait_quiet();
+    reg_seen.delete();
+    req_seen.delete();
+    if (llid_active != '1) fail("table not full after the fill");
+
+    // TWO RELEASES WITH THE REGISTER PATH OPEN
+    $display("tb_disc: host and ONU deregistration with the REGISTER path open");
+    horizon = '0;
+    host_dereg(8'd0);
+    send(MSG_REG_REQ, 8'd1, 1'b0, onu_mac(1), REQ_FLAG_DEREGISTER, '0, '0);
+    jump_tq = 20;
+    t0 = now64;
+    do begin
+      for (int i = 2; i < 8; i++)
+      send(MSG_REPORT, llid_t'(i), 1'b0, onu_mac(i), '0, '0, 16'(200 + i));
+      repeat (200) @(posedge clk);
+      host_read(8'd0, 2'd3, data);
+      if (data == 0) host_read(8'd1, 2'd3, data);
+    end while (data != 0 && now64 - t0 < TIMEOUT_TQ + 6_400 + 3 * UNIT_TQ);
+    if (data != 0) fail("LLIDs 0 and 1 not released");
+    for (int i = 2; i < 8; i++)
+      send(MSG_REPORT, llid_t'(i), 1'b0, onu_mac(i), '0, '0, 16'(200 + i));
+    jump_tq = 0;
+    reg_seen.delete();
+
+    // HOLD THE REGISTER PATH
+    // Two registrations go first, so their REGISTERs sit ahead of every
+    // deregister REGISTER. From here quarantine is the shortest the
+    // configuration allows (horizon and ONU_TIMEOUT zero, 6,400 TQ).
+    $display("tb_disc: deregistrations with the REGISTER path held");
+    reg_ready_pct = 0;
+    repeat (4) @(posedge clk);
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(300), REQ_FLAG_REGISTER, '0, 16'd30);
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(301), REQ_FLAG_REGISTER, '0, 16'd31);
+    repeat (20) @(posedge clk);
+    if (llid_active != '1) fail("LLIDs 0 and 1 not handed out again");
+    cfg.onu_timeout = '0;
+    send(MSG_REG_REQ, 8'd2, 1'b0, onu_mac(2), REQ_FLAG_DEREGISTER, '0, '0);
+    send(MSG_REG_ACK, 8'd8, 1'b0, onu_mac(8), ACK_FLAG_NACK, 16'd8, 16'd8);
+    host_dereg(8'd9);
+    host_dereg(8'd10);
+
+    // The sweeper times out LLIDs 3 to 7 and, once time passes their
+    // deadlines, every REGISTERING LLID for its missing REGISTER_ACK.
+    scan_start();
+    jump_tq = 100;
+    t0 = now64;
+    while (llid_active != '0 && now64 - t0 < 2 * place_ahead) @(posedge clk);
+    if (llid_active != '0) fail("not every LLID deregistered while the REGISTER path is held");
+    last_dereg_tq = now64;
+    jump_tq = 20;
+    pass_mark = scan_passes;
+    while (scan_passes < pass_mark + 3) @(posedge clk);
+    if (reg_valid !== 1'b1) fail("REGISTER path held but no REGISTER offered");
+    if (owed < LLID_N || now64 - last_dereg_tq < 6_400 + 2 * UNIT_TQ)
+      fail($sformatf(
+           "%0d REGISTERs owed %0d TQ after the last deregistration, the test needs more",
+           owed,
+           now64 - last_dereg_tq
+           ));
+    if (scan_free > REG_FIFO_DEPTH)
+      fail($sformatf(
+           "%0d LLIDs FREE with at most %0d deregister REGISTERs queued", scan_free, REG_FIFO_DEPTH
+           ));
+    $display("tb_disc: %0d REGISTERs owed, %0d LLIDs FREE after %0d TQ held", owed, scan_free,
+             now64 - last_dereg_tq);
+
+    // TRICKLE
+    // A REGISTER leaves in about one cycle in twenty while new ONUs ask for
+    // the LLIDs that come back. Requests come in bursts of eight, so they
+    // wait in the message FIFO and meet every deregister REGISTER build on
+    // the REGISTER FIFO's room.
+    $display("tb_disc: REGISTER path trickles with new requests");
+    reg_ready_pct = 5;
+    place_ahead = 3000;
+    jump_tq = 5;
+    handed = handouts;
+    for (int i = 0; i < 48; i++) begin
+      send(MSG_REG_REQ, '0, 1'b1, onu_mac(400 + i), REQ_FLAG_REGISTER, '0, 16'(40 + i));
+      if (i % 8 == 7) begin
+        repeat (300 + rnd() % 200) @(posedge clk);
+        reg_seen.delete();
+        drop_disc_reqs();
+        req_seen.delete();
+      end
+    end
+    if (handouts - handed < 10)
+      fail($sformatf("only %0d LLIDs handed out while the REGISTER path trickled", handouts - handed
+           ));
+
+    // DRAIN
+    $display("tb_disc: drain");
+    reg_ready_pct = 100;
+    jump_tq = 20;
+    t0 = now64;
+    while ((llid_active != '0 || owed != 0) && now64 - t0 < 20 * TIMEOUT_TQ) begin
+      @(posedge clk);
+      req_seen.delete();
+    end
+    if (llid_active != '0 || owed != 0)
+      fail($sformatf("drain left LLIDs active or %0d REGISTERs owed", owed));
+    pass_mark = scan_passes;
+    while (scan_free != LLID_N && scan_passes < pass_mark + 4) @(posedge clk);
+    scan_stop();
+    if (scan_free != LLID_N) fail($sformatf("only %0d LLIDs FREE after the drain", scan_free));
+    reg_seen.delete();
+    req_seen.delete();
+
+    // EVERY LLID BACK ON THE LIST
+    $display("tb_disc: every LLID handed out once");
+    cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
+    horizon = tq_t'(20_000);
+    place_ahead = 30_000;
+    reg_ready_pct = 60;
+    jump_tq = 0;
+    handed = handouts;
+    for (int i = 0; i < LLID_N; i++) begin
+      send(MSG_REG_REQ, '0, 1'b1, onu_mac(500 + i), REQ_FLAG_REGISTER, '0, 16'd10);
+      if (i % 16 == 15) begin
+        repeat (60) @(posedge clk);
+        reg_seen.delete();
+        req_seen.delete();
+      end
+    end
+    wait_quiet();
+    reg_seen.delete();
+    req_seen.delete();
+    if (llid_active != '1 || handouts - handed != LLID_N)
+      fail($sformatf("%0d LLIDs handed out after the drain", handouts - handed));
+    n_deny = 0;
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(99), REQ_FLAG_REGISTER, '0, 16'd10);
+    expect_reg(REG_FLAG_DENY, '0, onu_mac(99), 200);
+    if (n_deny != 1) fail($sformatf("DENY counted %0d", n_deny));
+    $display("tb_disc: %0d LLIDs handed out, %0d releases seen", handouts, releases);
+  endtask
+
   // TEST
   initial begin
     longint seed;
@@ -632,6 +841,10 @@ module tb_disc;
     cfg.disc_len = 16'd200;
     cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
     cfg.ack_len = 16'd100;
+    scan_on = 1'b0;
+    scan_busy = 1'b0;
+    scan_passes = 0;
+    scan_free = 0;
     msg_valid = 1'b0;
     host_valid = 1'b0;
     host = '0;
@@ -646,6 +859,7 @@ module tb_disc;
 
     case (test_name)
       "smoke": run_smoke();
+      "quar_release": run_quar_release();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += owner_errors;
