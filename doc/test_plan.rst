@@ -538,6 +538,25 @@ means that the test is not the main cover for any finding.
      - As ``disc_smoke`` from random initial state.
      - nothing relies on initial values
      - \-
+   * - ``disc_quar_release``
+     - Quarantine at its shortest (horizon and ``ONU_TIMEOUT`` zero, so
+       6,400 TQ) while the REGISTER path is held for far longer. Two
+       registrations queue their REGISTERs first, then LLIDs are
+       deregistered by ONU request, refused REGISTER_ACK and host, and the
+       sweeper deregisters the rest by MPCP timeout and missing
+       REGISTER_ACK until all 256 wait for their deregister REGISTERs. The
+       path then trickles under bursts of new requests and drains, and every
+       LLID is handed out once more before a deny. A scoreboard kept from
+       the ports fails an LLID that reads FREE or is handed out while more
+       REGISTERs are owed ahead of its deregister REGISTER than the
+       REGISTER FIFO holds, or before its quarantine has run, a deregister
+       REGISTER out of order or without its owner's MAC, and a REGISTER
+       that hands out an LLID ahead of its deregister REGISTER.
+       ``disc_quar_release_fv`` runs the same with the ownership checker
+       of the proof bound. The scoreboard also runs in the ``disc_smoke``
+       rows.
+     - no LLID released before its deregister REGISTER is queued, none lost
+     - \-
    * - ``grant_smoke``
      - Placement against a model with GATE grouping, backpressure, cancels,
        a full arrival list, reset in mid-traffic and 40 s of idle before a
