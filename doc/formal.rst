@@ -420,6 +420,9 @@ them:
    * - ``disc_smoke_fv_rinit`` (random start state)
      - 3
      - pass
+   * - ``disc_quar_release_fv`` (shortest quarantine, REGISTER path held)
+     - 1, 2, 3
+     - pass
    * - ``stats_repeat_fv``, ``stats_snapshot_fv``, ``stats_clear_fv``,
        ``stats_reset_fv``
      - 1, 2
@@ -445,8 +448,11 @@ column names the first checker assertion that fired.
      - both ``disc_smoke_fv`` rows fail on ``a_dereg_linked``
    * - quarantine head released before its deregister REGISTER is queued
      - induction fails on ``a_release_built``
-     - both rows pass, because every quarantine in the bench outlasts its
-       REGISTER
+     - both ``disc_smoke_fv`` rows pass, because every quarantine there
+       outlasts its REGISTER. ``disc_quar_release`` and
+       ``disc_quar_release_fv`` fail on every seed (the bench's ownership
+       scoreboard sees an LLID free before its deregistering REGISTER is
+       queued, and ``a_release_built`` fires)
    * - sweep pushes LLID 1 in place of LLID 0
      - fails at step 3 on ``a_push_source`` and ``a_sweep_fill``
      - both rows fail on ``a_push_source``
