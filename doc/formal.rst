@@ -430,7 +430,7 @@ them:
 
 With the bank checker bound, a ``tb_stats`` run takes five to ten times as
 long on the simulator, because every cycle compares all 256 links of nine
-banks. All six rows also pass under Verilator.
+banks. All these rows also pass under Verilator.
 
 We planted one-line faults in a copy of the RTL and ran the proof tasks and
 the rows above against each, on the simulator. Every proof failed. The last
