@@ -35,6 +35,7 @@ module bat_us_sync_align
   localparam logic [1:0] PAR_HEADER[CW_PAR] = '{SH_PAR0, SH_PAR1, SH_PAR1, SH_PAR0};
   localparam int HDR_TOL = 1;  // parity header bit errors before an end delimiter
   localparam int BARE_TOL = 2;  // end delimiter bit errors without parity headers
+  localparam int START_TOL = 3;  // end delimiter bit errors at a codeword start after parity headers
 
   typedef struct packed {
     logic                  live;    // pair of a burst that has not ended
@@ -67,9 +68,11 @@ module bat_us_sync_align
 
   logic [3:0] tol;
   logic [3:0] bare_tol;
+  logic [3:0] start_tol;
 
   assign tol = (i_tol > 4'(BD_TOL_MAX)) ? 4'(BD_TOL_MAX) : i_tol;
   assign bare_tol = (tol > 4'(BARE_TOL)) ? 4'(BARE_TOL) : tol;
+  assign start_tol = (tol > 4'(START_TOL)) ? 4'(START_TOL) : tol;
 
   // LOCK STAGE
   logic [PMA_W-1:0] hist1_r;
@@ -179,11 +182,14 @@ module bat_us_sync_align
   // before N are still in stages 0 to 3.
   // A scrambled data block has the end delimiter's sync header, so the full
   // tolerance is given only after parity headers. Elsewhere a data block
-  // within BD_TOL of the end delimiter would end the burst early.
+  // within BD_TOL of the end delimiter would end the burst early. Position 0
+  // follows true parity headers even when N is the next codeword's first
+  // data block, so there the tolerance is capped at 3.
   logic [1:0] header[2*LOOK];
   logic [2*LOOK-1:0] own;
   logic [6:0] ebd_dist[SLOTS];
   logic [3:0] hdr_dist[SLOTS];
+  logic [3:0] par_tol[SLOTS];  // threshold after parity headers
   logic [SLOTS-1:0] par_before;
   logic [SLOTS-1:0] ebd_at;
   logic [SLOTS-1:0] hdr_at;
@@ -212,8 +218,9 @@ module bat_us_sync_align
         hdr_at[j] = hdr_at[j] && own[AGE_HEAD+j-CW_PAR+q] && header[AGE_HEAD+j-CW_PAR+q] == PAR_HEADER[q];
       end
       par_before[j] = par_before[j] && hdr_dist[j] <= 4'(HDR_TOL);
+      par_tol[j] = (apos_r[j] == '0) ? start_tol : tol;
       ebd_at[j] = head.slot[j].valid && (apos_r[j] >= POS_EBD_MIN || (apos_r[j] == '0 && !head.first))
-          && (ebd_dist[j] <= 7'(bare_tol) || (par_before[j] && ebd_dist[j] <= 7'(tol)));
+          && (ebd_dist[j] <= 7'(bare_tol) || (par_before[j] && ebd_dist[j] <= 7'(par_tol[j])));
     end
   end
 
