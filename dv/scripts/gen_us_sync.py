@@ -22,6 +22,7 @@ SYNC_PATTERN = 0x1_5555_5555_5555_5555
 PARITY_HEADERS = (0b00, 0b11, 0b11, 0b00)
 HEADER_TOL = 1  # parity header bit errors that still give an end delimiter the full tolerance
 BARE_TOL = 2  # end delimiter bit errors accepted without parity headers before it
+START_TOL = 3  # end delimiter bit errors accepted at codeword position 0 after parity headers
 
 BK_DATA, BK_LAST_DATA, BK_PARITY = 0, 1, 2
 EV_BURST_OK = 10
@@ -66,6 +67,14 @@ TIGHT_CFG = {"laser_off": 6, "guard": 2, "rx_reset_lead": 2}
 
 # A short line with every scenario kind, windows all in the list from the start
 SMOKE_CFG = {"laser_on": 4, "sync_time": 6, "laser_off": 4, "guard": 4, "win_tol": 2, "bd_tol": 4, "rx_reset_lead": 6}
+
+
+def end_threshold(tol, position, header_errors):
+    """Bit errors within which a block N at the given codeword position is taken for the end delimiter, after four
+    blocks whose sync headers are header_errors bits from the parity headers."""
+    if header_errors > HEADER_TOL:
+        return min(tol, BARE_TOL)
+    return min(tol, START_TOL) if position == 0 else tol
 
 
 def to_bits(value, count=BLK):
@@ -314,11 +323,19 @@ class Line:
                 at += BLK
         blocks[0][3] = True
         blocks[-1][4] = True
-        self.lay(at, flip(BURST_END_DELIM, ebd_errors, rng))
+        ebd = flip(BURST_END_DELIM, ebd_errors, rng)
+        self.lay(at, ebd)
         end = at + BLK
         tail = sd_tail if sd_tail is not None else rng.randrange(0, cfg["laser_off"] * BITS_PER_TQ // 2 + 1)
         self.sd_ranges.append((bd_bit - sync_bits - laser_bits, end + tail))
-        return {"bd_bit": bd_bit, "blocks": blocks, "end": end, "data_blocks": data_blocks}
+        return {"bd_bit": bd_bit, "blocks": blocks, "end": end, "data_blocks": data_blocks, "ebd": ebd}
+
+    def delimiter_taken(self, burst):
+        """Whether the burst's end delimiter, as laid, ends its last codeword under the tolerance in force."""
+        blocks = burst["blocks"]
+        header_errors = sum(bin((blocks[q - CW_PAR][0] & 0b11) ^ PARITY_HEADERS[q]).count("1") for q in range(CW_PAR))
+        errors = bin(burst["ebd"] ^ BURST_END_DELIM).count("1")
+        return errors <= end_threshold(self.cfg["bd_tol"], len(blocks) % CW_BLKS, header_errors)
 
     def output(self, window, bd_bit, blocks, low=None, high=None, cut=False, want=None, trunc_word=None):
         """A burst leaving the receiver: exactly the given blocks, or with low and high any prefix of them of that
@@ -340,8 +357,16 @@ class Line:
         blocks = burst["blocks"]
         self.found_bd.add(bd_bit)
         self.found_in(window, bd_bit)
+        if cut_at is None and want is None and not self.delimiter_taken(burst):
+            # An end delimiter drawn at up to BD_TOL errors is lost at position 0 past the lower threshold there.
+            # The full codeword before it is kept, and the unicast burst runs on to its limit.
+            assert not window["disc"] and len(blocks) % CW_BLKS == 0
+            cut_at = self.bit_at(window["stop"] + self.cfg["win_tol"])
+            ebd_guard = len(blocks)
+            want = ("after", len(blocks))
         if cut_at is None:
             assert want in (None, "normal")
+            want = "normal"
             self.ebd_checks.append((bd_bit + BLK, len(blocks)))
             done = self.cycle_of(burst["end"] - 1)
             self.hold_off(bd_bit, done)
@@ -856,6 +881,7 @@ def lose_end_delimiter(line, burst, rng, header=None):
         value ^= 1 << position
     if header is not None:
         value = (value & ~0b11) | header
+    burst["ebd"] = value
     line.lay(burst["end"] - BLK, value)
 
 
@@ -888,7 +914,12 @@ def plan_late_ebd(line, rng, args):
                 ebd_errors = 0 if phase % 2 == 0 else rng.randrange(bd_tol + 1)
                 burst = line.burst(limit - reach, data_blocks, rng.randrange(bd_tol + 1), ebd_errors)
                 assert burst["end"] - 1 == limit + d
-                if d <= 0:
+                if not line.delimiter_taken(burst):
+                    # lost at position 0, so the burst runs on to its limit after the full codeword, which is kept
+                    # while its fourth parity block starts within the limit
+                    want = ("after", ebd_index) if d < 2 * BLK else ("limit", None)
+                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=ebd_index, want=want)
+                elif d <= 0:
                     line.expect_burst(window, burst, want="normal")
                 elif d < 2 * BLK:
                     line.expect_burst(window, burst, cut_at=limit, ebd_guard=ebd_index, want=("ebd", ebd_index))
@@ -1048,14 +1079,15 @@ def plan_end_rules(line, rng, args):
                 else:
                     line.expect_burst(window, burst, want="normal")
 
-        # a data block at BD_TOL after a full codeword, where its parity headers precede it, ends the burst
+        # a data block at BD_TOL after a full codeword, where its parity headers precede it, ends the burst only
+        # within the threshold of position 0
         for header_errors in (0, 1, 2):
             window, burst = unicast(40, rng.randrange(tol + 1))
             set_block(line, burst, CW_BLKS, payload_errors(BURST_END_DELIM, tol, rng))
             for bit in rng.sample(range(2 * CW_PAR), header_errors):
                 index = CW_DATA + bit // 2
                 set_block(line, burst, index, burst["blocks"][index][0] ^ (1 << (bit % 2)))
-            if header_errors <= HEADER_TOL or tol <= bare:
+            if tol <= end_threshold(tol, 0, header_errors):
                 line.expect_ended_at(window, burst, CW_BLKS)
             else:
                 line.expect_burst(window, burst, want="normal")
@@ -1068,7 +1100,7 @@ def plan_end_rules(line, rng, args):
                 window, burst = unicast(data_blocks, errors)
                 parity_header_errors(line, burst, header_errors, rng)
                 n = len(burst["blocks"])
-                if header_errors <= HEADER_TOL or errors <= bare:
+                if errors <= end_threshold(tol, n % CW_BLKS, header_errors):
                     line.expect_burst(window, burst, want="normal")
                 else:
                     limit = line.bit_at(window["stop"] + cfg["win_tol"])
@@ -1170,7 +1202,7 @@ def check_line(line, bits):
         for index in range(blocks):
             at = first + index * BLK
             if at < len(ebd):
-                assert not reads_as_end(bits, ebd, at, tolerance[at]), \
+                assert not reads_as_end(bits, ebd, at, tolerance[at], index % CW_BLKS), \
                     f"a block at line bit {at} reads as an end delimiter"
     return ebd
 
@@ -1206,12 +1238,10 @@ def parity_header_distance(bits, at):
                for q in range(CW_PAR))
 
 
-def reads_as_end(bits, ebd, at, tol):
-    """The block at line bit at is taken for the end delimiter: within BARE_TOL (and BD_TOL) bit errors, or within
-    BD_TOL after four blocks whose sync headers are within HEADER_TOL of the parity headers."""
-    if ebd[at] <= min(tol, BARE_TOL):
-        return True
-    return ebd[at] <= tol and parity_header_distance(bits, at) <= HEADER_TOL
+def reads_as_end(bits, ebd, at, tol, position):
+    """The block at line bit at, at that codeword position, is taken for the end delimiter: within the threshold
+    that the sync headers of the four blocks before it give."""
+    return ebd[at] <= end_threshold(tol, position, parity_header_distance(bits, at))
 
 
 def find_end(bits, ebd, record, last_n):
@@ -1224,7 +1254,7 @@ def find_end(bits, ebd, record, last_n):
         if 0 < position <= CW_PAR:
             continue
         at = bd_bit + BLK * (index + 1)
-        if reads_as_end(bits, ebd, at, record["tol"]):
+        if reads_as_end(bits, ebd, at, record["tol"], position):
             return index, True
         headers = [block_header(bits, at - BLK * (CW_PAR - q)) for q in range(CW_PAR)]
         if position > CW_PAR and headers == list(PARITY_HEADERS) and block_header(bits, at) != 0b11:
