@@ -514,6 +514,15 @@ means that the test is not the main cover for any finding.
        0, 28, 29 and 30.
      - a delimiter with the tolerated bit errors and one more
      - E1, E2, E4
+   * - ``us_sync_end_threshold``
+     - At ``BD_TOL`` 8, 4 and 2: end delimiters at the threshold of their
+       position and one error past it, at position 0 after one and two full
+       codewords and at positions 5 to 30 after last codewords of odd and
+       even length, with intact parity headers and with one header error.
+       Data blocks at position 0 after one and two full codewords at that
+       threshold, which end the burst, and one error past it.
+     - a delimiter with the tolerated bit errors and one more
+     - E2
    * - ``us_sync_smoke``
      - Every scenario kind above on one short line, with the whole window
        list written at reset: each bit offset, the tolerance edges, lost

@@ -1164,11 +1164,70 @@ def plan_end_rules(line, rng, args):
         line.expect_burst(window, later)
 
 
+def plan_end_threshold(line, rng, args):
+    """End delimiters and data blocks at the threshold of their codeword position and one error past it."""
+    cfg = line.cfg
+    llid = 0x40
+
+    def unicast(data_blocks, ebd_errors):
+        nonlocal llid
+        llid = llid + 1 if llid < 0x7F else 0x40
+        window = line.window(window_length(line, data_blocks), llid, gap=rng.randrange(0, 30))
+        tol = cfg["bd_tol"]
+        return window, line.burst(unicast_offset(line, window, rng), data_blocks, rng.randrange(tol + 1), ebd_errors)
+
+    # The end delimiter at its threshold and one error past it, at position 0 after a full codeword and at
+    # positions 5 to 30 after a shorter one, from both slots, after intact parity headers and one header error.
+    # Its errors spare the sync header, so one past the threshold at positions 5 to 30 still ends the codeword by
+    # intact parity headers.
+    for tol in (8, 4, 2):
+        line.set_bd_tol(tol)
+        line.gap(40)
+        short = (rng.randrange(1, 26, 2), rng.randrange(2, 27, 2))
+        for data_blocks in (27, 54) + short + (CW_DATA + short[0],):
+            for header_errors in (0, 1):
+                n = data_blocks + CW_PAR * -(-data_blocks // CW_DATA)
+                threshold = end_threshold(tol, n % CW_BLKS, header_errors)
+                for errors in (threshold, threshold + 1):
+                    window, burst = unicast(data_blocks, 0)
+                    burst["ebd"] = payload_errors(BURST_END_DELIM, errors, rng)
+                    line.lay(burst["end"] - BLK, burst["ebd"])
+                    parity_header_errors(line, burst, header_errors, rng)
+                    assert len(burst["blocks"]) == n
+                    if errors <= threshold:
+                        line.expect_burst(window, burst, want="normal")
+                        continue
+                    limit = line.bit_at(window["stop"] + cfg["win_tol"])
+                    if n % CW_BLKS == 0:
+                        want = ("after", n)
+                    else:
+                        want = ("headers", n) if header_errors == 0 else ("limit", None)
+                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=want)
+
+        # a data block at position 0 after a full codeword within the threshold there ends the burst, which is the
+        # residual early end that the rule accepts, and one error more does not
+        for index in (CW_BLKS, 2 * CW_BLKS):
+            for header_errors in (0, 1):
+                threshold = end_threshold(tol, 0, header_errors)
+                for errors in (threshold, threshold + 1):
+                    window, burst = unicast(70, rng.randrange(tol + 1))
+                    set_block(line, burst, index, payload_errors(BURST_END_DELIM, errors, rng))
+                    for bit in rng.sample(range(2 * CW_PAR), header_errors):
+                        parity = index - CW_PAR + bit // 2
+                        set_block(line, burst, parity, burst["blocks"][parity][0] ^ (1 << (bit % 2)))
+                    if errors <= threshold:
+                        line.expect_ended_at(window, burst, index)
+                    else:
+                        line.expect_burst(window, burst, want="normal")
+    line.set_bd_tol(4)
+
+
 PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke,
-         "cut": plan_cut, "late_ebd": plan_late_ebd, "lost_ebd": plan_lost_ebd, "end_rules": plan_end_rules}
+         "cut": plan_cut, "late_ebd": plan_late_ebd, "lost_ebd": plan_lost_ebd, "end_rules": plan_end_rules,
+         "end_threshold": plan_end_threshold}
 PLAN_CFG = {"smoke": SMOKE_CFG}
 # Each mode keeps its own random stream, so a new mode does not change the others' stimulus
-MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd", "end_rules"]
+MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd", "end_rules", "end_threshold"]
 
 
 # CHECKS
