@@ -447,7 +447,8 @@ to E4.
      - The full ``BD_TOL`` is given only when the sync headers of P0 to P3
        are within one bit error of the parity headers, and otherwise the end
        delimiter must be within ``min(BD_TOL, 2)``. The residual rates are
-       stated in the interface specification.
+       stated in the interface specification. Position 0 after a full
+       codeword later got ``min(BD_TOL, 3)`` (rows T1 to T5).
      - ``us_sync_end_rules`` (data blocks at ``BD_TOL``, 3 and 2 errors;
        end delimiters at ``BD_TOL`` after zero, one and two header errors)
    * - E3
@@ -490,8 +491,8 @@ rule of row G4.
      - The plan has position-0 end delimiters at ``min(BD_TOL, 3)`` and one
        more error at ``BD_TOL`` 8, 4, 3 and 2, and ``LEAD`` cases at the
        register boundary.
-     - ``us_sync_end_rules``, ``top_ebd_tolerance``, ``top_rx_lead``,
-       ``regs_smoke``
+     - ``us_sync_end_threshold``, ``us_sync_end_rules``,
+       ``top_ebd_tolerance``, ``top_rx_lead``, ``regs_smoke``
    * - T2
      - A 27-block burst whose end delimiter has 4 errors at ``BD_TOL`` 8 now
        runs to its limit (6.9 x 10^-7 of such bursts at a bit error ratio of
@@ -503,7 +504,8 @@ rule of row G4.
        and the next window is unaffected. Confirming the end from the next
        codeword's parity headers was not taken, because it would hold a
        whole codeword back in the receiver to correct counts only.
-     - ``top_ebd_tolerance`` (one error past the threshold at position 0)
+     - ``us_sync_end_threshold`` and ``top_ebd_tolerance`` (one error past
+       the threshold at position 0)
    * - T3
      - With ``LEAD`` the last term of ``G`` is at least ``2 WIN_TOL + 14``,
        so ``2 WIN_TOL`` and the decoder's term can no longer be the largest

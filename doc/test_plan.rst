@@ -507,7 +507,8 @@ means that the test is not the main cover for any finding.
        errors from the end delimiter at positions 5 to 26 of full and last
        codewords, a data block at ``BD_TOL`` after a full codeword's parity
        with zero to two header errors, and end delimiters at ``BD_TOL``, 3
-       and 2 errors after zero to two parity header errors. Discovery bursts
+       and 2 errors after zero to two parity header errors, each expected
+       by the threshold of its position (at position 0 ``min(BD_TOL, 3)``). Discovery bursts
        that lose their end delimiter followed by others in the same window,
        and ended near the limit with the next receiver reset waiting.
        Discovery bursts truncated with their latest kept block at positions
@@ -522,7 +523,7 @@ means that the test is not the main cover for any finding.
        Data blocks at position 0 after one and two full codewords at that
        threshold, which end the burst, and one error past it.
      - a delimiter with the tolerated bit errors and one more
-     - E2
+     - E2, T1
    * - ``us_sync_smoke``
      - Every scenario kind above on one short line, with the whole window
        list written at reset: each bit offset, the tolerance edges, lost
