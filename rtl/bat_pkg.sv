@@ -327,7 +327,7 @@ package bat_pkg;
     logic [15:0]      disc_len;
     tq_t              onu_timeout;
     logic [15:0]      ack_len;
-    logic [15:0]      rx_reset_lead;  // TQ ahead of the expected BD
+    logic [15:0]      rx_reset_lead;  // lead in use, TQ before the window start
     logic [SCR_W-1:0] us_seed;
     logic [16:0]      dba_cycle;      // TQ
     logic [31:0]      dba_poll;       // TQ

@@ -141,6 +141,8 @@ module bat_regs
   localparam logic [31:0] DBA_CYCLE_MIN = 32'd15_625;
   localparam logic [31:0] DBA_CYCLE_MAX = 32'd125_000;
   localparam logic [31:0] LLID_CFG_FIELDS = 32'hFFFF_7FFF;
+  // A burst holds the receiver reset off until 7 TQ past its window end plus WIN_TOL
+  localparam logic [15:0] RESET_TAIL_TQ = 16'd7;
 
   typedef enum logic [2:0] {
     WR_NONE,
@@ -193,6 +195,7 @@ module bat_regs
   logic [IRQ_N-1:0] irq_set;
   logic [IRQ_N-1:0] irq_clear;
   cfg_t cfg_r;
+  logic [15:0] reset_lead_min;
   logic fatal_r;
   logic wr_fire;
   logic [31:0] wr_mask;
@@ -482,7 +485,17 @@ module bat_regs
     end
   end
 
-  assign o_cfg = cfg_r;
+  // RECEIVER RESET LEAD
+  // The lead in use is at least WIN_TOL + 7 TQ, while a read still returns the
+  // stored RX_RESET_LEAD. It stays combinational so that a write of either
+  // register reaches the other units in the same cycle as the other fields.
+  assign reset_lead_min = 16'(cfg_r.win_tol) + RESET_TAIL_TQ;
+
+  always_comb begin
+    o_cfg = cfg_r;
+    o_cfg.rx_reset_lead = cfg_r.rx_reset_lead < reset_lead_min ? reset_lead_min
+        : cfg_r.rx_reset_lead;
+  end
 
   // Counter clear pulse
   always_ff @(posedge i_clk) begin
@@ -716,6 +729,14 @@ module bat_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_fire && acc_wr_kind_r == WR_DEREG |-> !dereg_valid_r || i_hdereg_ready)
   else $error("bat_regs: DEREG overwrote a waiting request");
+
+  a_reset_lead_in_use :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cfg.rx_reset_lead >= 16'(cfg_r.win_tol) + 16'd7
+      && o_cfg.rx_reset_lead >= cfg_r.rx_reset_lead
+      && (o_cfg.rx_reset_lead == 16'(cfg_r.win_tol) + 16'd7
+      || o_cfg.rx_reset_lead == cfg_r.rx_reset_lead))
+  else $error("bat_regs: receiver reset lead in use is not max(RX_RESET_LEAD, WIN_TOL + 7)");
 `endif
 
 endmodule
