@@ -14,6 +14,8 @@ module tb_regs;
   localparam int KIND_W1C = 2;
   localparam int RPT_LLIDS = 16;
   localparam int REMOTE_LATENCY_MAX = 4;  // cycles from a host window request to its answer
+  localparam logic [15:0] A_WIN_TOL = 16'h0040;
+  localparam logic [15:0] A_RX_RESET_LEAD = 16'h005C;
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
@@ -496,6 +498,15 @@ module tb_regs;
     for (int i = 0; i < hdr_reg_count(); i++) reg_model[hdr_reg_addr(i)] = hdr_reg_reset(i);
   endtask
 
+  // The receiver reset lead in use is the larger of RX_RESET_LEAD and WIN_TOL + 7
+  function automatic logic [15:0] lead_in_use();
+    int stored;
+    int least;
+    stored = int'(reg_model[A_RX_RESET_LEAD][15:0]);
+    least  = int'(reg_model[A_WIN_TOL][7:0]) + 7;
+    return 16'(stored > least ? stored : least);
+  endfunction
+
   task automatic check_cfg();
     cfg_t c;
     c               = '0;
@@ -512,7 +523,7 @@ module tb_regs;
     c.disc_len      = reg_model[32'h0050][15:0];
     c.onu_timeout   = reg_model[32'h0054];
     c.ack_len       = reg_model[32'h0058][15:0];
-    c.rx_reset_lead = reg_model[32'h005C][15:0];
+    c.rx_reset_lead = lead_in_use();
     c.us_seed       = {reg_model[32'h0064][25:0], reg_model[32'h0060]};
     c.dba_cycle     = reg_model[hdr_addr(24)][16:0];
     c.dba_poll      = reg_model[hdr_addr(24)+4];
@@ -583,6 +594,75 @@ module tb_regs;
       check_cfg();
     end
     check_all_flops();
+  endtask
+
+  // A write of WIN_TOL or RX_RESET_LEAD. The lead in use keeps its old value
+  // through the access cycle and takes the new one with the edge that
+  // completes the write, as every configuration field does.
+  task automatic lead_write(input logic [15:0] addr, input logic [31:0] value);
+    logic [15:0] lead_before;
+    logic [ 7:0] tol_before;
+    lead_before = lead_in_use();
+    tol_before = reg_model[A_WIN_TOL][7:0];
+    reg_model[addr] = value & (addr == A_WIN_TOL ? 32'h0000_00FF : 32'h0000_FFFF);
+
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = addr;
+    pwdata  = value;
+    pstrb   = 4'hF;
+    pprot   = 3'(rnd());
+    tick();
+    penable = 1'b1;
+    if (!pready || pslverr) fail($sformatf("write 0x%04h did not complete in its first access cycle", addr));
+    if (cfg.rx_reset_lead != lead_before || cfg.win_tol != tol_before)
+      fail($sformatf("write 0x%04h moved the configuration before it completed", addr));
+    tick();
+    psel    = 1'b0;
+    penable = 1'b0;
+    if (cfg.win_tol != reg_model[A_WIN_TOL][7:0])
+      fail($sformatf("WIN_TOL output %0d after the write, expected %0d", cfg.win_tol,
+                     reg_model[A_WIN_TOL][7:0]));
+    if (cfg.rx_reset_lead != lead_in_use())
+      fail($sformatf("lead in use %0d after writing 0x%04h with WIN_TOL %0d and RX_RESET_LEAD %0d, expected %0d",
+                     cfg.rx_reset_lead, addr, reg_model[A_WIN_TOL], reg_model[A_RX_RESET_LEAD],
+                     lead_in_use()));
+    check_cfg();
+  endtask
+
+  task automatic test_reset_lead();
+    int tols[3] = '{0, 2, 255};
+    int leads[5];
+    int raised;
+    int stored;
+    $display("tb_regs: receiver reset lead in use across WIN_TOL + 7");
+    raised = 0;
+    stored = 0;
+    foreach (tols[t]) begin
+      leads = '{tols[t] + 6, tols[t] + 7, tols[t] + 8, 0, 65535};
+      foreach (leads[l]) begin
+        // WIN_TOL first
+        lead_write(A_WIN_TOL, 32'(tols[t]));
+        lead_write(A_RX_RESET_LEAD, 32'(leads[l]));
+        rd_check(A_RX_RESET_LEAD, 32'(leads[l]));
+        rd_check(A_WIN_TOL, 32'(tols[t]));
+        if (lead_in_use() == 16'(leads[l])) stored++;
+        else raised++;
+
+        // RX_RESET_LEAD first, from each other WIN_TOL
+        foreach (tols[f]) begin
+          if (f == t) continue;
+          lead_write(A_WIN_TOL, 32'(tols[f]));
+          lead_write(A_RX_RESET_LEAD, 32'(leads[l]));
+          lead_write(A_WIN_TOL, 32'(tols[t]));
+          rd_check(A_RX_RESET_LEAD, 32'(leads[l]));
+          rd_check(A_WIN_TOL, 32'(tols[t]));
+        end
+      end
+    end
+    $display("tb_regs: lead in use %0d times the stored value, %0d times WIN_TOL + 7", stored, raised);
+    if (stored == 0 || raised == 0) fail("the lead cases did not take both values");
   endtask
 
   task automatic test_errors();
@@ -1231,6 +1311,7 @@ module tb_regs;
     wait_sweep();
     for (int n = 0; n < LLID_N; n += 51) rd_check(16'(hdr_addr(9) + 4 * n), '0, 1'b0, ram_wait_max);
     test_rw_registers();
+    test_reset_lead();
     test_errors();
     test_status_inputs();
     test_irq();
