@@ -578,6 +578,10 @@ means that the test is not the main cover for any finding.
        event, RAM windows with the wait bound at every answer latency, APB
        access in the first cycle after each reset, access cut by
        ``i_presetn`` with the next one to the same unit and to the other.
+       The receiver reset lead in use with ``RX_RESET_LEAD`` at
+       ``WIN_TOL + 6``, ``+ 7``, ``+ 8``, 0 and 65,535 and ``WIN_TOL`` at 0,
+       2 and 255, written in both orders, against the access cycle and the
+       cycle after each write.
      - first-cycle access after each reset
      - R6, R8
    * - ``regs_smoke_rinit``
