@@ -369,11 +369,12 @@ the rows G3 to G8.
      - high
      - ``G`` also covers ``RX_RESET_LEAD + WIN_TOL + 7``, so a pulse comes
        due after the previous burst's hold. ``RX_RESET_LEAD`` must be at
-       least ``WIN_TOL + 7`` for the pulse to end before its own burst, a
-       host rule that the register file does not enforce.
+       least ``WIN_TOL + 7`` for the pulse to end before its own burst. That
+       was a host rule at first, and bat_regs now passes the larger of the
+       two as ``LEAD`` (rows T1 to T6).
      - ``grant_gap`` (each window's pulse against the previous burst's hold
-       on all four cycle phases, ``RX_RESET_LEAD`` 0 to 65,535); the host
-       rule has no test
+       on all four cycle phases, ``RX_RESET_LEAD`` 0 to 65,535),
+       ``regs_smoke`` and ``top_rx_lead`` (``LEAD``)
    * - G5
      - The horizon bound added ``G - OG`` only for the allocator's windows.
        With ``G`` 100 and ``OG`` 0, 500 host grants of 1 TQ take 50,500 TQ
