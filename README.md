@@ -114,7 +114,7 @@ measured on.
 | line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 99.1% of lines and 98.8% of branches after exclusions (97.5% and 97.0% before), 138 of 139 cover points hit and the other listed unreachable with its reason | `make coverage` |
 | mutants | every one killed | 27 of 30 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement | `make formal` |
-| LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `stats_*_fv`) |
+| LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
 
 ### Layout
 
@@ -147,36 +147,31 @@ with 4 cores on a shared machine.
 
 ## Known issues
 
-- `RX_RESET_LEAD` must be at least `WIN_TOL + 7` TQ for each receiver reset
-  pulse to end before its own window's burst, and the host may raise
-  `WIN_TOL` or `RX_RESET_LEAD` only while no window is listed, because the
-  burst receiver reads both live (`doc/interface.rst`, Grant arithmetic and
-  Registers). The register file enforces neither rule and no test covers a
-  setting that breaks them.
+- The host may raise `WIN_TOL` or `RX_RESET_LEAD` only while no window is
+  listed, because the burst receiver reads both live (`doc/interface.rst`,
+  Grant arithmetic). The register file does not enforce this, and no test
+  covers a write that breaks it.
 - The gap after a window keeps each burst clear of its neighbours from
   delimiter to end delimiter, but a burst that lands `WIN_TOL` late keeps its
   laser on until its window end plus `WIN_TOL + LASER_OFF`, which overlaps
   an early neighbour's laser-on time whenever `GUARD` is below `2 WIN_TOL`.
   The OLT does not rely on what is sent during laser-on time.
-- When the end delimiter after a full 27-block last codeword is lost, the
-  blocks that follow up to the window limit reach the decoder as codewords of
-  whatever the line carried. They fail and add to `FEC_CW_FAIL` and the MAC
-  drop counts.
-- The parity-header end and the end delimiter acceptance leave residual
-  rates of false burst ends, stated in numbers in the interface
-  specification (Upstream burst reception). The largest is a scrambled data
-  block at codeword position 0, after a full codeword, that comes within
-  `BD_TOL` of the end delimiter: at `BD_TOL` 8 it ends an error-free burst
-  early, with no count, at about 2.8 x 10^-10 of codewords (about every 12
-  minutes at full upstream load), and at `BD_TOL` 4 at about 3.7 x 10^-14
-  (about every 62 days). A client frame can also be built to scramble into
-  the end delimiter and end its own ONU's burst.
+- When the end delimiter after a full 27-block last codeword is missed (lost,
+  or more than 3 bit errors, about 6.9 x 10^-7 of such bursts at a bit error
+  ratio of 10^-3), the burst counts a cut and the blocks that follow up to
+  the window limit reach the decoder as codewords of whatever the line
+  carried. Nothing of the burst is lost, but the FEC counts and MAC drop
+  counts that these codewords add depend on the line.
+- The end delimiter rules leave residual rates of false burst ends, given in
+  the interface specification (Upstream burst reception). With random
+  payloads an error-free burst ends early, with no count, at about
+  4.9 x 10^-15 of codewords (about every 1.3 years at full upstream load),
+  half of it from a data block at codeword position 0 within 3 bit errors of
+  the end delimiter. A client frame can also be built to scramble into the
+  end delimiter and end its own ONU's burst.
 - A discovery burst whose last codeword has 27 data blocks and whose end
   delimiter is lost has no parity-header end, so it stays open to the
   discovery limit and a later burst in that window counts a collision.
-- Releasing an LLID from quarantine before its deregistering REGISTER is
-  queued is caught by the `disc_free` proof but by no simulation test, because
-  every quarantine in the unit bench outlasts that REGISTER.
 - `.ci/run` is over its half-hour aim. `make coverage` alone needs about
   234 CPU-minutes (five allocator tests take 75), and it took 78 minutes at
   `JOBS=4` on a loaded 8-core machine, so a quiet 8-core machine needs about
