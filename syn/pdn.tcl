@@ -25,7 +25,9 @@ add_pdn_connect -grid {core} -layers {TopMetal1 TopMetal2}
 # SRAM GRID
 # The macros bring VDD!, VDDARRAY! and VSS! out on vertical Metal4. Horizontal
 # Metal5 stripes across each macro join them and reach the TopMetal1 stripes
-# of the core grid.
+# of the core grid. A halo of 1 um keeps the core grid's vias on the row rail
+# that runs along a macro edge. At 2 um such a rail had no via up over the
+# whole length of the macro.
 set block [ord::get_db_block]
 set has_macros 0
 foreach inst [$block getInsts] {
@@ -35,7 +37,7 @@ foreach inst [$block getInsts] {
   }
 }
 if {$has_macros} {
-  define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -default -halo {2.0 2.0}
+  define_pdn_grid -name {sram} -voltage_domains {CORE} -macro -default -halo {1.0 1.0}
   add_pdn_stripe -grid {sram} -layer {Metal5} -width {2.0} -pitch {12.0} -offset {4.0}
   add_pdn_connect -grid {sram} -layers {Metal4 Metal5}
   add_pdn_connect -grid {sram} -layers {Metal5 TopMetal1}
