@@ -137,9 +137,12 @@ package bat_tb_pkg;
 
   typedef struct {
     int     anchor;
-    longint offset;    // line bits
-    bit     drop_ebd;  // sent without its end delimiter
-    int     errors;    // symbol errors in its last codeword
+    longint offset;         // line bits
+    bit     drop_ebd;       // sent without its end delimiter
+    int     errors;         // symbol errors in its last codeword
+    int     ebd_errors;     // bit errors in its end delimiter
+    bit     ebd_sync;       // one of them in the delimiter's sync header
+    int     header_errors;  // bit errors in the sync headers of its last four parity blocks
   } burst_plan_t;
 
   // A planned burst as it was placed, in OLT line bits

@@ -505,6 +505,8 @@ module bat_tb_pma
     codewords = (used + 26) / 27;
     if (plan.drop_ebd) bm_dpi_burst_drop_ebd(id);
     if (plan.errors > 0) corrupt_symbols(id, used, codewords - 1, plan.errors);
+    if (plan.ebd_errors > 0 || plan.header_errors > 0)
+      damage_end(id, used, codewords, plan.ebd_errors, plan.ebd_sync, plan.header_errors);
 
     land.llid = llid;
     land.expected_bd = origin + (arrival_tq + olt_laser_on + olt_sync_time) * TQ_LINE_BITS;
@@ -551,6 +553,37 @@ module bat_tb_pma
         at = parity_bit(id, used, c, p / 8) + 2 + 8 * (p % 8) + rng.range(0, 7);
       end
       bm_dpi_burst_corrupt(id, at);
+    end
+  endfunction
+
+  // Flips distinct bits of the end delimiter and of the sync headers of the
+  // last four parity blocks. Bit 0 of the delimiter is never flipped, because
+  // with it the delimiter would read sync header 11 and the parity headers
+  // could no longer end a burst whose delimiter is lost.
+  function automatic void damage_end(int id, int used, int codewords, int ebd_errors, bit ebd_sync, int header_errors);
+    longint ebd = bm_dpi_burst_long(id, BL_BD_OFFSET) + 66 + 66 * (used + 4 * codewords);
+    bit flipped[66];
+    bit header_flipped[8];
+    int count = 0;
+    if (ebd_sync && ebd_errors > 0) begin
+      flipped[1] = 1'b1;
+      bm_dpi_burst_corrupt(id, ebd + 1);
+      count++;
+    end
+    while (count < ebd_errors && count < 65) begin
+      int flip = rng.range(2, 65);
+      if (flipped[flip]) continue;
+      flipped[flip] = 1'b1;
+      bm_dpi_burst_corrupt(id, ebd + flip);
+      count++;
+    end
+    count = 0;
+    while (count < header_errors && count < 8) begin
+      int flip = rng.range(0, 7);
+      if (header_flipped[flip]) continue;
+      header_flipped[flip] = 1'b1;
+      bm_dpi_burst_corrupt(id, parity_bit(id, used, codewords - 1, flip / 2) + flip % 2);
+      count++;
     end
   endfunction
 

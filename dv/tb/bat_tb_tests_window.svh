@@ -231,7 +231,7 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int rx_res
       LANDING_LATE: offset = tolerance_bits;
       default: offset = k % 2 == 0 ? tolerance_bits : -tolerance_bits;
     endcase
-    pma.plans[llids[k%llids.size()]].push_back('{LAND_DELIMITER, offset, 1'b0, 0});
+    pma.plans[llids[k%llids.size()]].push_back('{LAND_DELIMITER, offset, 1'b0, 0, 0, 1'b0, 0});
     lengths.push_back(burst_grant_tq(d));
     order.push_back(llids[k%llids.size()]);
   end
@@ -673,7 +673,7 @@ task automatic test_late_ebd();
     expected_marked = unfinished ? frames_in_last_codeword(d, frame_blocks) : 0;
     label = $sformatf("end delimiter %0d bits late, last codeword of %0d", late[i], last_blocks[i]);
     check(length > 0, $sformatf("%s: no grant lands it", label));
-    edge_burst(onu, d, length, '{LAND_END, late[i], 1'b0, 0}, result);
+    edge_burst(onu, d, length, '{LAND_END, late[i], 1'b0, 0, 0, 1'b0, 0}, result);
     check(result.land.end_bit - 1 - result.land.close == late[i] &&
               result.land.bd_bit - result.land.expected_bd <= tolerance * TQ_LINE_BITS &&
               result.land.expected_bd - result.land.bd_bit <= tolerance * TQ_LINE_BITS,
@@ -761,7 +761,7 @@ task automatic test_lost_ebd();
         label = $sformatf("lost end delimiter, limit %0d blocks past the parity, last codeword of %0d, %0d symbol errors",
                           blocks_past, k, errors);
         check(length > 0, $sformatf("%s: no grant lands it", label));
-        edge_burst(onu, d, length, '{LAND_END, offset, 1'b1, errors}, result);
+        edge_burst(onu, d, length, '{LAND_END, offset, 1'b1, errors, 0, 1'b0, 0}, result);
         cases++;
         check(result.land.end_bit - 1 - result.land.close == offset &&
                   result.land.bd_bit - result.land.expected_bd <= tolerance * TQ_LINE_BITS &&
