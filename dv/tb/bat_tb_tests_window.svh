@@ -21,10 +21,15 @@ function automatic int frame_len_of_blocks(int b);
   return 8 * b - 13;
 endfunction
 
+// The receiver reset lead in use, never below WIN_TOL + 7
+function automatic int reset_lead_tq(int win_tol, int rx_reset_lead);
+  return rx_reset_lead > win_tol + 7 ? rx_reset_lead : win_tol + 7;
+endfunction
+
 // The gap that placement leaves after every window
 function automatic int window_gap_tq(int win_tol, int rx_reset_lead);
   int terms[4] = '{cfg_laser_off + cfg_guard, 2 * win_tol, win_tol + 4 - cfg_laser_on - cfg_sync_time,
-                   rx_reset_lead + win_tol + 7};
+                   reset_lead_tq(win_tol, rx_reset_lead) + win_tol + 7};
   int gap = 0;
   foreach (terms[i]) if (terms[i] > gap) gap = terms[i];
   return gap;
@@ -147,6 +152,24 @@ function automatic void placed_windows(int llids[$], int marks[256], output plac
   windows.sort() with (item.arrival);
 endfunction
 
+// Spacing of the windows on the line. A window is placed at the end of the
+// one before plus the gap, or later at now + GATE_LEAD + RTT + 200 with now
+// no later than its GATE's timestamp. Where that term cannot pass the first,
+// the spacing is exactly the gap. Returns the number of exact spacings.
+function automatic int check_spacing(string label, placed_window_t windows[$], int gap);
+  int exact = 0;
+  for (int i = 0; i + 1 < windows.size(); i++) begin
+    longint spacing = windows[i+1].arrival - windows[i].arrival - windows[i].length;
+    longint latest = windows[i+1].gate_ts + pma.gate_lead + pma.olt_rtt[windows[i+1].llid] + 200;
+    bit tight = windows[i].arrival + windows[i].length + gap >= latest;
+    exact += tight;
+    check(tight ? spacing == gap : spacing >= gap,
+          $sformatf("%s: window of LLID %0d at %0d TQ follows the end of LLID %0d's by %0d TQ, gap %0d", label,
+                    windows[i+1].llid, windows[i+1].arrival, windows[i].llid, spacing, gap));
+  end
+  return exact;
+endfunction
+
 // MINIMUM OVERHEADS
 
 // Each register of the gap reads back what was written, within its field, and
@@ -248,22 +271,9 @@ task automatic overhead_batch(int onus[$], int llids[$], int win_tol, int rx_res
   check(done, $sformatf("%s landing, WIN_TOL %0d: %0d of %0d bursts landed, %0d frames not delivered", name, win_tol,
                         pma.landings.size() - landed, bursts, sb.us_outstanding()));
 
-  // Spacing of the windows on the line. A window is placed at the end of the
-  // one before plus the gap, or later at now + GATE_LEAD + RTT + 200 with now
-  // no later than its GATE's timestamp. Where that term cannot pass the first,
-  // the spacing is exactly the gap.
   placed_windows(llids, marks, windows);
   check(windows.size() == bursts, $sformatf("%0d windows for %0d grants", windows.size(), bursts));
-  exact = 0;
-  for (int i = 0; i + 1 < windows.size(); i++) begin
-    longint spacing = windows[i+1].arrival - windows[i].arrival - windows[i].length;
-    longint latest = windows[i+1].gate_ts + pma.gate_lead + pma.olt_rtt[windows[i+1].llid] + 200;
-    bit tight = windows[i].arrival + windows[i].length + gap >= latest;
-    exact += tight;
-    check(tight ? spacing == gap : spacing >= gap,
-          $sformatf("%s landing, WIN_TOL %0d: window of LLID %0d at %0d TQ follows the end of LLID %0d's by %0d TQ, gap %0d",
-                    name, win_tol, windows[i+1].llid, windows[i+1].arrival, windows[i].llid, spacing, gap));
-  end
+  exact = check_spacing($sformatf("%s landing, WIN_TOL %0d", name, win_tol), windows, gap);
 
   // Every burst where it was meant to land
   for (int i = landed; i < pma.landings.size(); i++) begin
