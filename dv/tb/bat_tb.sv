@@ -336,6 +336,19 @@ module bat_tb;
     $display("localTime preset to %0d in %0d step(s) at cycle %0d", target, steps, cycle);
   endtask
 
+  // RECEIVER RESET PULSES
+  bit     rx_reset_log;  // off unless a test reads them
+  longint rx_reset_rises[$];  // cycle in which each pulse rose
+  int     rx_reset_widths[$];  // its length in cycles, once it fell
+  logic   rx_reset_seen;
+
+  always @(posedge clk) begin
+    rx_reset_seen <= pma_rx_reset;
+    if (rx_reset_log && pma_rx_reset === 1'b1 && rx_reset_seen === 1'b0) rx_reset_rises.push_back(cycle);
+    if (rx_reset_log && pma_rx_reset === 1'b0 && rx_reset_seen === 1'b1 && rx_reset_rises.size() > rx_reset_widths.size())
+      rx_reset_widths.push_back(int'(cycle - rx_reset_rises[$]));
+  end
+
   // HOST GRANTS
 
   task automatic host_grant(int link, int length_tq, bit last = 1'b1);

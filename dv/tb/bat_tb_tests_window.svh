@@ -816,6 +816,440 @@ task automatic test_lost_ebd();
   check(bm_dpi_ds_stat(3) == 0, "downstream codewords failed");
 endtask
 
+// END DELIMITER TOLERANCE
+
+// The bit errors within which an end delimiter ends a burst, by the rule of
+// the burst receiver. Parity headers count as intact with one bit error.
+function automatic int ebd_threshold(int bd_tol, bit position_zero, int header_errors);
+  if (header_errors > 1) return bd_tol < 2 ? bd_tol : 2;
+  if (position_zero) return bd_tol < 3 ? bd_tol : 3;
+  return bd_tol;
+endfunction
+
+typedef struct {
+  int bd_tol;
+  int last_blocks;    // data blocks of the last codeword, 27 for a full one
+  bit lead_codeword;  // a full codeword comes before it
+  int ebd_errors;
+  bit ebd_sync;
+  int header_errors;
+} ebd_case_t;
+
+typedef struct {
+  counters_t counts;
+  logic [31:0] symbols;
+  int        delivered;
+  int        marked;
+  int        lost;
+  landing_t  land;
+  landing_t  next_land;
+  int        spacing;  // TQ from the end of the first window to the start of the next
+  int        next_codewords;
+} ebd_result_t;
+
+// Adds a case with exactly the threshold's errors and one with one more. A
+// shortened last codeword whose parity headers are hit is not kept when its
+// delimiter is lost, so only the threshold is taken there.
+function automatic void ebd_pair_cases(ref ebd_case_t cases[$], input int bd_tol, int last_blocks, bit lead_codeword,
+                                       bit ebd_sync, int header_errors);
+  int threshold = ebd_threshold(bd_tol, last_blocks == 27, header_errors);
+  cases.push_back('{bd_tol, last_blocks, lead_codeword, threshold, ebd_sync, header_errors});
+  if (last_blocks == 27 || header_errors == 0)
+    cases.push_back('{bd_tol, last_blocks, lead_codeword, threshold + 1, 1'b0, header_errors});
+endfunction
+
+// Two windows back to back: the first for the case's burst, landed anywhere
+// within WIN_TOL, the second for a clean burst of another ONU that lands
+// WIN_TOL early
+task automatic ebd_burst_pair(int onu, int next_onu, ebd_case_t c, output ebd_result_t result);
+  int llid, next_llid, d, next_d, tolerance, landed, delivered, marked, waited, length, next_length, blocks[$];
+  int marks[256], pair[$];
+  longint offset, last_cycle;
+  counters_t first_counts, last_counts;
+  logic [31:0] symbols_first, symbols_last, tolerance_word;
+  placed_window_t windows[$];
+  llid = bm_dpi_onu_link_llid(onu, 0);
+  next_llid = bm_dpi_onu_link_llid(next_onu, 0);
+  tolerance = pma.olt_win_tol;
+  d = c.last_blocks + (c.lead_codeword ? 27 : 0);
+  burst_frames(d, blocks);
+  queue_frame_blocks(onu, blocks);
+  next_d = REPORT_BLOCKS + rng.range(SHORTEST_FRAME_BLOCKS, 30);
+  result.next_codewords = (next_d + 26) / 27;
+  queue_frame_blocks(next_onu, '{next_d - REPORT_BLOCKS});
+  offset = longint'(rng.range(-tolerance * TQ_LINE_BITS, tolerance * TQ_LINE_BITS));
+  pma.plans[llid].push_back('{LAND_DELIMITER, offset, 1'b0, 0, c.ebd_errors, c.ebd_sync, c.header_errors});
+  pma.plans[next_llid].push_back('{LAND_DELIMITER, -tolerance * TQ_LINE_BITS, 1'b0, 0, 0, 1'b0, 0});
+  length = burst_grant_tq(d);
+  next_length = burst_grant_tq(next_d);
+
+  apb.write(A_BD_TOL, c.bd_tol);
+  apb.read(A_BD_TOL, tolerance_word);
+  check(tolerance_word == c.bd_tol, $sformatf("BD_TOL written %0d reads %0d", c.bd_tol, tolerance_word));
+  landed = pma.landings.size();
+  delivered = sb.us_matched;
+  marked = sb.us_marked;
+  marks[llid] = pma.grant_log[llid].size();
+  marks[next_llid] = pma.grant_log[next_llid].size();
+  refresh_rtt(llid);
+  refresh_rtt(next_llid);
+  read_counters(first_counts);
+  apb.read(A_FEC_SYMBOLS, symbols_first);
+  host_grant(llid, length);
+  host_grant(next_llid, next_length);
+
+  waited = 0;
+  while (pma.landings.size() < landed + 2 && waited < 100_000) begin
+    wait_cycles(50);
+    waited += 50;
+  end
+  check(pma.landings.size() == landed + 2, $sformatf("%0d of 2 bursts sent", pma.landings.size() - landed));
+  if (pma.landings.size() == landed + 2) begin
+    result.land = pma.landings[landed];
+    result.next_land = pma.landings[landed+1];
+    // The second limit and the decoder's latency past it
+    last_cycle = result.next_land.close / CYCLE_LINE_BITS + 400;
+    while (cycle < last_cycle) @(posedge clk);
+  end
+  waited = 0;
+  while (sb.us_outstanding() > 0 && waited < 5000) begin
+    wait_cycles(50);
+    waited += 50;
+  end
+  wait_cycles(200);
+  read_counters(last_counts);
+  apb.read(A_FEC_SYMBOLS, symbols_last);
+  counter_delta(last_counts, first_counts, result.counts);
+  result.symbols = symbols_last - symbols_first;
+  result.lost = sb.us_settle();
+  result.delivered = sb.us_matched - delivered;
+  result.marked = sb.us_marked - marked;
+
+  pair = '{llid, next_llid};
+  placed_windows(pair, marks, windows);
+  check(windows.size() == 2 && windows[0].llid == llid,
+        $sformatf("%0d windows placed for 2 grants, LLID %0d first", windows.size(), windows.size() ? windows[0].llid : -1));
+  result.spacing = windows.size() == 2 ? int'(windows[1].arrival - windows[0].arrival - windows[0].length) : -1;
+endtask
+
+// Registered ONUs send bursts whose end delimiter carries exactly the
+// threshold's bit errors, or one more, after a full last codeword (position
+// 0) and after a shortened one (position 5 to 30), with the parity headers
+// intact, hit in one bit or in two. A delimiter within the threshold ends the
+// burst normally. One past it is lost: a shortened last codeword is then
+// ended by its parity headers and a full one by its position, so every frame
+// still arrives once, and the burst is cut at its limit. The next window's
+// burst must arrive whole either way.
+task automatic test_ebd_tolerance();
+  int onus[$], llids[$], tolerances[4] = '{8, 2, 3, 4};
+  int bursts, frames, normal, lost;
+  ebd_case_t cases[$];
+  ebd_result_t result;
+  string label;
+  set_limit(1_500_000);
+  cfg_laser_on = 0;
+  cfg_laser_off = 0;
+  cfg_guard = 0;
+  cfg_sync_time = 5;
+  cfg_disc_period = 20_000;
+  start_up(1_000_000);
+  pma.log_grants = 1'b1;
+  configure_timing();
+  mirror_overheads(2, 16);
+  bring_up_exact('{3000, 3010}, onus, llids);
+
+  foreach (tolerances[t]) begin
+    int short_blocks = t == 0 ? 1 : t == 1 ? 26 : rng.range(2, 25);
+    ebd_pair_cases(cases, tolerances[t], 27, t % 2 == 1, t == 2, 0);
+    ebd_pair_cases(cases, tolerances[t], short_blocks, 1'b1, t == 0, 0);
+  end
+  ebd_pair_cases(cases, 4, rng.range(20, 26), 1'b0, 1'b0, 0);
+  ebd_pair_cases(cases, 8, rng.range(1, 26), 1'b1, 1'b1, 1);
+  ebd_pair_cases(cases, 8, 27, 1'b0, 1'b0, 1);
+  ebd_pair_cases(cases, 8, 27, 1'b1, 1'b0, 2);
+  ebd_pair_cases(cases, 8, rng.range(1, 26), 1'b1, 1'b1, 2);
+
+  bursts = 0;
+  frames = 0;
+  normal = 0;
+  lost = 0;
+  foreach (cases[i]) begin
+    ebd_case_t c = cases[i];
+    bit full = c.last_blocks == 27;
+    int threshold = ebd_threshold(c.bd_tol, full, c.header_errors);
+    bit is_lost = c.ebd_errors > threshold;
+    int d = c.last_blocks + (c.lead_codeword ? 27 : 0);
+    int blocks[$], next_frames, sent, expected_codewords;
+    longint tolerance_bits = longint'(pma.olt_win_tol) * TQ_LINE_BITS;
+    burst_frames(d, blocks);
+    label = $sformatf("BD_TOL %0d, end delimiter with %0d bit error(s)%s at position %0d, parity headers hit in %0d bit(s)",
+                      c.bd_tol, c.ebd_errors, c.ebd_sync ? " (one in its sync header)" : "",
+                      full ? 0 : c.last_blocks + 4, c.header_errors);
+    ebd_burst_pair(onus[0], onus[1], c, result);
+    next_frames = 1;
+    sent = blocks.size() + next_frames;
+    expected_codewords = (d + 26) / 27 + result.next_codewords;
+    bursts += 2;
+    frames += sent;
+
+    // Both bursts landed as planned, the first delimiter within its limit
+    check(result.land.bd_bit - result.land.expected_bd <= tolerance_bits &&
+              result.land.expected_bd - result.land.bd_bit <= tolerance_bits &&
+              result.land.end_bit - 1 <= result.land.close,
+          $sformatf("%s: delimiter %0d bits from its expected arrival, end delimiter ends %0d bits before the limit",
+                    label, result.land.bd_bit - result.land.expected_bd, result.land.close - result.land.end_bit + 1));
+    check(result.next_land.expected_bd - result.next_land.bd_bit == tolerance_bits,
+          $sformatf("%s: next burst's delimiter %0d bits from its expected arrival", label,
+                    result.next_land.bd_bit - result.next_land.expected_bd));
+    check(result.spacing >= window_gap_tq(pma.olt_win_tol, 16),
+          $sformatf("%s: next window %0d TQ after the end of the first, gap %0d", label, result.spacing,
+                    window_gap_tq(pma.olt_win_tol, 16)));
+
+    // The burst ends at its delimiter, or is cut at its limit
+    check(result.counts[EV_BURST_OK] == 2 && result.counts[EV_BURST_CUT] == is_lost &&
+              result.counts[EV_BURST_MISSED] == 0 && result.counts[EV_BURST_UNEXPECTED] == 0 &&
+              result.counts[EV_BURST_DEREG] == 0 && result.counts[EV_COLLISION] == 0,
+          $sformatf("%s: BURST_OK %0d, BURST_CUT %0d (expected %0d), BURST_MISSED %0d, BURST_UNEXPECTED %0d, BURST_DEREG %0d, COLLISION %0d",
+                    label, result.counts[EV_BURST_OK], result.counts[EV_BURST_CUT], is_lost,
+                    result.counts[EV_BURST_MISSED], result.counts[EV_BURST_UNEXPECTED], result.counts[EV_BURST_DEREG],
+                    result.counts[EV_COLLISION]));
+
+    // Every frame of both bursts once, none marked
+    check(result.delivered == sent && result.lost == 0 && result.marked == 0 && result.counts[EV_US_FRAME] == sent &&
+              result.counts[EV_US_FEC_MARKED] == 0 && result.counts[EV_US_MPCP] == 2,
+          $sformatf("%s: %0d of %0d frames delivered, %0d marked, %0d lost (US_FRAME %0d, US_FEC_MARKED %0d, US_MPCP %0d)",
+                    label, result.delivered, sent, result.marked, result.lost, result.counts[EV_US_FRAME],
+                    result.counts[EV_US_FEC_MARKED], result.counts[EV_US_MPCP]));
+
+    // After a lost delimiter, a full last codeword is followed by whatever the
+    // line held up to the limit, which the OLT does not rely on. Otherwise no
+    // block after the last parity block reaches the decoder.
+    if (is_lost && full) begin
+      check(result.counts[EV_FEC_CW_OK] + result.counts[EV_FEC_CW_CORR] >= expected_codewords,
+            $sformatf("%s: FEC_CW_OK %0d, FEC_CW_CORR %0d for %0d codewords and the line after the burst", label,
+                      result.counts[EV_FEC_CW_OK], result.counts[EV_FEC_CW_CORR], expected_codewords));
+    end else begin
+      check(result.counts[EV_FEC_CW_OK] == expected_codewords && result.counts[EV_FEC_CW_CORR] == 0 &&
+                result.counts[EV_FEC_CW_FAIL] == 0 && result.symbols == 0,
+            $sformatf("%s: FEC_CW_OK %0d, FEC_CW_CORR %0d, FEC_CW_FAIL %0d, %0d symbols corrected, expected %0d clean codewords",
+                      label, result.counts[EV_FEC_CW_OK], result.counts[EV_FEC_CW_CORR], result.counts[EV_FEC_CW_FAIL],
+                      result.symbols, expected_codewords));
+      check(result.counts[EV_US_CRC8_DROP] == 0 && result.counts[EV_US_LLID_DROP] == 0 &&
+                result.counts[EV_US_FCS_DROP] == 0 && result.counts[EV_US_CODE_DROP] == 0 &&
+                result.counts[EV_US_MPCP_DROP] == 0 && result.counts[EV_US_OVERFLOW_DROP] == 0,
+            $sformatf("%s: frames dropped (CRC-8 %0d, LLID %0d, FCS %0d, coding %0d, MPCP %0d, overflow %0d)", label,
+                      result.counts[EV_US_CRC8_DROP], result.counts[EV_US_LLID_DROP], result.counts[EV_US_FCS_DROP],
+                      result.counts[EV_US_CODE_DROP], result.counts[EV_US_MPCP_DROP],
+                      result.counts[EV_US_OVERFLOW_DROP]));
+    end
+    if (is_lost) lost++;
+    else normal++;
+    $display("RESULT: ebd_tolerance bd_tol=%0d position=%0d last_codeword=%0d ebd_errors=%0d ebd_sync=%0d header_errors=%0d threshold=%0d lost=%0d cut=%0d cw_ok=%0d cw_failed=%0d frames=%0d marked=%0d next_spacing_tq=%0d",
+             c.bd_tol, full ? 0 : c.last_blocks + 4, c.last_blocks, c.ebd_errors, c.ebd_sync, c.header_errors,
+             threshold, is_lost, result.counts[EV_BURST_CUT], result.counts[EV_FEC_CW_OK],
+             result.counts[EV_FEC_CW_FAIL], result.delivered, result.marked, result.spacing);
+  end
+  $display("RESULT: ebd_tolerance cases=%0d ended_normally=%0d lost=%0d bursts=%0d frames=%0d", cases.size(), normal,
+           lost, bursts, frames);
+  check(pma.overlaps == 0, "bursts overlapped on the line");
+  check(bm_dpi_ds_stat(3) == 0, "downstream codewords failed");
+endtask
+
+// RECEIVER RESET LEAD
+
+// The first cycle whose localTime has reached a TQ
+function automatic longint cycle_at_tq(longint tq);
+  longint fifths = 5 * tq;
+  return time_origin + (fifths + 3) / 4;
+endfunction
+
+// A landed burst holds the receiver reset off from the 6th cycle after its
+// delimiter's first bit to the 7th after its end delimiter's last bit
+function automatic longint hold_first(landing_t land);
+  return land.bd_bit / CYCLE_LINE_BITS + 6;
+endfunction
+
+function automatic longint hold_last(landing_t land);
+  return (land.end_bit - 1) / CYCLE_LINE_BITS + 7;
+endfunction
+
+// What the bursts of the lead test sent in all
+int lead_bursts;
+int lead_codewords;
+int lead_frames;
+
+// One batch of host grants written back to back, the ONUs taken in turn and
+// every burst landing WIN_TOL late and WIN_TOL early in turn. Checks every
+// receiver reset pulse against the lead in use and the window spacing
+// against the gap.
+task automatic lead_batch(int onus[$], int llids[$], int win_tol, int rx_reset_lead, int bursts);
+  int lead, gap, marks[256], lengths[$], order[$], landed, pulse_mark, exact, on_time, left_out, matched;
+  longint tolerance_bits, previous_rise, last_close, clearance_min;
+  placed_window_t windows[$];
+  logic [31:0] status;
+  bit done;
+  string label = $sformatf("WIN_TOL %0d, RX_RESET_LEAD %0d", win_tol, rx_reset_lead);
+  lead = reset_lead_tq(win_tol, rx_reset_lead);
+  gap = window_gap_tq(win_tol, rx_reset_lead);
+  tolerance_bits = longint'(win_tol) * TQ_LINE_BITS;
+  foreach (llids[i]) marks[llids[i]] = pma.grant_log[llids[i]].size();
+  landed = pma.landings.size();
+  pulse_mark = rx_reset_rises.size();
+
+  for (int k = 0; k < bursts; k++) begin
+    int onu = onus[k%onus.size()];
+    int frame_blocks = rng.range(SHORTEST_FRAME_BLOCKS, 16);
+    int d = REPORT_BLOCKS + frame_blocks;
+    queue_frame_blocks(onu, '{frame_blocks});
+    lead_frames++;
+    lead_bursts++;
+    lead_codewords += (d + 26) / 27;
+    pma.plans[llids[k%llids.size()]].push_back('{LAND_DELIMITER, k % 2 == 0 ? tolerance_bits : -tolerance_bits, 1'b0,
+                                                  0, 0, 1'b0, 0});
+    lengths.push_back(burst_grant_tq(d));
+    order.push_back(llids[k%llids.size()]);
+  end
+
+  foreach (llids[i]) refresh_rtt(llids[i]);
+  apb.read(A_HGRANT_STATUS, status);
+  check(status[4:0] == 0, "host grant FIFO not empty before a batch");
+  foreach (order[k]) apb.write(A_HGRANT, {1'b1, 7'h0, 8'(order[k]), 16'(lengths[k])});
+  wait_landed(landed + bursts, 30_000, done);
+  check(done, $sformatf("%s: %0d of %0d bursts landed, %0d frames not delivered", label, pma.landings.size() - landed,
+                        bursts, sb.us_outstanding()));
+  last_close = 0;
+  for (int i = landed; i < pma.landings.size(); i++)
+    if (pma.landings[i].close > last_close) last_close = pma.landings[i].close;
+  while (cycle < last_close / CYCLE_LINE_BITS + 100) @(posedge clk);
+
+  placed_windows(llids, marks, windows);
+  check(windows.size() == bursts, $sformatf("%s: %0d windows for %0d grants", label, windows.size(), bursts));
+  exact = check_spacing(label, windows, gap);
+
+  // Each window's pulse rises in the first cycle at or past the window start
+  // less the lead, outside every hold and 9 or more cycles after the pulse
+  // before it. A delimiter that came 6 or more cycles before that cycle
+  // leaves the pulse out.
+  previous_rise = pulse_mark > 0 ? rx_reset_rises[pulse_mark-1] : -1000;
+  matched = pulse_mark;
+  on_time = 0;
+  left_out = 0;
+  clearance_min = 64'h7FFF_FFFF;
+  foreach (windows[w]) begin
+    longint due = cycle_at_tq(windows[w].arrival - lead);
+    longint rise = due;
+    bit moved, skipped;
+    do begin
+      moved = 1'b0;
+      if (rise < previous_rise + 9) begin
+        rise = previous_rise + 9;
+        moved = 1'b1;
+      end
+      for (int i = (landed > 0 ? landed - 1 : 0); i < pma.landings.size(); i++)
+        if (rise >= hold_first(pma.landings[i]) && rise <= hold_last(pma.landings[i])) begin
+          rise = hold_last(pma.landings[i]) + 1;
+          moved = 1'b1;
+        end
+    end while (moved);
+    skipped = 1'b0;
+    for (int i = landed; i < pma.landings.size(); i++) begin
+      longint expected_bd = time_origin * CYCLE_LINE_BITS + (windows[w].arrival + cfg_laser_on + cfg_sync_time) *
+          TQ_LINE_BITS;
+      longint off = pma.landings[i].bd_bit - expected_bd;
+      if (off >= -tolerance_bits && off <= tolerance_bits && pma.landings[i].bd_bit / CYCLE_LINE_BITS <= rise - 6)
+        skipped = 1'b1;
+    end
+    if (skipped) begin
+      left_out++;
+      continue;
+    end
+    on_time += rise == due;
+    if (matched < rx_reset_rises.size()) begin
+      longint seen = rx_reset_rises[matched];
+      // The pulse ends before the earliest arrival of the window's burst
+      longint clearance = 5 * (windows[w].arrival - win_tol) - 4 * (seen + 8 - time_origin);
+      check(seen == rise, $sformatf("%s: pulse of LLID %0d's window at %0d TQ rose in cycle %0d, expected %0d (due %0d with lead %0d)",
+                                    label, windows[w].llid, windows[w].arrival, seen, rise, due, lead));
+      if (matched < rx_reset_widths.size())
+        check(rx_reset_widths[matched] == 8, $sformatf("%s: pulse of %0d cycles", label, rx_reset_widths[matched]));
+      else check(0, $sformatf("%s: pulse rising in cycle %0d never fell", label, seen));
+      check(clearance >= 0, $sformatf("%s: pulse of the window at %0d TQ ends %0d fifths after its earliest arrival",
+                                      label, windows[w].arrival, -clearance));
+      if (clearance < clearance_min) clearance_min = clearance;
+      previous_rise = seen;
+    end
+    matched++;
+  end
+  check(matched == rx_reset_rises.size(),
+        $sformatf("%s: %0d receiver reset pulses for %0d windows, %0d left out", label, rx_reset_rises.size() - pulse_mark,
+                  windows.size(), left_out));
+
+  // Every burst where it was meant to land
+  for (int i = landed; i < pma.landings.size(); i++) begin
+    longint off = pma.landings[i].bd_bit - pma.landings[i].expected_bd;
+    check(off == tolerance_bits || off == -tolerance_bits,
+          $sformatf("%s: LLID %0d delimiter landed %0d line bits from its expected arrival", label, pma.landings[i].llid,
+                    off));
+  end
+  $display("RESULT: rx_lead win_tol=%0d rx_reset_lead=%0d lead_tq=%0d gap_tq=%0d bursts=%0d pulses=%0d pulses_due=%0d left_out=%0d spacings_exact=%0d clearance_min_fifths=%0d",
+           win_tol, rx_reset_lead, lead, gap, bursts, rx_reset_rises.size() - pulse_mark, on_time, left_out, exact,
+           clearance_min);
+endtask
+
+// Readback of RX_RESET_LEAD, and the lead in use, at leads below, at and
+// above WIN_TOL + 7
+task automatic test_rx_lead();
+  int onus[$], llids[$];
+  int distances[$] = '{1000, 1010, 1020, 1030};
+  int settings[4][2] = '{'{2, 0}, '{2, 8}, '{2, 9}, '{20, 16}};
+  counters_t first_counts, last_counts, delta;
+  logic [31:0] value;
+  set_limit(1_500_000);
+  cfg_laser_on = 0;
+  cfg_laser_off = 0;
+  cfg_guard = 0;
+  cfg_sync_time = 5;
+  cfg_disc_period = 20_000;
+  start_up(1_000_000);
+  pma.log_grants = 1'b1;
+  configure_timing();
+  mirror_overheads(2, 16);
+  bring_up_exact(distances, onus, llids);
+  read_counters(first_counts);
+  rx_reset_log = 1'b1;
+
+  foreach (settings[s]) begin
+    int win_tol = settings[s][0];
+    int rx_reset_lead = settings[s][1];
+    mirror_overheads(win_tol, rx_reset_lead);
+    apb.read(A_RX_RESET_LEAD, value);
+    check(value == rx_reset_lead, $sformatf("RX_RESET_LEAD written %0d with WIN_TOL %0d reads %0d", rx_reset_lead,
+                                            win_tol, value));
+    apb.read(A_WIN_TOL, value);
+    check(value == win_tol, $sformatf("WIN_TOL written %0d reads %0d", win_tol, value));
+    lead_batch(onus, llids, win_tol, rx_reset_lead, 12);
+    apb.read(A_RX_RESET_LEAD, value);
+    check(value == rx_reset_lead, $sformatf("RX_RESET_LEAD reads %0d after the batch, written %0d", value,
+                                            rx_reset_lead));
+    // The last window closes before either register moves again
+    wait_cycles((3 * win_tol + 100) * 5 / 4);
+  end
+  wait_cycles(2000);
+
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(delta[EV_BURST_OK] == lead_bursts, $sformatf("BURST_OK %0d for %0d bursts", delta[EV_BURST_OK], lead_bursts));
+  check(delta[EV_FEC_CW_OK] == lead_codewords && delta[EV_FEC_CW_CORR] == 0,
+        $sformatf("FEC_CW_OK %0d and FEC_CW_CORR %0d for %0d clean codewords", delta[EV_FEC_CW_OK],
+                  delta[EV_FEC_CW_CORR], lead_codewords));
+  check(delta[EV_US_FRAME] == lead_frames && sb.us_skipped == 0,
+        $sformatf("US_FRAME %0d for %0d frames sent, %0d lost", delta[EV_US_FRAME], lead_frames, sb.us_skipped));
+  check(delta[EV_DS_GATE_CANCEL] == 0 && delta[EV_DEREG] == 0, "GATE cancelled or LLID deregistered");
+  check(pma.overlaps == 0, "bursts overlapped on the line");
+  check_clean(delta);
+endtask
+
 // DISPATCH
 
 task automatic run_test_window(string name, output bit found);
@@ -825,6 +1259,8 @@ task automatic run_test_window(string name, output bit found);
     "split_gate": test_split_gate();
     "late_ebd": test_late_ebd();
     "lost_ebd": test_lost_ebd();
+    "ebd_tolerance": test_ebd_tolerance();
+    "rx_lead": test_rx_lead();
     default: found = 1'b0;
   endcase
 endtask
