@@ -1180,6 +1180,8 @@ task automatic lead_batch(int onus[$], int llids[$], int win_tol, int rx_reset_l
     end
     matched++;
   end
+  // The gap keeps every pulse from being held off or delayed
+  check(on_time == windows.size(), $sformatf("%s: %0d of %0d pulses rose when due", label, on_time, windows.size()));
   check(matched == rx_reset_rises.size(),
         $sformatf("%s: %0d receiver reset pulses for %0d windows, %0d left out", label, rx_reset_rises.size() - pulse_mark,
                   windows.size(), left_out));
@@ -1239,10 +1241,12 @@ task automatic test_rx_lead();
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
   print_counters("counters", delta);
-  check(delta[EV_BURST_OK] == lead_bursts, $sformatf("BURST_OK %0d for %0d bursts", delta[EV_BURST_OK], lead_bursts));
-  check(delta[EV_FEC_CW_OK] == lead_codewords && delta[EV_FEC_CW_CORR] == 0,
-        $sformatf("FEC_CW_OK %0d and FEC_CW_CORR %0d for %0d clean codewords", delta[EV_FEC_CW_OK],
-                  delta[EV_FEC_CW_CORR], lead_codewords));
+  check(delta[EV_BURST_OK] == lead_bursts && delta[EV_BURST_CUT] == 0 && delta[EV_BURST_MISSED] == 0,
+        $sformatf("BURST_OK %0d, BURST_CUT %0d, BURST_MISSED %0d for %0d bursts", delta[EV_BURST_OK],
+                  delta[EV_BURST_CUT], delta[EV_BURST_MISSED], lead_bursts));
+  check(delta[EV_FEC_CW_OK] == lead_codewords && delta[EV_FEC_CW_CORR] == 0 && delta[EV_FEC_CW_FAIL] == 0,
+        $sformatf("FEC_CW_OK %0d, FEC_CW_CORR %0d and FEC_CW_FAIL %0d for %0d clean codewords", delta[EV_FEC_CW_OK],
+                  delta[EV_FEC_CW_CORR], delta[EV_FEC_CW_FAIL], lead_codewords));
   check(delta[EV_US_FRAME] == lead_frames && sb.us_skipped == 0,
         $sformatf("US_FRAME %0d for %0d frames sent, %0d lost", delta[EV_US_FRAME], lead_frames, sb.us_skipped));
   check(delta[EV_DS_GATE_CANCEL] == 0 && delta[EV_DEREG] == 0, "GATE cancelled or LLID deregistered");
