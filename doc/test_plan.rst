@@ -207,6 +207,32 @@ means that the test is not the main cover for any finding.
        delivered once.
      - shortened last codeword found without its end delimiter
      - \-
+   * - ``top_ebd_tolerance``
+     - Two ONUs, each case a pair of host grants written back to back. The
+       first burst's end delimiter carries exactly the threshold's bit
+       errors or one more, after a full last codeword (position 0, one or
+       two codewords) and after a shortened one (position 5 to 30), at
+       ``BD_TOL`` 8, 2, 3 and 4, sometimes with one error in the
+       delimiter's sync header. Further cases hit the parity headers in one
+       bit (threshold unchanged) or two (threshold ``min(BD_TOL, 2)``). At
+       the threshold the burst ends normally. One past it, the burst counts
+       as cut, a shortened last codeword is ended by its parity headers and
+       decoded whole, and a full one is kept by its position. Every frame of
+       the pair arrives once and unmarked, and the second burst, landing
+       ``WIN_TOL`` early in the next window, is decoded clean.
+     - a delimiter with the tolerated bit errors, and one with one more
+     - \-
+   * - ``top_rx_lead``
+     - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0 and ``SYNC_TIME`` at
+       5, so that the lead term sets the gap. ``WIN_TOL`` 2 with
+       ``RX_RESET_LEAD`` 0, 8 and 9, and ``WIN_TOL`` 20 with 16. Each
+       setting reads back as written, and 12 bursts of four ONUs land
+       ``WIN_TOL`` late and early in turn. Every receiver reset pulse rises
+       in the cycle that the rule gives with the lead in use, lasts 8
+       cycles and ends before the earliest arrival of its window's burst,
+       and each window follows the one before by ``G`` with that lead.
+     - receiver reset lead in use, ``max(RX_RESET_LEAD, WIN_TOL + 7)``
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -801,7 +827,8 @@ timing. The fiber model's faults are:
 - client frames sent with another link's LLID in their preamble.
 
 The window edge tests (``top_min_overhead``, ``top_late_ebd``,
-``top_lost_ebd``) place bursts to the line bit. Their ONUs have fibers whose
+``top_lost_ebd``, ``top_ebd_tolerance``, ``top_rx_lead``) place bursts to the
+line bit. Their ONUs have fibers whose
 two delays add up to a whole number of TQ, so the RTT that the OLT measures
 does not depend on the rounding of the timestamp that set the ONU's clock, and
 each window is known exactly from its GATE. The testbench places a planned
@@ -812,6 +839,16 @@ told to send past its grant, to leave out the end delimiter, and to build
 bursts early enough to be moved 510 TQ earlier. Symbol errors go into
 distinct symbols of the last codeword, one payload bit each, so that the
 sync headers stay intact.
+Bit errors can also go into distinct bits of the end delimiter and of the
+sync headers of the last four parity blocks. Bit 0 of the end delimiter is
+never hit, because the delimiter would then read sync header 11 and a lost
+delimiter could not be found from the parity headers.
+
+``top_rx_lead`` takes each pulse's rise cycle from the window start (the
+GATE's start time plus the RTT), less the lead in use, as the first cycle
+whose ``localTime`` reaches it. It then applies the holds of the bursts that
+landed and the 9-cycle spacing of pulses, as the interface specification
+states them.
 
 ``full_split_gate`` measures how close discovery came to each split pair by
 the GATE timestamps and fails when no discovery GATE lands within 12 TQ
