@@ -1163,7 +1163,6 @@ task automatic lead_batch(int onus[$], int llids[$], int win_tol, int rx_reset_l
       left_out++;
       continue;
     end
-    on_time += rise == due;
     if (matched < rx_reset_rises.size()) begin
       longint seen = rx_reset_rises[matched];
       // The pulse ends before the earliest arrival of the window's burst
@@ -1176,6 +1175,7 @@ task automatic lead_batch(int onus[$], int llids[$], int win_tol, int rx_reset_l
       check(clearance >= 0, $sformatf("%s: pulse of the window at %0d TQ ends %0d fifths after its earliest arrival",
                                       label, windows[w].arrival, -clearance));
       if (clearance < clearance_min) clearance_min = clearance;
+      on_time += seen == due;
       previous_rise = seen;
     end
     matched++;
@@ -1193,7 +1193,7 @@ task automatic lead_batch(int onus[$], int llids[$], int win_tol, int rx_reset_l
           $sformatf("%s: LLID %0d delimiter landed %0d line bits from its expected arrival", label, pma.landings[i].llid,
                     off));
   end
-  $display("RESULT: rx_lead win_tol=%0d rx_reset_lead=%0d lead_tq=%0d gap_tq=%0d bursts=%0d pulses=%0d pulses_due=%0d left_out=%0d spacings_exact=%0d clearance_min_fifths=%0d",
+  $display("RESULT: rx_lead win_tol=%0d rx_reset_lead=%0d lead_tq=%0d gap_tq=%0d bursts=%0d pulses=%0d pulses_when_due=%0d left_out=%0d spacings_exact=%0d clearance_min_fifths=%0d",
            win_tol, rx_reset_lead, lead, gap, bursts, rx_reset_rises.size() - pulse_mark, on_time, left_out, exact,
            clearance_min);
 endtask
