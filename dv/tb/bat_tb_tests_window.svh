@@ -982,9 +982,9 @@ task automatic test_ebd_tolerance();
     int blocks[$], next_frames, sent, expected_codewords;
     longint tolerance_bits = longint'(pma.olt_win_tol) * TQ_LINE_BITS;
     burst_frames(d, blocks);
-    label = $sformatf("BD_TOL %0d, end delimiter with %0d bit error(s)%s at position %0d, parity headers hit in %0d bit(s)",
-                      c.bd_tol, c.ebd_errors, c.ebd_sync ? " (one in its sync header)" : "",
-                      full ? 0 : c.last_blocks + 4, c.header_errors);
+    label = $sformatf("BD_TOL %0d, end delimiter with %0d bit error(s) at position %0d, parity headers hit in %0d bit(s)",
+                      c.bd_tol, c.ebd_errors, full ? 0 : c.last_blocks + 4, c.header_errors);
+    if (c.ebd_sync) label = {label, ", one delimiter error in its sync header"};
     ebd_burst_pair(onus[0], onus[1], c, result);
     next_frames = 1;
     sent = blocks.size() + next_frames;
