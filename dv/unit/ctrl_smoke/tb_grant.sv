@@ -943,7 +943,10 @@ module tb_grant;
            ));
     if (room > 0 && dbaq_valid && dbaq_req.last)
       fail("allocator single left out of a list with room");
-    if (room > 0 && host_valid && host_req.last) fail("host single left out of a list with room");
+    // A host single may wait behind an allocator group opener that waits for
+    // room, because the arbiter picks the source before it checks for room
+    if (room > 0 && host_valid && host_req.last && !disc_valid && !dba_valid)
+      fail("host single left out of a list with room");
     for (int i = 0; i < room; i++) disc_q.push_back(ack_req(llid_t'(i)));
     repeat (50) @(posedge clk);
     if (acc_n - taken_before != LIST_DEPTH)
