@@ -1103,9 +1103,10 @@ def plan_end_rules(line, rng, args):
                 if errors <= end_threshold(tol, n % CW_BLKS, header_errors):
                     line.expect_burst(window, burst, want="normal")
                 else:
+                    # The burst stays open to its limit. The line after it may still show parity headers, which
+                    # end the last codeword there but leave a unicast burst open.
                     limit = line.bit_at(window["stop"] + cfg["win_tol"])
-                    want = ("after", n) if k == CW_DATA else ("limit", None)
-                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=want)
+                    line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=("after", n))
     line.set_bd_tol(4)
 
     # a discovery burst whose end delimiter is lost ends at its parity headers and counts as cut, so a later
@@ -1198,10 +1199,9 @@ def plan_end_threshold(line, rng, args):
                         line.expect_burst(window, burst, want="normal")
                         continue
                     limit = line.bit_at(window["stop"] + cfg["win_tol"])
-                    if n % CW_BLKS == 0:
-                        want = ("after", n)
-                    else:
-                        want = ("headers", n) if header_errors == 0 else ("limit", None)
+                    # Without intact parity headers the burst stays open to its limit, and the line after it may
+                    # still end the last codeword there by parity headers
+                    want = ("headers", n) if n % CW_BLKS and header_errors == 0 else ("after", n)
                     line.expect_burst(window, burst, cut_at=limit, ebd_guard=n, want=want)
 
         # a data block at position 0 after a full codeword within the threshold there ends the burst, which is the
