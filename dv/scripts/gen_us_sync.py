@@ -1129,6 +1129,14 @@ def plan_end_rules(line, rng, args):
                 line.event(EV_COLLISION, line.cycle_of(later_bit), line.close_cycle(window) + EVENT_SLACK)
             # the next laser starts right after the lost end delimiter
             bd_bit = burst["end"] + laser_sync + rng.randrange(BLK)
+            if k == CW_DATA:
+                # Random laser-on time can show parity headers, which would end this burst early and take the
+                # collision away, so the ONU sends data blocks there. Their own generator keeps the stream of
+                # the other scenarios unchanged.
+                filler = random.Random(burst["end"])
+                sync_start = bd_bit - cfg["sync_time"] * BITS_PER_TQ // BLK * BLK
+                for at in range(burst["end"], sync_start, BLK):
+                    line.lay(at, 0b10 | (filler.getrandbits(64) << 2))
         burst = line.burst(bd_bit, rng.randint(1, 30), rng.randrange(5), rng.randrange(5))
         line.expect_burst(window, burst)
 
