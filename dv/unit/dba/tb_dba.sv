@@ -876,6 +876,11 @@ module tb_dba;
       fail($sformatf("DBA_RPT_DROP %0d, model %0d", rpt_drop_count, bm_dpi_dba_stat(STAT_RPT_DROP)));
   endtask
 
+  // Passes given a capacity at which a guaranteed or wanted sum is met exactly
+  function automatic int exact_met();
+    return exact_seen[EDGE_FIRST] + exact_seen[EDGE_GUARANTEED] + exact_seen[EDGE_WANTED];
+  endfunction
+
   // Each test must reach the cases it exists for
   task automatic require(input bit met, input string what);
     if (!met) fail($sformatf("test %s did not reach its case: %s", test_name, what));
@@ -1083,12 +1088,16 @@ module tb_dba;
         cycle_lo = 100_000;
         cycle_hi = CYCLE_MAX;
         run_passes(3);
+        // A seed that drew few exact capacities gets more, in short cycles
+        cycle_lo = CYCLE_MIN;
+        cycle_hi = 40_000;
+        exact_pct = 100;
+        for (int extra = 0; extra < 16 && exact_met() <= 2; extra++) run_passes(1);
         finish_run();
         require(passes_overload > 0 && passes_overload < passes_checked, "passes with and without overload");
         require(polled_seen > 0 && rounds_seen[1] + rounds_seen[2] + rounds_seen[3] + rounds_seen[4] > 0,
                 "polls and excess rounds");
-        require(exact_seen[EDGE_FIRST] + exact_seen[EDGE_GUARANTEED] + exact_seen[EDGE_WANTED] > 2,
-                "capacities that the pass meets exactly");
+        require(exact_met() > 2, "capacities that the pass meets exactly");
         require(rpt_dropped > 0 && reg_toggles > 0, "dropped REPORTs and registration changes");
         require(reused_seen > 0, "grants on a REPORT that an earlier pass granted on");
       end
