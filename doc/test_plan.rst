@@ -524,6 +524,13 @@ means that the test is not the main cover for any finding.
        threshold, which end the burst, and one error past it.
      - a delimiter with the tolerated bit errors and one more
      - E2, T1
+   * - ``us_sync_end_rules_s13``, ``_s18``, ``_s19``, ``_s24``, ``_s29``
+     - ``us_sync_end_rules`` on seeds whose random unicast bursts, ended by
+       their end delimiter or cut at their limit, hold off the receiver reset
+       of the discovery window that follows. The pulse must rise in the first
+       cycle after the hold.
+     - \-
+     - \-
    * - ``us_sync_smoke``
      - Every scenario kind above on one short line, with the whole window
        list written at reset: each bit offset, the tolerance edges, lost
