@@ -329,7 +329,7 @@ task automatic test_rst_datapath();
   bit done, error;
   logic [31:0] value, status;
   counters_t first_counts, last_counts, delta;
-  int registers_before, timeout, lost_in_reset;
+  int registers_before, timeout, lost_in_reset, tries;
   set_limit(3_000_000);
   cfg_disc_period = 30_000;
   timeout = 60_000;
@@ -390,6 +390,17 @@ task automatic test_rst_datapath();
   apb.read(A_STATUS, status);
   check(status[STATUS_DISC_HOLD], "discovery hold ended before ONU_TIMEOUT");
   check(pma.registers == registers_before, "a REGISTER was sent during the discovery hold");
+
+  // Until its own timeout an ONU still counts itself registered from before
+  // the reset, so the wait for the new registrations starts after it
+  for (int k = 0; k < pma.onus; k++) begin
+    tries = 0;
+    while (bm_dpi_onu_count(k, ONU_TIMEOUT) == 0 && tries < 100) begin
+      wait_cycles(1000);
+      tries++;
+    end
+    check(bm_dpi_onu_count(k, ONU_TIMEOUT) == 1, $sformatf("ONU %0d did not time out after i_rst_n", k));
+  end
 
   // Every ONU registers again, and traffic resumes. An ONU counts itself
   // registered once it sends REGISTER_ACK, and the OLT only when it arrives.
