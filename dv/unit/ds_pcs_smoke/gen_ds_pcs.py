@@ -17,6 +17,7 @@ IDLE_LINE = SH_CTRL | 0x1E << 2
 LATENCY = 10
 BUF_DEPTH = 64
 WRITE_DELAY = 3  # input cycle to buffer write
+BOUND_MAX = 63  # largest bound the sideband field holds
 
 # Expected-line modes
 EXACT, SKIP, PRIME, IDLE_ONLY = 0, 1, 2, 3
@@ -239,8 +240,11 @@ def sideband(cycles):
         after.append(deficit)
     starts = [i for i, (_, sop, _) in enumerate(flat) if sop] + [len(flat)]
     bounds = {}
+    # The last frame before the overflow run would take that run's deficit,
+    # which no field holds and which would spill into the phase, so it is capped.
+    # The buffer checks are off from the start of the run.
     for first, nxt in zip(starts, starts[1:]):
-        bounds[first] = max(after[first:nxt])
+        bounds[first] = min(max(after[first:nxt]), BOUND_MAX)
     sides = []
     for i, (_, sop, phase) in enumerate(flat):
         sides.append((1 << 11 | phase << 6 | bounds[i]) if sop else 0)
