@@ -342,7 +342,10 @@ def write(out, segments, tail):
             stim.append(f"1 1 {idle} {idle} 000 000 0")
         live = len(stim)
         cycles = seg["cycles"]
-        sides = sideband(cycles)
+        # The idle tail after the last segment can cross a codeword end, so the
+        # bound of the last frame must cover it as well
+        tail_cycles = tail if index + 1 == len(segments) else 0
+        sides = sideband(cycles + [[(IDLE_BLOCK, False, 0)] * 2] * tail_cycles)
         for c, cycle in enumerate(cycles):
             mode = 1 if seg["overflow_at"] is not None and c >= seg["overflow_at"] else 0
             fields = []
