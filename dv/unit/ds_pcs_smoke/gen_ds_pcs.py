@@ -17,6 +17,7 @@ IDLE_LINE = SH_CTRL | 0x1E << 2
 LATENCY = 10
 BUF_DEPTH = 64
 WRITE_DELAY = 3  # input cycle to buffer write
+BOUND_MAX = 63  # largest bound the sideband field holds
 
 # Expected-line modes
 EXACT, SKIP, PRIME, IDLE_ONLY = 0, 1, 2, 3
@@ -239,8 +240,11 @@ def sideband(cycles):
         after.append(deficit)
     starts = [i for i, (_, sop, _) in enumerate(flat) if sop] + [len(flat)]
     bounds = {}
+    # The last frame before the overflow run would take that run's deficit,
+    # which no field holds and which would spill into the phase, so it is capped.
+    # The buffer checks are off from the start of the run.
     for first, nxt in zip(starts, starts[1:]):
-        bounds[first] = max(after[first:nxt])
+        bounds[first] = min(max(after[first:nxt]), BOUND_MAX)
     sides = []
     for i, (_, sop, phase) in enumerate(flat):
         sides.append((1 << 11 | phase << 6 | bounds[i]) if sop else 0)
@@ -338,7 +342,10 @@ def write(out, segments, tail):
             stim.append(f"1 1 {idle} {idle} 000 000 0")
         live = len(stim)
         cycles = seg["cycles"]
-        sides = sideband(cycles)
+        # The idle tail after the last segment can cross a codeword end, so the
+        # bound of the last frame must cover it as well
+        tail_cycles = tail if index + 1 == len(segments) else 0
+        sides = sideband(cycles + [[(IDLE_BLOCK, False, 0)] * 2] * tail_cycles)
         for c, cycle in enumerate(cycles):
             mode = 1 if seg["overflow_at"] is not None and c >= seg["overflow_at"] else 0
             fields = []
