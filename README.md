@@ -122,28 +122,31 @@ measured on.
 IHP SG13G2 with the stock OpenROAD-flow-scripts flow, from one `syn/config.mk`
 and one SDC, `syn/bat_olt.sdc`, at 12.8 ns at the slow and fast corners, and
 proves each routed netlist equal to its RTL. The full build has about 455,000
-cells, far past what one layout run takes in reasonable time, so it is laid
-out unit by unit. `syn/check_layout.py` fails the target on any unrouted net,
+cells, far past 40,000, so it is laid out unit by unit and not whole (a
+whole run was not tried). `syn/check_layout.py` fails the target on any unrouted net,
 router DRC violation, negative setup or hold slack at either corner, or a
-missing or unparsed report. The figures below were taken with the RTL as it
-was before the changes to `bat_grant`, `bat_disc`, `bat_us_sync` and
-`bat_stats_bank` that this version carries, which were not laid out again.
-`bat_stats_port` is laid out inside `bat_stats`. A full run took 95 minutes
-with 4 cores on a shared machine.
+missing or unparsed report. The figures below are from one run of every unit
+on the RTL of this version, which took 77 minutes with 4 cores on a shared
+machine. `bat_stats_port` is laid out inside `bat_stats`. The glue of
+`bat_olt` (an OR of the event vectors and three gates on the REPORT
+handshake, no registers) is not laid out alone, so a path from one unit into
+another is timed whole only by `make synth`. The hold repair works to a
+margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
+`bat_stats` down to +0.011 ns at the slow corner).
 
 | unit | cells | SRAM macros | area, um2 (macros) | utilisation | setup slow / fast, ns | hold slow / fast, ns | DRC | nets routed | routed netlist against RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bat_time` | 361 | 0 | 5,097 | 0.517 | +7.760 / +8.319 | +0.547 / +0.199 | 0 | 354 of 354 | equivalent |
 | `bat_ds_mac` | 26,259 | 0 | 372,270 | 0.440 | +3.858 / +4.432 | +0.325 / +0.185 | 0 | 26,885 of 26,885 | equivalent |
 | `bat_ds_pcs` | 47,319 | 0 | 711,470 | 0.435 | +5.616 / +7.830 | +0.350 / +0.184 | 0 | 46,473 of 46,473 | equivalent |
-| `bat_us_sync` | 53,863 | 0 | 648,098 | 0.416 | +6.320 / +7.748 | +0.308 / +0.181 | 0 | 53,525 of 53,525 | equivalent |
+| `bat_us_sync` | 52,457 | 0 | 636,604 | 0.420 | +5.894 / +7.559 | +0.288 / +0.181 | 0 | 52,091 of 52,091 | equivalent |
 | `bat_us_fec` | 172,444 | 5 | 2,385,164 (263,104) | 0.431 | +2.978 / +7.529 | +0.336 / +0.150 | 0 | 169,289 of 169,289 | equivalent |
-| `bat_us_mac` | 24,701 | 5 | 821,622 (481,333) | 0.426 | +4.397 / +4.674 | +0.215 / +0.097 | 0 | 24,640 of 24,640 | equivalent |
-| `bat_disc` | 97,364 | 1 | 1,492,450 (70,850) | 0.457 | +2.526 / +4.048 | +0.386 / +0.189 | 0 | 95,402 of 95,402 | equivalent |
+| `bat_us_mac` | 25,011 | 5 | 825,574 (481,333) | 0.428 | +4.278 / +4.625 | +0.257 / +0.113 | 0 | 24,670 of 24,670 | equivalent |
+| `bat_disc` | 97,483 | 1 | 1,490,330 (70,850) | 0.458 | +2.510 / +4.083 | +0.293 / +0.192 | 0 | 95,520 of 95,520 | equivalent |
 | `bat_dba` | 29,113 | 7 | 1,161,937 (728,250) | 0.431 | +2.934 / +4.082 | +0.163 / +0.143 | 0 | 29,113 of 29,113 | equivalent |
-| `bat_grant` | 44,260 | 4 | 1,251,253 (602,601) | 0.435 | +2.994 / +4.092 | +0.287 / +0.114 | 0 | 42,823 of 42,823 | equivalent |
-| `bat_stats` | 87,337 | 33 | 4,352,100 (3,176,800) | 0.422 | +4.453 / +6.973 | +0.093 / +0.111 | 0 | 86,689 of 86,689 | equivalent |
-| `bat_regs` (with `STATS_EN = 1`) | 15,535 | 2 | 290,485 (98,977) | 0.473 | +3.959 / +4.501 | +0.350 / +0.195 | 0 | 18,043 of 18,043 | equivalent |
+| `bat_grant` | 45,105 | 4 | 1,255,555 (602,601) | 0.435 | +2.968 / +4.073 | +0.273 / +0.117 | 0 | 43,485 of 43,485 | equivalent |
+| `bat_stats` | 88,473 | 33 | 4,355,570 (3,176,800) | 0.423 | +4.633 / +7.064 | +0.011 / +0.087 | 0 | 86,557 of 86,557 | equivalent |
+| `bat_regs` (with `STATS_EN = 1`) | 15,772 | 2 | 291,185 (98,977) | 0.474 | +4.018 / +4.505 | +0.320 / +0.161 | 0 | 18,320 of 18,320 | equivalent |
 
 ## Known issues
 
@@ -186,11 +189,6 @@ with 4 cores on a shared machine.
   loaded, using 368 CPU-minutes, so it needs at least 46 minutes on 8 quiet
   cores. It was not timed on 2 cores, where the CPU time alone points to more
   than three hours, past the two-hour limit.
-- `make pnr` is not complete. `bat_grant`, `bat_disc`, `bat_us_sync` and
-  `bat_stats_bank` changed after their layout and were not laid out again
-  (Layout). The glue of `bat_olt` (an OR of the event vectors and three gates
-  on the REPORT handshake, no registers) is not laid out alone, and a path
-  from one unit into another is timed whole only by `make synth`.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
