@@ -155,15 +155,108 @@ def result_lines(log):
         return [line.rstrip() for line in text if line.startswith("RESULT:")]
 
 
-def seed_path(options, test, seed):
-    return (options.build / "test" / test.name / f"seed{seed}").resolve()
+# Runs under Verilator have folders of their own, because both simulators can run together
+def seed_path(options, test, seed, verilator=False):
+    runs = options.build / "verilator" / "test" if verilator else options.build / "test"
+    return (runs / test.name / f"seed{seed}").resolve()
 
 
-def seed_folder(options, test, seed):
-    folder = seed_path(options, test, seed)
+def seed_folder(options, test, seed, verilator=False):
+    folder = seed_path(options, test, seed, verilator)
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
     return folder
+
+
+# JOB POOL
+# Every process that a run starts holds one token of a job pool, which make
+# also reads as its jobserver for the C++ compiles, so the builds and runs of
+# both simulators never take more than the job count together. A waiting task
+# with the longest expected path to its last run takes the next token. The
+# expected seconds come from the last run in this build folder, or else from
+# the committed TIMES, so that a clean clone also starts its longest runs first.
+
+TIMES = Path("dv/tests/times.txt")
+
+
+def read_times(*paths):
+    times = {}
+    for path in paths:
+        if not path.is_file():
+            continue
+        for line in path.read_text().splitlines():
+            words = line.split("#", 1)[0].rsplit(" ", 1)
+            if len(words) == 2:
+                try:
+                    times[words[0].strip()] = float(words[1])
+                except ValueError:
+                    pass
+    return times
+
+
+def write_times(path, times):
+    lines = [
+        "# Seconds of each simulator run, Verilator build and Verilator run, written\n",
+        "# by dv/tests/run.py into the build folder after each run. The copy in\n",
+        "# dv/tests orders the jobs of a clean clone; refresh it after a full\n",
+        "# make test coverage.\n",
+    ]
+    lines += [f"{key} {value:.1f}\n" for key, value in sorted(times.items())]
+    path.write_text("".join(lines))
+
+
+class JobPool:
+    """Tokens in a named pipe that make reads as its jobserver."""
+
+    def __init__(self, folder, jobs):
+        folder.mkdir(parents=True, exist_ok=True)
+        self.path = folder / f"jobserver-{os.getpid()}"
+        if self.path.exists():
+            self.path.unlink()
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR)
+        self.jobs = jobs
+        os.write(self.fd, b"+" * jobs)
+        self.condition = threading.Condition()
+        self.waiting = []
+        self.reading = False
+        self.count = 0
+
+    def acquire(self, priority):
+        # One waiter reads the pipe at a time, the most urgent first
+        with self.condition:
+            self.count += 1
+            entry = (priority, self.count)
+            self.waiting.append(entry)
+            while self.reading or min(self.waiting) != entry:
+                self.condition.wait()
+            self.waiting.remove(entry)
+            self.reading = True
+        try:
+            token = os.read(self.fd, 1)
+        finally:
+            with self.condition:
+                self.reading = False
+                self.condition.notify_all()
+        return token
+
+    def release(self, token):
+        os.write(self.fd, token)
+
+    def environment(self):
+        return dict(os.environ, MAKEFLAGS=f" -j{self.jobs} --jobserver-auth=fifo:{self.path}")
+
+    def close(self):
+        os.close(self.fd)
+        self.path.unlink(missing_ok=True)
+
+
+def run_with_token(pool, priority, command, log, timeout, **keywords):
+    token = pool.acquire(priority)
+    try:
+        return run_logged(command, log, timeout, **keywords)
+    finally:
+        pool.release(token)
 
 
 # SIMULATOR
@@ -231,46 +324,56 @@ def run_batch(options, runs):
     return outcomes
 
 
-def run_on_simulator(options, tests):
+def expected_run(times, kind, test, seed):
+    """Expected seconds of a run from the last times, else its time limit."""
+    return times.get(f"{kind} {test.name} {seed}", float(test.timeout))
+
+
+def run_on_simulator(options, tests, pool, times):
     """Runs every seed of the tests; returns their outcomes by (name, seed)."""
     outcomes = {}
     lock = threading.Lock()
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=options.jobs)
-    futures = []
     groups = {}
     for test in tests:
         if not test.models:
             group = groups.setdefault(batch_key(test), {"left": 0, "runs": []})
             group["left"] += len(test.seeds)
 
-    # A crash of the runner itself still fails the runs concerned
-    def batch(runs):
+    # A crash of the runner itself still fails the runs concerned. A run with a
+    # C model is a batch of its own and keeps its token from its generator on.
+    def batch(runs, generate=False):
+        expected = sum(expected_run(times, "sim", test, seed) for test, seed in runs)
+        token = pool.acquire(-expected)
+        start = time.monotonic()
         try:
-            result = run_batch(options, runs)
+            failed = None
+            if generate:
+                test, seed = runs[0]
+                failed = run_generator(test, seed, seed_folder(options, test, seed))
+            result = {(test.name, seed): failed} if failed else run_batch(options, runs)
         except Exception as error:
             result = {(test.name, seed): Outcome("ERROR", f"runner error: {error}") for test, seed in runs}
+        finally:
+            pool.release(token)
+        seconds = (time.monotonic() - start) / len(runs)
         with lock:
             outcomes.update(result)
+            for test, seed in runs:
+                outcomes[(test.name, seed)].seconds = seconds
 
-    def generate(test, seed):
-        try:
-            return run_generator(test, seed, seed_folder(options, test, seed))
-        except Exception as error:
-            return Outcome("ERROR", f"runner error: {error}")
-
-    # Each run's generator goes first. A run with a C model goes on at once,
-    # and a batch joins the queue once the generators of all its runs are done.
+    # The runs of a batch each run their generator first
     def prepare(test, seed):
-        start = time.monotonic()
-        failed = generate(test, seed)
         if test.models:
-            if failed:
-                with lock:
-                    outcomes[(test.name, seed)] = failed
-            else:
-                batch([(test, seed)])
-            outcomes[(test.name, seed)].seconds = time.monotonic() - start
+            batch([(test, seed)], generate=True)
             return
+        token = pool.acquire(-expected_run(times, "sim", test, seed)) if test.generator else None
+        try:
+            failed = run_generator(test, seed, seed_folder(options, test, seed))
+        except Exception as error:
+            failed = Outcome("ERROR", f"runner error: {error}")
+        finally:
+            if token:
+                pool.release(token)
         with lock:
             group = groups[batch_key(test)]
             if failed:
@@ -279,32 +382,23 @@ def run_on_simulator(options, tests):
                 group["runs"].append((test, seed))
             group["left"] -= 1
             ready = group["left"] == 0 and group["runs"]
-            if ready:
-                futures.append(pool.submit(batch, group["runs"]))
+        if ready:
+            batch(group["runs"])
 
-    with lock:
-        for test in tests:
-            for seed in test.seeds:
-                futures.append(pool.submit(prepare, test, seed))
-    done = 0
-    while True:
-        with lock:
-            if done == len(futures):
-                break
-            future = futures[done]
-        future.result()
-        done += 1
-    pool.shutdown()
+    threads = [threading.Thread(target=prepare, args=(test, seed)) for test in tests for seed in test.seeds]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    for (name, seed), outcome in outcomes.items():
+        if outcome.status == "PASS":
+            times[f"sim {name} {seed}"] = outcome.seconds
     return outcomes
 
 
 # VERILATOR
 # Each testbench (top, file list and C model) is verilated once for all its
-# tests and seeds. Every process started here holds one token of a job pool
-# that make shares as its jobserver, so the C++ compiles of several benches,
-# their verilation and the runs of benches already built never take more than
-# the job count together. Waiting tasks take tokens by priority: builds first,
-# then the runs expected to take longest, from the times of the last run.
+# tests and seeds, and its runs start as soon as it is built.
 
 VERILATOR_FLAGS = [
     "--timing", "--assert", "--coverage-line", "--coverage-user",
@@ -326,60 +420,6 @@ BUILD_TIMEOUT = 3600
 # Verilator with coverage takes several times as long, so its limit is scaled.
 # Each testbench also stops a run that passes its own cycle limit.
 VERILATOR_TIME_FACTOR = 6
-
-
-class JobPool:
-    """Tokens in a named pipe that make reads as its jobserver."""
-
-    def __init__(self, folder, jobs):
-        folder.mkdir(parents=True, exist_ok=True)
-        self.path = folder / f"jobserver-{os.getpid()}"
-        if self.path.exists():
-            self.path.unlink()
-        os.mkfifo(self.path)
-        self.fd = os.open(self.path, os.O_RDWR)
-        self.jobs = jobs
-        os.write(self.fd, b"+" * jobs)
-        self.condition = threading.Condition()
-        self.waiting = []
-        self.reading = False
-        self.count = 0
-
-    def acquire(self, priority):
-        # One waiter reads the pipe at a time, the most urgent first
-        with self.condition:
-            self.count += 1
-            entry = (priority, self.count)
-            self.waiting.append(entry)
-            while self.reading or min(self.waiting) != entry:
-                self.condition.wait()
-            self.waiting.remove(entry)
-            self.reading = True
-        try:
-            token = os.read(self.fd, 1)
-        finally:
-            with self.condition:
-                self.reading = False
-                self.condition.notify_all()
-        return token
-
-    def release(self, token):
-        os.write(self.fd, token)
-
-    def environment(self):
-        return dict(os.environ, MAKEFLAGS=f" -j{self.jobs} --jobserver-auth=fifo:{self.path}")
-
-    def close(self):
-        os.close(self.fd)
-        self.path.unlink(missing_ok=True)
-
-
-def run_with_token(pool, priority, command, log, timeout, **keywords):
-    token = pool.acquire(priority)
-    try:
-        return run_logged(command, log, timeout, **keywords)
-    finally:
-        pool.release(token)
 
 
 def lint_testbenches(options, tests):
@@ -478,7 +518,7 @@ class VerilatorBuilds:
         self.builds = {}
         self.seconds = {}
 
-    def get(self, test, priority=(0, 0)):
+    def get(self, test, priority=0.0):
         key = bench_key(test)
         with self.lock:
             entry = self.builds.setdefault(key, [threading.Lock(), None])
@@ -537,11 +577,11 @@ class VerilatorBuilds:
         return built
 
 
-def run_verilator(options, builds, test, seed, priority=(1, 0)):
+def run_verilator(options, builds, test, seed, priority=0.0):
     built = builds.get(test)
     if built.status != "PASS":
         return built
-    folder = seed_folder(options, test, seed)
+    folder = seed_folder(options, test, seed, verilator=True)
     token = builds.pool.acquire(priority)
     start = time.monotonic()
     try:
@@ -572,26 +612,9 @@ def run_verilator(options, builds, test, seed, priority=(1, 0)):
     return outcome
 
 
-def read_times(path):
-    times = {}
-    if path.is_file():
-        for line in path.read_text().splitlines():
-            words = line.rsplit(" ", 1)
-            if len(words) == 2:
-                try:
-                    times[words[0]] = float(words[1])
-                except ValueError:
-                    pass
-    return times
-
-
-def run_all_verilator(options, tests):
+def run_all_verilator(options, tests, pool, times):
     """Builds every bench and runs every seed; returns the outcomes by (name, seed)."""
-    folder = (options.build / "verilator").resolve()
-    pool = JobPool(folder, options.jobs)
     builds = VerilatorBuilds(options, pool)
-    times_path = folder / "times.txt"
-    times = read_times(times_path)
     outcomes = {}
     lock = threading.Lock()
     benches = {}
@@ -606,35 +629,30 @@ def run_all_verilator(options, tests):
         with lock:
             outcomes[(test.name, seed)] = outcome
 
-    def bench(key, members, rank):
-        builds.get(members[0], (0, rank))
+    # A build's path runs on to the longest run of its bench
+    def bench(key, members):
+        runs = {(test, seed): expected_run(times, "run", test, seed) for test in members for seed in test.seeds}
+        build = times.get(f"build {key}", 1000.0 if "bat_tb" in key else 100.0)
+        builds.get(members[0], -(build + max(runs.values())))
         threads = []
-        for test in members:
-            for seed in test.seeds:
-                expected = times.get(f"run {test.name} {seed}", float(test.timeout * VERILATOR_TIME_FACTOR))
-                thread = threading.Thread(target=run_seed, args=(test, seed, (1, -expected)))
-                thread.start()
-                threads.append(thread)
+        for (test, seed), expected in runs.items():
+            thread = threading.Thread(target=run_seed, args=(test, seed, -expected))
+            thread.start()
+            threads.append(thread)
         for thread in threads:
             thread.join()
 
-    # The benches expected to take longest to build go first
-    order = sorted(benches, key=lambda key: -times.get(f"build {key}", 1000.0 if "bat_tb" in key else 100.0))
-    threads = [threading.Thread(target=bench, args=(key, benches[key], rank)) for rank, key in enumerate(order)]
-    try:
-        for thread in threads:
-            thread.start()
-        for thread in threads:
-            thread.join()
-    finally:
-        pool.close()
+    threads = [threading.Thread(target=bench, args=(key, members)) for key, members in benches.items()]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
 
     for key, seconds in builds.seconds.items():
         times[f"build {key}"] = seconds
     for (name, seed), outcome in outcomes.items():
         if outcome.status == "PASS":
             times[f"run {name} {seed}"] = outcome.seconds
-    times_path.write_text("".join(f"{key} {value:.1f}\n" for key, value in sorted(times.items())))
     for key, seconds in sorted(builds.seconds.items(), key=lambda item: -item[1]):
         print(f"build  {key.split()[0]:28} {key.split()[1]} in {seconds:.0f} s")
     return outcomes
@@ -797,7 +815,7 @@ def coverage_report(options, tests):
     folder = options.build / "coverage"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
-    runs = [options.build / "test" / test.name / f"seed{seed}" for test in tests for seed in test.seeds]
+    runs = [seed_path(options, test, seed, verilator=True) for test in tests for seed in test.seeds]
     data = sorted(str(run / "coverage.dat") for run in runs if (run / "coverage.dat").is_file())
     if not data:
         print("coverage: no coverage data was written")
@@ -919,6 +937,36 @@ def coverage_report(options, tests):
     return met
 
 
+def run_all(options, tests):
+    """Runs the tests on the simulator, under Verilator or both in one job pool; returns both outcomes."""
+    folder = options.build.resolve()
+    pool = JobPool(folder, options.jobs)
+    times_path = folder / "times.txt"
+    times = read_times(TIMES, times_path)
+    results = [None, None]
+
+    def simulator():
+        results[0] = run_on_simulator(options, tests, pool, times)
+
+    def verilator():
+        results[1] = run_all_verilator(options, tests, pool, times)
+
+    runners = []
+    if options.simulator or not options.verilator:
+        runners.append(threading.Thread(target=simulator))
+    if options.verilator:
+        runners.append(threading.Thread(target=verilator))
+    try:
+        for runner in runners:
+            runner.start()
+        for runner in runners:
+            runner.join()
+    finally:
+        pool.close()
+    write_times(times_path, times)
+    return results
+
+
 # REPORT
 
 
@@ -965,6 +1013,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--verilator", action="store_true", help="run the tests under Verilator with coverage")
     parser.add_argument("--coverage", action="store_true", help="with --verilator, write the coverage summary")
+    parser.add_argument("--simulator", action="store_true",
+                        help="with --verilator, also run the tests on the simulator in the same job pool")
     parser.add_argument("--exclude", type=Path, default=Path("dv/tests/coverage_exclude.txt"))
     parser.add_argument("--plan", type=Path, default=Path("doc/test_plan.rst"), help="test plan with the cover points")
     parser.add_argument("--shipped", type=lambda text: text.split(","),
@@ -992,7 +1042,7 @@ def main():
         return 2
     if options.lint:
         return lint_testbenches(options, tests)
-    if not options.verilator and not os.access(options.sim, os.X_OK):
+    if (options.simulator or not options.verilator) and not os.access(options.sim, os.X_OK):
         print("test: SIM must name the simulator wrapper; run this through make")
         return 2
 
@@ -1002,11 +1052,10 @@ def main():
         if missing:
             print(f"ERROR  {test.name}: missing {' '.join(missing)}")
             return 2
-        if options.verilator:
-            results = run_all_verilator(options, [test])
-        else:
+        if not options.verilator:
             options.jobs = 1
-            results = run_on_simulator(options, [test])
+        options.simulator = False
+        results = run_all(options, [test])[1 if options.verilator else 0]
         outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
         outcome = combine(outcomes)
         if outcome.status != "PASS":
@@ -1016,28 +1065,33 @@ def main():
         return 0
 
     runnable = [test for test in tests.values() if not missing_inputs(test)]
-    if options.verilator:
-        results = run_all_verilator(options, runnable)
-    else:
-        results = run_on_simulator(options, runnable)
+    results = run_all(options, runnable)
 
-    counts = {"PASS": 0, "FAIL": 0, "ERROR": 0, "XFAIL": 0, "XPASS": 0}
-    for test in tests.values():
-        missing = missing_inputs(test)
-        if missing:
-            outcome = not_built(f"missing {' '.join(missing)}", options.tests)
-            counts[report(test, outcome, [], known, options.verilator)] += 1
+    failed = 0
+    summary = []
+    for verilator, title in ((False, "simulator"), (True, "Verilator")):
+        if results[verilator] is None:
             continue
-        outcomes = [(seed, results[(test.name, seed)]) for seed in test.seeds]
-        counts[report(test, combine(outcomes), outcomes, known, options.verilator)] += 1
+        if options.verilator and options.simulator:
+            print(f"{title}:")
+        counts = {"PASS": 0, "FAIL": 0, "ERROR": 0, "XFAIL": 0, "XPASS": 0}
+        for test in tests.values():
+            missing = missing_inputs(test)
+            if missing:
+                outcome = not_built(f"missing {' '.join(missing)}", options.tests)
+                counts[report(test, outcome, [], known, verilator)] += 1
+                continue
+            outcomes = [(seed, results[verilator][(test.name, seed)]) for seed in test.seeds]
+            counts[report(test, combine(outcomes), outcomes, known, verilator)] += 1
+        prefix = f"{title} " if options.verilator and options.simulator else ""
+        summary += [f"{prefix}known failures: {counts['XFAIL']} xfail, {counts['XPASS']} xpass",
+                    f"{prefix}test: {counts['PASS'] + counts['XPASS']} passed, {counts['FAIL'] + counts['ERROR']} failed"]
+        failed += counts["FAIL"] + counts["ERROR"]
 
     coverage_ok = True
     if options.verilator and options.coverage:
         coverage_ok = coverage_report(options, tests.values())
-
-    print(f"known failures: {counts['XFAIL']} xfail, {counts['XPASS']} xpass")
-    failed = counts["FAIL"] + counts["ERROR"]
-    print(f"test: {counts['PASS'] + counts['XPASS']} passed, {failed} failed")
+    print("\n".join(summary))
     return 0 if failed == 0 and coverage_ok else 1
 
 
