@@ -38,14 +38,19 @@ format:
 	verible-verilog-format --inplace rtl/*.sv
 
 # TESTS
+# Given both goals, make test runs the tests on the simulator and the coverage
+# run under Verilator in one job pool, so that the longest runs of each overlap,
+# and make coverage has nothing left to do.
+both = $(and $(filter test,$(MAKECMDGOALS)),$(filter coverage,$(MAKECMDGOALS)))
+
 test: venv
-	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS)
+	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS)$(if $(both), --verilator --coverage --simulator)
 
 test-verilator: venv
 	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --verilator
 
-coverage: venv
-	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --verilator --coverage
+coverage: venv $(if $(both),test)
+	$(if $(both),@echo "coverage: run together with make test",$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --verilator --coverage)
 
 mutants: venv
 	BUILD=$(BUILD) JOBS=$(JOBS) PYTHON=$(PYTHON) dv/mutants/run.sh $(MUTANTS)
