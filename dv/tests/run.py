@@ -400,9 +400,13 @@ def run_on_simulator(options, tests, pool, times):
 # Each testbench (top, file list and C model) is verilated once for all its
 # tests and seeds, and its runs start as soon as it is built.
 
+# Loops of up to 72 passes are unrolled, above Verilator's 64, so that the
+# count of ones over each 66-bit block in the burst receiver's delimiter search
+# becomes straight code. It runs at all 132 offsets every cycle, and as a loop
+# it took about a sixth of the run time of a top-level test.
 VERILATOR_FLAGS = [
     "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal",
+    "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "72", "-Wno-fatal",
 ]
 
 # Generated code is split into small functions and files, which the compiler
