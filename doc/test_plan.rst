@@ -1274,10 +1274,15 @@ contributed. The time limits of the test list are set for the simulator, and
 a run under Verilator gets six times as long. Each testbench still stops at
 its own cycle limit.
 
-Each testbench is verilated once for all its tests and seeds. The benches are
-built in parallel, and the C++ compiles and the runs share one pool of
-``JOBS`` tokens with make's jobserver, builds first and then the runs that
-took longest last time. Verilator splits the generated code into small
+Each testbench is verilated once for all its tests and seeds, and its runs
+start as soon as it is built. The C++ compiles and the runs share one pool of
+``JOBS`` tokens with make's jobserver. The waiting task with the longest
+expected path to its last run goes first, so a bench with a long run is built
+early. The expected times are those of the last run in the build folder, or
+else those of ``dv/tests/times.txt``, a copy of the times of a full run, so
+that a clean clone also starts its longest runs first. When ``make test`` and
+``make coverage`` are given together, the simulator runs join the same pool,
+and the long runs of both overlap. Verilator splits the generated code into small
 functions. The test sequence of a bench is one coroutine of about 250,000
 lines, because Verilator inlines every task it calls, and it is compiled
 without optimisation, in about a minute and a half. It only runs between
@@ -1285,6 +1290,14 @@ clock waits, so this costs little run time. With Verilator's default
 optimisation that file of the allocator bench took more than 11 minutes of
 compiler time, and the build did not finish in 30 minutes on a loaded
 machine.
+
+Loops of up to 72 passes are unrolled, where Verilator stops at 64 by
+default. This makes the count of ones over each 66-bit block in the delimiter
+search straight code. The search runs at all 132 offsets every cycle, and as a
+loop it took about a sixth of the run time of a top-level test. On the burst
+receiver's bench every line, branch and cover point was hit or missed as
+without the unrolling, and only the raw counts of the loop's own lines
+differed.
 
 Lines that cannot be reached, or that have no meaning for coverage, are
 listed in ``dv/tests/coverage_exclude.txt``, one line each with the line's
