@@ -741,7 +741,8 @@ only.
      - ID
      - RO
      - 0xBA70_0100
-     - block identifier and version
+     - [31:16] block identifier 0xBA70, [15:8] major and [7:0] minor version
+       (1.0)
    * - 0x0004
      - CTRL
      - RW
