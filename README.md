@@ -6,11 +6,11 @@ domain with two 66-bit blocks per cycle in each direction, and it carries
 stream RS(255,223) FEC both ways, burst-mode upstream reception and ranging to
 the 16 ns time quantum. The target process is IHP SG13G2.
 
-This version is not release 1.0. Every feature of the requirements is built
-and tested, but the layout (`make pnr`) is not complete: `bat_grant`, `bat_disc`,
-`bat_us_sync` and `bat_stats_bank` changed after their layout and were not
-laid out again. The CI run is also
-over its half-hour aim (Build and test).
+This is release 1.0, and the ID register reads 0xBA70_0100 (version 1.0).
+Every feature of the requirements is built and tested, every unit of the
+full build is laid out with `make pnr` on the RTL of this version (Layout),
+and the known issues hold no data corruption, hang or missing feature. The
+CI run is over its half-hour aim (Known issues).
 
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
@@ -181,14 +181,17 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
 - A discovery burst whose last codeword has 27 data blocks and whose end
   delimiter is lost has no parity-header end, so it stays open to the
   discovery limit and a later burst in that window counts a collision.
-- `.ci/run` is over its half-hour aim. `make coverage` alone needs about
-  234 CPU-minutes (five allocator tests take 75), and it took 78 minutes at
-  `JOBS=4` on a loaded 8-core machine, so a quiet 8-core machine needs about
-  half an hour for it. A clean run of `.ci/run` (a fresh clone, an empty
-  `HOME`) passed in 75 minutes on the 8-core machine while other jobs kept it
-  loaded, using 368 CPU-minutes, so it needs at least 46 minutes on 8 quiet
-  cores. It was not timed on 2 cores, where the CPU time alone points to more
-  than three hours, past the two-hour limit.
+- `.ci/run` is over its half-hour aim, and it was not timed on 2 cores. A
+  clean run (a fresh clone, an empty `HOME`) of an earlier version passed in
+  75 minutes on the 8-core machine while other jobs kept it loaded, using
+  368 CPU-minutes, at least 46 minutes on 8 quiet cores. On this version
+  `make test` and `make coverage` share one job pool, longest runs first,
+  and the coverage build unrolls the delimiter search's count of ones, but a
+  clean run again took over 90 minutes on the loaded machine, because that
+  clean clone had no `dv/tests/times.txt` yet and started its longest
+  Verilator runs (the allocator tests and `full_split_gate`, 15 to 30
+  minutes each) last. The CPU time points to more than two hours on 2
+  cores, past the limit.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
@@ -225,4 +228,9 @@ test of the list with its seeds. It fails on a failing test that is not in
 figure below 90% of the shipped RTL (the three builds merged) and on a cover
 point of the test plan that is neither hit nor listed as unreachable.
 Verilator 5.052 has no separate branch coverage, so branches are the arms of
-each `if` and `case` that its line coverage records.
+each `if` and `case` that its line coverage records. When `make test` and
+`make coverage` are given together, as in CI, the simulator runs and the
+Verilator builds and runs share one pool of `JOBS` tokens, and the task with
+the longest expected path to its last run goes first. The expected times are
+those of the last run in the build folder, or in a clean clone those of
+`dv/tests/times.txt`, which `dv/tests/run.py` writes after each run.
