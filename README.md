@@ -111,7 +111,7 @@ measured on.
 | size of the full build | none | 455,357 cells, 61,322 registers, 57 SRAM macros, 12.31 mm2 of cells and macros | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
-| line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 99.1% of lines and 98.8% of branches after exclusions (97.5% and 97.0% before), 138 of 139 cover points hit and the other listed unreachable with its reason | `make coverage` |
+| line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 99.1% of lines and 98.7% of branches after exclusions (97.5% and 97.0% before), 138 of 139 cover points hit and the other listed unreachable with its reason | `make coverage` |
 | mutants | every one killed | 27 of 30 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement | `make formal` |
 | LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
@@ -187,7 +187,8 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
   368 CPU-minutes, at least 46 minutes on 8 quiet cores. On this version
   `make test` and `make coverage` share one job pool, longest runs first,
   and the coverage build unrolls the delimiter search's count of ones, but a
-  clean run again took over 90 minutes on the loaded machine, because that
+  clean run again took 91 minutes to the end of `make coverage` on the loaded
+  machine, because that
   clean clone had no `dv/tests/times.txt` yet and started its longest
   Verilator runs (the allocator tests and `full_split_gate`, 15 to 30
   minutes each) last. The CPU time points to more than two hours on 2
