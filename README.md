@@ -191,8 +191,8 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
   machine, because that
   clean clone had no `dv/tests/times.txt` yet and started its longest
   Verilator runs (the allocator tests and `full_split_gate`, 15 to 30
-  minutes each) last. The CPU time points to more than two hours on 2
-  cores, past the limit.
+  minutes each) last. It used 372 CPU-minutes up to that point, which
+  points to more than three hours on 2 cores, past the limit.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
