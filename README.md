@@ -192,7 +192,10 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
   clean clone had no `dv/tests/times.txt` yet and started its longest
   Verilator runs (the allocator tests and `full_split_gate`, 15 to 30
   minutes each) last. It used 372 CPU-minutes up to that point, which
-  points to more than three hours on 2 cores, past the limit.
+  points to more than three hours on 2 cores, past the limit. A profile of
+  an allocator test under Verilator puts about a quarter of its run time in
+  the testbench's APB driver, whose tasks Verilator copies into every call
+  site, which is where time can still be won.
 - Of the allocator's three mutants one is killed, one is proved equivalent
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
