@@ -225,6 +225,7 @@ package bat_pkg;
     logic [2:0]                   count;    // 1..4
     grant_t [GATE_GRANTS_MAX-1:0] grants;   // [0] first
     logic [8:0]                   win_idx;  // arrival list index of grants[0]
+    logic                         rate_1g;  // discovery window for 1G ONUs
   } gate_desc_t;
 
   typedef struct packed {
@@ -238,13 +239,16 @@ package bat_pkg;
     llid_t       llid;
     logic [7:0]  flags;
     logic [7:0]  pending;
+    logic        rate_1g;  // 1G overheads in place of the 10G ones
+    logic        fec;      // upstream FEC requested of a 1G ONU
   } reg_desc_t;
 
   typedef struct packed {
-    logic        disc;  // discovery window request
+    logic        disc;     // discovery window request
     llid_t       llid;
-    logic [15:0] len;   // TQ, ONU-time length
-    logic        last;  // closes a GATE group
+    logic [15:0] len;      // TQ, ONU-time length
+    logic        last;     // closes a GATE group
+    logic        rate_1g;  // discovery request for 1G ONUs
   } grant_req_t;
 
   // Placement of a bat_disc request, reported back to bat_disc
@@ -263,6 +267,7 @@ package bat_pkg;
     llid_t llid;
     logic disc;
     logic cancelled;  // its GATE was not sent
+    logic rate_1g;  // bd is then the expected first /S/
   } win_t;
 
   typedef enum logic [1:0] {
@@ -281,6 +286,7 @@ package bat_pkg;
     logic [7:0]  pending;
     logic [15:0] port;     // REGISTER_ACK echoed assigned port
     logic [31:0] report;   // REPORT queue bytes
+    logic        rate_1g;  // from the 1G path
   } mpcp_msg_t;
 
   typedef struct packed {
@@ -331,6 +337,11 @@ package bat_pkg;
     logic [SCR_W-1:0] us_seed;
     logic [16:0]      dba_cycle;      // TQ
     logic [31:0]      dba_poll;       // TQ
+    logic [15:0]      laser_on_1g;    // TQ
+    logic [15:0]      laser_off_1g;
+    logic [15:0]      sync_time_1g;
+    logic [1:0]       disc_rate;      // 0 10G, 1 1G, 2 both in turn
+    logic             fec_1g;         // ask 1G ONUs for FEC
   } cfg_t;
 
   // PORT EVENTS
@@ -371,6 +382,11 @@ package bat_pkg;
   } evt_e;
   localparam int EV_N = 32;
   typedef logic [EV_N-1:0] evt_vec_t;
+
+  // 1G port events, bit k counted as event EV1G_BASE + k
+  localparam int EV1G_BASE = EV_US_CRC8_DROP;
+  localparam int EV1G_N = EV_US_MPCP_DROP - EV_US_CRC8_DROP + 1;
+  typedef logic [EV1G_N-1:0] evt1g_vec_t;
 
   // PER-LINK COUNTERS
   // Counter k of a link in the MIB window. The octet counters are 48 bits and
@@ -423,10 +439,11 @@ package bat_pkg;
   localparam int DS_LANES = 2;
   localparam int DS_LANE_INGRESS = 0;  // drops and errors at ingress
   localparam int DS_LANE_SENT = 1;  // frames sent, with their bytes
-  localparam int US_LANES = 3;
+  localparam int US_LANES = 4;
   localparam int US_LANE_CODE = 0;  // coding drops, several per cycle
   localparam int US_LANE_OUTCOME = 1;  // check, MPCP and overflow outcomes
   localparam int US_LANE_DELIVER = 2;  // frames taken by the client
+  localparam int US_LANE_1G = 3;  // 1G outcomes and coding drops
   localparam int SYNC_LANES = 3;
   localparam int SYNC_LANE_DELIM = 0;  // burst accepted or of an inactive LLID
   localparam int SYNC_LANE_MISSED = 1;

@@ -1,0 +1,1081 @@
+#!/usr/bin/env python3
+import argparse
+import os
+import random
+
+WORD = 16
+UI_PER_TQ = 20
+UI_PER_FIFTH = 4
+FIFTHS_PER_CYCLE = 4
+START_TOL = 3
+END_TOL = 1
+FRAME_CAP = 2008
+FRAME_BYTES_MIN = 71
+ORPHAN_RUN = 16
+FEC_BLOCK = 239
+OUT_LATENCY = 8  # bytes leave this many cycles after the word holding their last UI
+END_REPORT = 7  # the end of an accepted burst is reported this many cycles after its end cycle
+RESET_CYCLES = 8
+
+# 8B/10B
+# Sub-blocks as the standard writes them, a first, negative running disparity
+SIX = ["100111", "011101", "101101", "110001", "110101", "101001", "011001", "111000",
+       "111001", "100101", "010101", "110100", "001101", "101100", "011100", "010111",
+       "011011", "100011", "010011", "110010", "001011", "101010", "011010", "111010",
+       "110011", "100110", "010110", "110110", "001110", "101110", "011110", "101011"]
+FOUR = ["1011", "1001", "0101", "1100", "1101", "1010", "0110", "1110"]
+FOUR_K = ["1011", "0110", "1010", "1100", "1101", "0101", "1001", "0111"]
+K28_5, K27_7, K28_2, K29_7, K23_7, K30_7 = 0xBC, 0xFB, 0x5C, 0xFD, 0xF7, 0xFE
+SPECIALS = (K28_5, K27_7, K28_2, K29_7, K23_7, K30_7)
+
+
+def bits_of(text):
+    return [int(c) for c in text]
+
+
+def flip(bits):
+    return [1 - b for b in bits]
+
+
+def sub_rd(bits, rd):
+    balance = 2 * sum(bits) - len(bits)
+    if balance:
+        return 1 if balance > 0 else 0
+    if bits in ([0, 0, 0, 1, 1, 1], [0, 0, 1, 1]):
+        return 1
+    if bits in ([1, 1, 1, 0, 0, 0], [1, 1, 0, 0]):
+        return 0
+    return rd
+
+
+def encode(value, control, rd):
+    """Code-group as a list of bits, a first, and the running disparity after it (1 positive)."""
+    x, y = value & 31, value >> 5
+    six = bits_of("001111" if control and x == 28 else SIX[x])
+    if rd and (sum(six) != 3 or six == [1, 1, 1, 0, 0, 0]):
+        six = flip(six)
+    rd = sub_rd(six, rd)
+    alternate = not control and y == 7 and ((not rd and x in (17, 18, 20)) or (rd and x in (11, 13, 14)))
+    four = bits_of("0111" if alternate else (FOUR_K[y] if control else FOUR[y]))
+    if rd and (control or sum(four) != 2 or four == [1, 1, 0, 0]):
+        four = flip(four)
+    rd = sub_rd(four, rd)
+    return six + four, rd
+
+
+def rd_after(bits, rd):
+    return sub_rd(bits[6:], sub_rd(bits[:6], rd))
+
+
+def to_int(bits):
+    return sum(b << i for i, b in enumerate(bits))
+
+
+def build_table():
+    table = {}
+    for column in (0, 1):
+        for value in range(256):
+            group = to_int(encode(value, False, column)[0])
+            entry = table.setdefault(group, [value, False, set()])
+            assert entry[0] == value and not entry[1]
+            entry[2].add(column)
+        for value in SPECIALS:
+            group = to_int(encode(value, True, column)[0])
+            entry = table.setdefault(group, [value, True, set()])
+            assert entry[0] == value and entry[1]
+            entry[2].add(column)
+    return table
+
+
+TABLE = build_table()
+PLAIN_START = encode(K27_7, True, 0)[0] + sum((encode(b, False, 0)[0] for b in (0x55, 0xD5, 0x55, 0x55)), [])
+FEC_START = encode(K28_2, True, 0)[0] + sum((encode(b, False, 0)[0] for b in (0x55, 0xD5, 0x55, 0x55)), [])
+TERM_EXTEND = encode(K29_7, True, 0)[0] + encode(K23_7, True, 1 - 1)[0]
+assert to_int(TERM_EXTEND[:10]) == to_int(bits_of("1011101000")) and TERM_EXTEND[10:] == bits_of("1110101000")
+assert sum(a != b for a, b in zip(PLAIN_START, FEC_START)) == 7
+
+
+def distance(a, b):
+    return sum(x != y for x, y in zip(a, b))
+
+
+# LINE MODEL
+# A line is one list of UI, bit i of cycle k at index 16 k + i, built burst by
+# burst on top of noise or a dark line.
+class Line:
+    def __init__(self, rng, cycles):
+        self.rng = rng
+        self.ui = [0] * (cycles * WORD)
+        self.sd = [0] * cycles
+        self.sent = []  # frames as sent, for the end-to-end check
+
+    def noise(self, first, count):
+        for i in range(first, min(first + count, len(self.ui))):
+            self.ui[i] = self.rng.getrandbits(1)
+
+    def put(self, at, bits):
+        self.ui[at:at + len(bits)] = bits
+        return at + len(bits)
+
+
+class Burst:
+    """Code-groups of one burst from its first /I/; positions are counted from there."""
+
+    def __init__(self):
+        self.groups = []  # (bits, role) with role 'idle', 'start', 'byte', 'delim', 'parity'
+        self.rd = 0
+        self.frames = []
+
+    def special(self, value, role="delim"):
+        bits, self.rd = encode(value, True, self.rd)
+        self.groups.append((bits, role))
+
+    def byte(self, value, role="byte"):
+        bits, self.rd = encode(value, False, self.rd)
+        self.groups.append((bits, role))
+
+    def idle(self, count=1):
+        for _ in range(count):
+            positive = self.rd
+            self.special(K28_5, "idle")
+            self.byte(0xC5 if positive else 0x50, "idle")
+
+    def frame(self, payload, fec, gap=5, llid=0, parity=None, rng=None):
+        """payload is DA to FCS. The preamble is bytes 1 to 7 of the LLID preamble."""
+        assert len(self.groups) % 2 == 0
+        preamble = [0x55, 0xD5, 0x55, 0x55, 0x80 | (llid >> 8 & 0x7F), llid & 0xFF, 0x5A]
+        data = preamble + list(payload)
+        index = len(self.groups)
+        self.special(K28_2 if fec else K27_7, "start")
+        for value in data:
+            self.byte(value)
+        if fec:
+            self.special(K29_7)
+            self.special(K23_7)
+            blocks = (len(data) + FEC_BLOCK - 1) // FEC_BLOCK
+            parity = parity if parity is not None else [rng.getrandbits(8) for _ in range(16 * blocks)]
+            for value in parity:
+                self.byte(value, "parity")
+        self.special(K29_7)
+        self.special(K23_7)
+        if len(self.groups) % 2:
+            self.special(K23_7)
+        self.idle(gap)
+        self.frames.append({"index": index, "data": data, "fec": fec, "parity": parity if fec else []})
+        return self.frames[-1]
+
+    def bits(self):
+        return sum((bits for bits, _ in self.groups), [])
+
+
+# RECEIVER MODEL
+# A word-by-word model of the receiver as the interface specification states
+# it, with the pipeline timing of the unit notes: code-groups are taken from
+# a word in the cycle after it, and decoded one cycle later.
+class Receiver:
+    def __init__(self, line, control, now0):
+        self.line = line
+        self.control = control  # per cycle: (rate, rx_reset, arm slots)
+        self.now0 = now0
+        self.cycles = len(line.sd)
+
+    def now_ui(self, cycle):
+        # localTime of a cycle in UI
+        fifths = self.now0 + FIFTHS_PER_CYCLE * cycle
+        return fifths * UI_PER_FIFTH
+
+    def examined(self, k):
+        rate, reset, _ = self.control[k]
+        return rate and not reset and self.line.sd[k]
+
+    def on(self, k):
+        rate, reset, _ = self.control[k]
+        return rate and not reset
+
+    def view(self, k):
+        # Slots as armed one cycle before word k, in UI from its bit 0
+        _, _, arm = self.control[k - 1] if k > 0 else (0, 0, [None, None])
+        t = self.now_ui(k)
+        views = []
+        for slot in arm:
+            if slot is None:
+                views.append(None)
+                continue
+            views.append(dict(slot, lo=slot["acc_lo"] * UI_PER_TQ - t, hi=slot["acc_hi"] * UI_PER_TQ - t,
+                              lim=slot["close"] * UI_PER_TQ - t))
+        return views
+
+    def window(self, start, word_ok):
+        # 10 UI from an absolute index, or None when a word under it was not examined
+        if start < 0 or not word_ok[start // WORD] or not word_ok[(start + 9) // WORD]:
+            return None
+        return self.line.ui[start:start + 10]
+
+    def run(self):
+        ui = self.line.ui
+        k_n, _ = encode(K28_5, True, 0)
+        k_p, _ = encode(K28_5, True, 1)
+        d56, _ = encode(0xC5, False, 0)
+        d162_n, _ = encode(0x50, False, 0)
+        d162_p, _ = encode(0x50, False, 1)
+        word_ok = [self.examined(k) for k in range(self.cycles)]
+
+        words = []
+        lock = False
+        left = 0
+        even = False
+        burst = 0
+        start_pending = False
+        start_rd = 0
+        rd = 0
+        strikes = 0
+        good = 0
+        kill = False
+        lost_prev = False
+        pending_groups = None  # groups extracted from the previous word, decoded now
+
+        for k in range(self.cycles):
+            # Decoder on the previous word
+            if pending_groups is not None:
+                record, groups = pending_groups
+                lost = False
+                if record["start"]:
+                    rd, strikes, good = record["rd"], 0, 0
+                if kill:
+                    groups = []
+                    record["finish"] = False
+                kept = []
+                for g in groups:
+                    entry = TABLE.get(to_int(g["raw"]))
+                    columns = entry[2] if entry else set()
+                    valid = rd in columns
+                    other = (1 - rd) in columns
+                    g["comma"] = bool(entry and entry[1] and entry[0] == K28_5)
+                    if not valid:
+                        g["kind"] = "invalid"
+                        g["data"] = entry[0] if other and not entry[1] else 0
+                    elif entry[1]:
+                        g["kind"] = "invalid" if entry[0] == K28_5 and not g["even"] else entry[0]
+                        g["data"] = 0
+                    else:
+                        g["kind"] = "data"
+                        g["data"] = entry[0]
+                    kept.append(g)
+                    rd = rd_after(g["raw"], rd)
+                    if g["kind"] == "invalid":
+                        strikes += 1
+                        good = 0
+                    elif strikes:
+                        good += 1
+                        if good == 4:
+                            strikes -= 1
+                            good = 0
+                    if strikes == 4:
+                        lost = True
+                        record["finish"] = True
+                        record["lost"] = True
+                        strikes = good = 0
+                        break
+                record["groups"] = kept
+                words.append(record)
+                kill = lost
+                lost_prev = lost
+            else:
+                lost_prev = False
+
+            # Gearbox and comma search on word k
+            ex = word_ok[k]
+            take = lock and ex
+            groups = []
+            if take:
+                for n in range(2 if left >= 4 else 1):
+                    first = WORD * k - left + 10 * n
+                    groups.append({"raw": ui[first:first + 10], "even": even if n == 0 else not even,
+                                   "burst": burst, "rel": -left + 10 * n, "word": k, "first_ui": first})
+            record = {"k": k, "start": start_pending, "rd": start_rd, "finish": lock and not ex, "lost": False,
+                      "sd_rise": ex and not (k > 0 and word_ok[k - 1]),
+                      "sd_fall": self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex,
+                      "view": self.view(k)}
+            v0 = record["view"][0]
+            record["sd_disc"] = bool(v0 and v0["disc"] and v0["lo"] <= 0 and v0["lim"] >= 0)
+            start_pending = False
+
+            found = None
+            if ex:
+                for q in range(WORD):
+                    p = WORD * k + q
+                    k3, d2, k2, d1, k1 = (self.window(p - 9 - 10 * i, word_ok) for i in range(5))
+                    if None in (k3, d2, k2, d1, k1):
+                        continue
+
+                    def unit(kk, dd):
+                        return (kk == k_n and dd in (d56, d162_p)) or (kk == k_p and dd in (d56, d162_n))
+
+                    if unit(k2, d2) and unit(k1, d1) and k3 in (k_n, k_p):
+                        found = (q, 1 if k3 == k_n else 0)
+                        break
+
+            if lost_prev or (lock and not ex):
+                lock = False
+            elif not lock and found:
+                q, start_rd = found
+                lock = True
+                start_pending = True
+                burst += 1
+                if q <= 5:
+                    left, even = 5 - q, True
+                else:
+                    left, even = 15 - q, False
+            elif take:
+                if left >= 4:
+                    left -= 4
+                else:
+                    left += 6
+                    even = not even
+            pending_groups = (record, groups)
+        self.words = words
+        return self.delineate()
+
+    def delineate(self):
+        """Frame rules over the decoded code-groups; returns the expected outputs by cycle."""
+        out = {}
+        sequence = []
+        for record in self.words:
+            for g in record["groups"]:
+                sequence.append(g)
+        for index, g in enumerate(sequence):
+            g["index"] = index
+
+        def follower(g, n):
+            i = g["index"] + n
+            if i >= len(sequence) or sequence[i]["burst"] != g["burst"]:
+                return None
+            return sequence[i]
+
+        def start_kind(g):
+            if g is None or not g["even"]:
+                return None
+            chain = [g] + [follower(g, n) for n in range(1, 5)]
+            if None in chain:
+                return None
+            bits = sum((c["raw"] for c in chain), [])
+            if distance(bits, PLAIN_START) <= START_TOL:
+                return "plain"
+            if distance(bits, FEC_START) <= START_TOL:
+                return "fec"
+            return None
+
+        def term(g):
+            n = follower(g, 1) if g else None
+            if n is None:
+                return False
+            pair = g["raw"] + n["raw"]
+            return distance(pair, TERM_EXTEND) <= END_TOL or distance(pair, flip(TERM_EXTEND)) <= END_TOL
+
+        def cycle_out(c):
+            return out.setdefault(c, {"bytes": [], "ctx": None, "evt": {}, "code_err": 0})
+
+        st = {"burst": False, "verdict": "undecided", "accepted": False, "frame": "out", "keep": False,
+              "run": 0, "orphan": False, "seen": False, "pending": False, "lim": 0}
+
+        def t_abs(record):
+            return self.now_ui(record["k"])
+
+        for record in self.words:
+            k = record["k"]
+            c = k + OUT_LATENCY
+            o = cycle_out(c)
+            slots = []
+            latest = None
+            frame_first = False
+            orphan_ctx = None
+
+            if record["sd_rise"]:
+                st["seen"] = False
+            if record["start"]:
+                st.update(burst=True, verdict="undecided", accepted=False, frame="out", keep=False, run=0,
+                          orphan=False, pending=False)
+
+            for g in record["groups"]:
+                base = t_abs(record)
+                off = g["rel"]
+                y = follower(g, 1)
+                x_past = base + off > st["close_ui"] if st["verdict"] == "accepted" else False
+                y_past = (y is not None and st["verdict"] == "accepted"
+                          and self.now_ui(y["word"]) + y["rel"] > st["close_ui"])
+                slot_index = len(slots)
+                slots.append(None)  # the code-group's own slot, filled or left empty
+                kind = start_kind(g)
+                comma_even = g["comma"] and g["even"]
+
+                def finish_frame():
+                    nonlocal frame_first
+                    if latest is not None:
+                        slots[latest]["last"] = 1
+                        slots[latest]["bad"] = 1
+                    else:
+                        slots[slot_index] = {"data": 0, "first": int(not st["sent"]), "data_last": 0, "parity": 0,
+                                             "last": 1, "bad": 1}
+                        frame_first = frame_first or not st["sent"]
+
+                def cut():
+                    o["evt"]["cut"] = (st["id"], st["llid"])
+                    st["verdict"] = "discarded"
+                    finish_frame()
+                    st["frame"] = "out"
+
+                if not st["burst"] or st["verdict"] == "discarded":
+                    continue
+                if st["frame"] == "out":
+                    if kind:
+                        st["seen"] = True
+                        st.update(keep=False, run=0, orphan=False)
+                        if st["verdict"] == "undecided":
+                            views = record["view"]
+                            hit = [v is not None and v["valid"] and v["lo"] <= off <= v["hi"] for v in views]
+                            v = views[0] if hit[0] else views[1]
+                            if not any(hit):
+                                o["evt"]["unexpected"] = True
+                                st["verdict"] = "discarded"
+                            elif not v["disc"] and not v["active"]:
+                                o["evt"]["dereg"] = (v["id"], v["llid"])
+                                st["verdict"] = "discarded"
+                            elif v["cancelled"] or (not v["disc"] and v["accepted"]):
+                                o["evt"]["unexpected"] = True
+                                st["verdict"] = "discarded"
+                            else:
+                                st.update(verdict="accepted", accepted=True, id=v["id"], llid=v["llid"],
+                                          disc=v["disc"], close_ui=v["close"] * UI_PER_TQ, pending=True,
+                                          arrival=base + off)
+                        elif base + off > st["close_ui"]:
+                            o["evt"]["cut"] = (st["id"], st["llid"])
+                            st["verdict"] = "discarded"
+                        if st["verdict"] == "accepted":
+                            st.update(frame="fec_data" if kind == "fec" else "plain", bad=False, coll=False,
+                                      sent=False, count=0, block=0, blocks=0)
+                            st["ctx"] = (st["llid"], int(st["disc"]), base + off, int(kind == "fec"))
+                    elif comma_even:
+                        st.update(keep=False, run=0, orphan=False)
+                    elif not st["keep"]:
+                        if g["kind"] == "data":
+                            st["run"] = min(st["run"] + 1, ORPHAN_RUN)
+                            if st["run"] == ORPHAN_RUN:
+                                st["orphan"] = True
+                        else:
+                            st["run"] = 0
+                    if (st["frame"] == "out" and st["verdict"] != "discarded" and st["orphan"] and y is not None
+                            and (start_kind(y) or (y["comma"] and y["even"]))):
+                        slots[slot_index] = {"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1}
+                        acc = st["verdict"] == "accepted"
+                        orphan_ctx = (st["llid"] if acc else 0, int(st["disc"]) if acc else 1, 0, 0)
+                        st.update(orphan=False, run=0)
+                elif st["frame"] == "plain":
+                    if x_past or comma_even or g["kind"] == K29_7:
+                        if x_past:
+                            o["evt"]["cut"] = (st["id"], st["llid"])
+                            st["verdict"] = "discarded"
+                        elif comma_even and st["disc"] and not st["coll"]:
+                            o["evt"]["collision"] = True
+                            st["coll"] = True
+                        finish_frame()
+                        st.update(frame="out", keep=False)
+                    else:
+                        st["count"] += 1
+                        if g["kind"] != "data":
+                            st["bad"] = True
+                            if st["disc"] and not st["coll"]:
+                                o["evt"]["collision"] = True
+                                st["coll"] = True
+                        if g["kind"] == "invalid":
+                            o["code_err"] += 1
+                        b = {"data": g["data"], "first": int(not st["sent"]), "data_last": 0, "parity": 0, "last": 0,
+                             "bad": 0}
+                        slots[slot_index] = b
+                        frame_first = frame_first or not st["sent"]
+                        st["sent"] = True
+                        latest = slot_index
+                        if st["count"] == FRAME_CAP:
+                            b.update(last=1, bad=1)
+                            st.update(frame="out", keep=True)
+                        elif y is not None and y["kind"] == K29_7 and not y_past:
+                            b.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
+                            st["frame"] = "out"
+                else:
+                    if x_past:
+                        cut()
+                    elif st["frame"] == "fec_extend":
+                        st["frame"] = "fec_parity"
+                    elif st["frame"] == "fec_data" and st["count"] and term(g):
+                        st["frame"] = "fec_extend"
+                        st["parity"] = 16 * (st["blocks"] + (st["block"] != 0))
+                    else:
+                        if g["kind"] == K30_7:
+                            st["bad"] = True
+                        if g["kind"] == "invalid":
+                            o["code_err"] += 1
+                        b = {"data": g["data"], "first": int(not st["sent"]), "data_last": 0,
+                             "parity": int(st["frame"] == "fec_parity"), "last": 0, "bad": 0}
+                        slots[slot_index] = b
+                        frame_first = frame_first or not st["sent"]
+                        st["sent"] = True
+                        latest = slot_index
+                        if st["frame"] == "fec_parity":
+                            st["parity"] -= 1
+                            if st["parity"] == 0:
+                                b.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
+                                st["frame"] = "out"
+                        else:
+                            st["count"] += 1
+                            st["block"] += 1
+                            if st["block"] == FEC_BLOCK:
+                                st["block"] = 0
+                                st["blocks"] += 1
+                            if st["count"] == FRAME_CAP:
+                                b.update(last=1, bad=1)
+                                st.update(frame="out", keep=True)
+                            elif y is not None and term(y):
+                                b["data_last"] = 1
+
+            spare = max(len(record["groups"]) - 1, 0)
+            while len(slots) <= spare:
+                slots.append(None)
+            if record["finish"] and st["burst"]:
+                if st["verdict"] != "discarded" and st["frame"] != "out":
+                    if record["lost"] and st["disc"] and not st["coll"]:
+                        o["evt"]["collision"] = True
+                    if latest is not None:
+                        slots[latest].update(last=1, bad=1)
+                    else:
+                        slots[spare] = {"data": 0, "first": int(not st["sent"]), "data_last": 0, "parity": 0,
+                                        "last": 1, "bad": 1}
+                        frame_first = frame_first or not st["sent"]
+                elif st["verdict"] != "discarded" and st["orphan"]:
+                    slots[spare] = {"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1}
+                    acc = st["verdict"] == "accepted"
+                    orphan_ctx = (st["llid"] if acc else 0, int(st["disc"]) if acc else 1, 0, 0)
+                st.update(burst=False, verdict="undecided", accepted=False, frame="out", keep=False, run=0,
+                          orphan=False, pending=False)
+            if record["sd_fall"] and record["sd_disc"] and not st["seen"]:
+                o["evt"]["collision"] = True
+
+            if frame_first:
+                o["ctx"] = st["ctx"]
+                if st["pending"]:
+                    o["evt"]["accept"] = (st["id"], st["llid"], st["arrival"])
+                    st["pending"] = False
+            elif orphan_ctx:
+                o["ctx"] = orphan_ctx
+            o["bytes"] = [s for s in slots if s is not None]
+            assert len(o["bytes"]) <= 2
+        return out
+
+
+def expected_end_reports(receiver, out):
+    """Adds burst_end reports: the finish word of a burst with an accept, END_REPORT cycles after it."""
+    accepted = False
+    for record in receiver.words:
+        k = record["k"]
+        if record["start"]:
+            accepted = False
+        c = k + OUT_LATENCY
+        evt = out.get(c, {}).get("evt", {})
+        if "accept" in evt:
+            accepted = True
+        if record["finish"] and not record["start"] and accepted:
+            o = out.setdefault(k + END_REPORT, {"bytes": [], "ctx": None, "evt": {}, "code_err": 0})
+            o["evt"]["burst_end"] = receiver.now_ui(k)
+        if record["finish"]:
+            accepted = False
+
+
+# SCENARIOS
+class Bench:
+    """A line, its windows and receiver control, built scenario by scenario."""
+
+    def __init__(self, rng, cycles, tq0=1000, laser_on=2, sync_time=4, win_tol=2, lead=10):
+        self.rng = rng
+        self.cycles = cycles
+        self.line = Line(rng, cycles)
+        self.line.noise(0, cycles * WORD)
+        self.now0 = tq0 * 5
+        self.laser_on = laser_on
+        self.sync_time = sync_time
+        self.win_tol = win_tol
+        self.lead = lead
+        self.windows = []
+        self.rate = [1] * cycles
+        self.reset = [0] * cycles
+        self.checks = []  # (frame as sent, arrival UI of its start, expected outcome)
+        self.notes = []
+
+    def ui_of_tq(self, tq):
+        return tq * UI_PER_TQ - self.now0 * UI_PER_FIFTH  # index into the line
+
+    def window(self, start, length, llid=1, disc=False, cancelled=False, accepted=False, active=True, pulse=True):
+        bd = start + self.laser_on + self.sync_time
+        stop = start + length
+        w = {"start": start, "stop": stop, "bd": bd, "llid": llid, "disc": disc, "cancelled": cancelled,
+             "accepted": accepted, "active": active, "id": len(self.windows) % 4,
+             "acc_lo": (start if disc else bd) - self.win_tol, "acc_hi": (stop if disc else bd) + self.win_tol,
+             "close": stop + self.win_tol}
+        self.windows.append(w)
+        if pulse:
+            c = self.ui_of_tq(start - self.lead) // WORD
+            for i in range(c, min(c + RESET_CYCLES, self.cycles)):
+                self.reset[i] = 1
+        return w
+
+    def burst(self, w, skew=0, frames=(), errors=(), sd_after=3, dark_after=True, tail=None, start_ui=None):
+        """A burst for window w whose first start arrives skew UI after the expected one. frames holds
+        (length, fec, gap) or callables; errors are UI offsets from the first /I/ that are flipped."""
+        first_idle = (self.ui_of_tq(w["bd"] - self.sync_time) + skew) if start_ui is None else start_ui
+        laser = first_idle - self.laser_on * UI_PER_TQ
+        b = Burst()
+        b.idle(self.sync_time)
+        sent = []
+        for spec in frames:
+            if callable(spec):
+                sent.append(spec(b))
+                continue
+            length, fec, gap = spec
+            payload = [self.rng.getrandbits(8) for _ in range(length)]
+            sent.append(b.frame(payload, fec, gap, llid=w["llid"] if w else 0, rng=self.rng))
+        bits = b.bits()
+        if tail:
+            bits += tail
+        self.line.noise(laser, first_idle - laser)
+        end = self.line.put(first_idle, bits)
+        for e in errors:
+            self.line.ui[first_idle + e] ^= 1
+        sd_on = laser // WORD
+        sd_off = end // WORD + sd_after
+        for c in range(max(sd_on, 0), min(sd_off, self.cycles)):
+            self.line.sd[c] = 1
+        for f in sent:
+            f["arrival"] = first_idle + f["index"] * 10 + self.now0 * UI_PER_FIFTH
+        return {"frames": sent, "first_idle": first_idle, "end": end, "sd_off": sd_off, "burst": b}
+
+    def control(self):
+        """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them."""
+        rows = []
+        for c in range(self.cycles):
+            now_fifths = self.now0 + FIFTHS_PER_CYCLE * c
+            tq, fifth = divmod(now_fifths, 5)
+            slots = []
+            for w in self.windows:
+                armed = tq >= w["acc_lo"] - 4 - self.win_tol
+                closed = tq > w["close"] or (tq == w["close"] and fifth)
+                if armed and not closed:
+                    slots.append(dict(w, valid=1))
+            slots = (slots + [None, None])[:2]
+            rows.append((self.rate[c], self.reset[c], slots))
+        return rows
+
+
+def write(folder, bench, out):
+    control = bench.control()
+    with open(os.path.join(folder, "stim.txt"), "w") as f:
+        f.write(f"{bench.cycles} {(bench.now0 // 5) % 2**32} {bench.now0 % 5}\n")
+        for c in range(bench.cycles):
+            word = to_int(bench.line.ui[c * WORD:(c + 1) * WORD])
+            rate, reset, slots = control[c]
+            fields = [f"{word:04x}", str(rate), str(reset), str(bench.line.sd[c])]
+            for s in slots:
+                if s is None:
+                    fields += ["0"] * 10
+                else:
+                    fields += [str(x) for x in (1, s["id"], s["llid"], int(s["disc"]), int(s["cancelled"]),
+                                                s["acc_lo"] % 2**32, s["acc_hi"] % 2**32, s["close"] % 2**32,
+                                                int(s["accepted"]), int(s["active"]))]
+            f.write(" ".join(fields) + "\n")
+
+    def lt(ui):
+        tq, rest = divmod(ui, UI_PER_TQ)
+        return f"{tq % 2**32} {rest // UI_PER_FIFTH} {rest % UI_PER_FIFTH}"
+
+    count = 0
+    with open(os.path.join(folder, "expect.txt"), "w") as f:
+        for c in sorted(out):
+            o = out[c]
+            if c >= bench.cycles or not (o["bytes"] or o["evt"] or o["code_err"]):
+                continue
+            count += 1
+            fields = [str(c)]
+            for i in range(2):
+                b = o["bytes"][i] if i < len(o["bytes"]) else None
+                if b is None:
+                    fields += ["0"] * 7
+                else:
+                    fields += [str(x) for x in (1, b["data"], b["first"], b["data_last"], b["parity"], b["last"],
+                                                b["bad"])]
+            ctx = o["ctx"] if any(b["first"] for b in o["bytes"]) else None
+            fields += ["1", str(ctx[0]), str(ctx[1]), lt(ctx[2]) if ctx[3] or ctx[2] else "0 0 0",
+                       str(ctx[3])] if ctx else ["0", "0", "0", "0 0 0", "0"]
+            e = o["evt"]
+            fields += [str(int(k in e)) for k in ("accept", "unexpected", "dereg", "cut", "collision", "burst_end")]
+            ident = e.get("accept") or e.get("dereg") or e.get("cut")
+            fields += [str(ident[0]), str(ident[1])] if ident else ["0", "0"]
+            fields += [lt(e["accept"][2])] if "accept" in e else ["0 0 0"]
+            if "burst_end" in e:
+                tq, rest = divmod(e["burst_end"] // UI_PER_FIFTH, 5)
+                fields += [f"{tq % 2**32} {rest}"]
+            else:
+                fields += ["0 0"]
+            fields += [str(o["code_err"])]
+            f.write(" ".join(fields) + "\n")
+    return count
+
+
+def delivered(out):
+    """Frames as the receiver model leaves them: (cycle of first byte, bytes, flags)."""
+    frames = []
+    current = None
+    for c in sorted(out):
+        for b in out[c]["bytes"]:
+            if b["first"]:
+                current = {"cycle": c, "data": [], "parity": [], "ctx": out[c]["ctx"], "data_last": None}
+            if b["parity"]:
+                current["parity"].append(b["data"])
+            else:
+                current["data"].append(b["data"])
+            if b["data_last"]:
+                current["data_last"] = len(current["data"])
+            if b["last"]:
+                current["bad"] = b["bad"]
+                frames.append(current)
+                current = None
+    return frames
+
+
+def check_line(out, good, lost, label, exact=False):
+    """Frames of the line model that must leave whole and good with their start time, and frames that
+    must not leave good. With exact set, nothing else may leave good."""
+    got = {f["ctx"][2]: f for f in delivered(out) if not f["bad"]}
+    for s in good:
+        g = got.get(s["arrival"])
+        assert g is not None, f"{label}: frame starting at UI {s['arrival']} did not leave good"
+        assert g["data"] == s["data"], f"{label}: bytes differ in the frame at UI {s['arrival']}"
+        assert g["parity"] == s["parity"], f"{label}: parity differs in the frame at UI {s['arrival']}"
+        assert g["ctx"][3] == int(s["fec"]), f"{label}: frame kind differs at UI {s['arrival']}"
+    for s in lost:
+        g = got.get(s["arrival"])
+        assert g is None or g["data"] != s["data"], f"{label}: frame at UI {s['arrival']} left good"
+    if exact:
+        assert len(got) == len(good), f"{label}: {len(got)} good frames left, {len(good)} expected"
+
+
+# PAYLOADS
+# Bytes whose code-groups come near the start patterns or /T/ /R/
+NEAR_START = [0x5C, 0x55, 0xD5, 0x55, 0x55, 0xFB, 0x55, 0xD5, 0x55, 0x55]
+NEAR_TERM = [0x3D, 0xF7, 0xBD, 0xF7, 0xF2, 0x17, 0x5D, 0xF7, 0xDD, 0xF7, 0xED, 0x17, 0xBC, 0x5C, 0xFB, 0xFD, 0xFE]
+
+
+def tricky(rng, length):
+    payload = [rng.getrandbits(8) for _ in range(length)]
+    for at in range(3, length - 20, 29):
+        pattern = NEAR_START if (at // 29) % 2 else NEAR_TERM
+        payload[at:at + len(pattern)] = pattern
+    return payload[:length]
+
+
+class Plan:
+    """Windows laid out one after another."""
+
+    def __init__(self, bench, gap=24):
+        self.bench = bench
+        self.next = bench.now0 // 5 + 20
+        self.gap = gap
+
+    def window(self, frame_tq, **options):
+        length = self.bench.laser_on + self.bench.sync_time + frame_tq
+        w = self.bench.window(self.next, length, **options)
+        self.next += length + self.gap
+        return w
+
+
+def frame_tq(lengths_fec):
+    total = 0
+    for length, fec in lengths_fec:
+        blocks = (length + 7 + FEC_BLOCK - 1) // FEC_BLOCK
+        total += (length + 22 + 16 * blocks if fec else length + 20) // 2 + 2
+    return total
+
+
+def skew_for_phase(bench, w, phase):
+    """Skew that puts the first UI of the first start at a given bit of its word."""
+    at = bench.ui_of_tq(w["bd"])
+    return (phase - at) % WORD
+
+
+def mode_payload(rng, bench):
+    plan = Plan(bench)
+    sent = []
+    for phase in range(WORD):
+        for fec in (False, True):
+            lengths = [rng.choice([64, 65, 100, 232, 233, 300]) for _ in range(2)]
+            w = plan.window(frame_tq([(n, fec) for n in lengths]) + 4, llid=1 + phase)
+            frames = [lambda b, n=n, fec=fec: b.frame(tricky(rng, n), fec, 5, rng=rng) for n in lengths]
+            r = bench.burst(w, skew=skew_for_phase(bench, w, phase), frames=frames)
+            sent += r["frames"]
+    for fec in (False, True):
+        w = plan.window(frame_tq([(2000, fec), (64, fec)]) + 4, llid=77)
+        r = bench.burst(w, skew=-7, frames=[(2000, fec, 5), (64, fec, 9)])
+        sent += r["frames"]
+    w = plan.window(frame_tq([(478 - 7, True), (479 - 7, True)]) + 4, llid=3, disc=True)
+    r = bench.burst(w, skew=3, frames=[(478 - 7, True, 5), (479 - 7, True, 5)])
+    sent += r["frames"]
+    return sent, []
+
+
+# Code violations that leave the running disparity as the code-group they replace does
+VIOLATION = {1: bits_of("1111001010"), 0: bits_of("0000110101")}
+
+
+def violate(bench, r, group):
+    rd = 0
+    for bits, _ in r["burst"].groups[:group]:
+        rd = rd_after(bits, rd)
+    bench.line.put(r["first_idle"] + group * 10, VIOLATION[rd_after(r["burst"].groups[group][0], rd)])
+
+
+def mode_lock(rng, bench):
+    plan = Plan(bench)
+    clean = []
+    # Single errors at every UI of a gap of /I/, three strikes that heal
+    for position in range(0, 40, 3):
+        w = plan.window(frame_tq([(64, False), (64, True)]) + 4)
+        r = bench.burst(w, skew=position % 7, frames=[(64, False, 6), (64, True, 6)])
+        gap = r["frames"][0]["index"] + 74
+        bench.line.ui[r["first_idle"] + gap * 10 + position] ^= 1
+        clean += r["frames"]
+    for spacing in (0, 3, 8):
+        w = plan.window(frame_tq([(64, False), (64, False)]) + 8)
+        r = bench.burst(w, skew=1, frames=[(64, False, 12), (64, False, 6)])
+        gap = r["frames"][0]["index"] + 74
+        for strike in range(3):
+            violate(bench, r, gap + strike * (1 + spacing))
+        clean += r["frames"]
+    # Four strikes in a gap lose lock: the rest of the burst relocks and is unexpected
+    w = plan.window(frame_tq([(64, False), (64, False)]) + 8)
+    r = bench.burst(w, skew=5, frames=[(64, False, 10), (64, False, 6)])
+    gap = r["frames"][0]["index"] + 84
+    for strike in range(4):
+        violate(bench, r, gap + strike)
+    clean.append(r["frames"][0])
+    lost = [r["frames"][1]]
+    # Four strikes with three valid code-groups between them lose lock, with
+    # four between they heal one by one
+    for between in (3, 4):
+        w = plan.window(frame_tq([(64, False), (64, False)]) + 16)
+        r = bench.burst(w, skew=13, frames=[(64, False, 16), (64, False, 6)])
+        gap = r["frames"][0]["index"] + 74
+        for strike in range(4):
+            violate(bench, r, gap + strike * (between + 1))
+        clean.append(r["frames"][0])
+        (lost if between == 3 else clean).append(r["frames"][1])
+    # Lock lost inside frames of a unicast and a discovery burst
+    for disc in (False, True):
+        for fec in (False, True):
+            w = plan.window(frame_tq([(100, fec), (64, fec)]) + 8, disc=disc)
+            r = bench.burst(w, skew=9, frames=[(100, fec, 6), (64, fec, 6)])
+            at = r["frames"][0]["index"] + 40
+            for strike in range(4):
+                violate(bench, r, at + 2 * strike)
+            # A discovery window takes the rest of the burst as a new one
+            lost += r["frames"][:1] if disc else r["frames"]
+    # Noise after the laser goes off with signal detect still high, then a
+    # second burst in the same discovery window
+    w = plan.window(2 * frame_tq([(64, False)]) + 60, disc=True)
+    r = bench.burst(w, skew=0, frames=[(64, False, 6)], sd_after=12)
+    clean += r["frames"]
+    r2 = bench.burst(w, start_ui=r["end"] + 40 * UI_PER_TQ + 7, frames=[(80, True, 6)])
+    clean += r2["frames"]
+    # Code violations and disparity errors in gaps and frames
+    for fec in (False, True):
+        w = plan.window(frame_tq([(120, fec)] * 3) + 8, llid=9)
+        r = bench.burst(w, skew=2, frames=[(120, fec, 8)] * 3)
+        for f in r["frames"][:2]:
+            bench.line.ui[r["first_idle"] + (f["index"] + 30) * 10 + rng.randrange(10)] ^= 1
+        clean.append(r["frames"][2])
+        if not fec:
+            lost += r["frames"][:2]
+    return clean, lost
+
+
+def mode_delimiters(rng, bench):
+    plan = Plan(bench)
+    good, lost = [], []
+    for fec in (False, True):
+        for errors in range(5):
+            for trial in range(3):
+                w = plan.window(frame_tq([(64, fec)] * 3) + 6)
+                r = bench.burst(w, skew=rng.randrange(20), frames=[(64, fec, 6)] * 3)
+                f = r["frames"][1]
+                for at in rng.sample(range(10 if trial == 0 else 50), errors):
+                    bench.line.ui[r["first_idle"] + f["index"] * 10 + at] ^= 1
+                # Errors can also shift the running disparity into more strikes and a lost
+                # lock, so only the frame before them is sure to leave good
+                good.append(r["frames"][0])
+                if errors == 4:
+                    lost.append(f)
+                elif errors == 0:
+                    good.append(f)
+    # End of the data with each single bit error in /T/ /R/ and with two
+    for at in list(range(20)) + [(0, 11), (5, 15), (2, 3)]:
+        w = plan.window(frame_tq([(70, True)] * 3) + 6)
+        r = bench.burst(w, skew=rng.randrange(20), frames=[(70, True, 6)] * 3)
+        f = r["frames"][0]
+        end = r["first_idle"] + (f["index"] + 1 + len(f["data"])) * 10
+        for bit in (at if isinstance(at, tuple) else (at,)):
+            bench.line.ui[end + bit] ^= 1
+        (lost if isinstance(at, tuple) else good).append(f)
+        good.append(r["frames"][2])
+    return good, lost
+
+
+def mode_start(rng, bench):
+    plan = Plan(bench)
+    good, lost = [], []
+    lose = lambda r, n: [r["first_idle"] + r["frames"][n]["index"] * 10 + b for b in (0, 3, 6, 9)]
+    # Orphans: in an accepted unicast burst, in a discovery burst, before the first start
+    for disc in (False, True):
+        w = plan.window(frame_tq([(64, False)] * 3) + 6, disc=disc, llid=5)
+        r = bench.burst(w, skew=4, frames=[(64, False, 6)] * 3)
+        for at in lose(r, 1):
+            bench.line.ui[at] ^= 1
+        good += [r["frames"][0], r["frames"][2]]
+        lost.append(r["frames"][1])
+    w = plan.window(frame_tq([(64, False)] * 2) + 6, llid=6)
+    r = bench.burst(w, skew=4, frames=[(64, True, 6)] * 2)
+    for at in lose(r, 0):
+        bench.line.ui[at] ^= 1
+    # A discarded burst with a lost start: nothing leaves
+    w = plan.window(frame_tq([(64, False)] * 2) + 6, llid=7)
+    r = bench.burst(w, skew=80, frames=[(64, False, 6)] * 2)
+    for at in lose(r, 1):
+        bench.line.ui[at] ^= 1
+    lost += r["frames"]
+    # An orphan whose gap lost its commas, so a start ends it
+    w = plan.window(frame_tq([(64, False)] * 3) + 6, llid=8)
+    r = bench.burst(w, skew=11, frames=[(64, False, 6)] * 3)
+    for at in lose(r, 1):
+        bench.line.ui[at] ^= 1
+    f = r["frames"][1]
+    for g in range(f["index"] + 75, f["index"] + 84, 2):
+        bench.line.ui[r["first_idle"] + g * 10 + 2] ^= 1
+    # Frames past the length limit, short and longest frames
+    for fec in (False, True):
+        w = plan.window(frame_tq([(2001, fec), (63, fec), (2000, fec)]) + 8, llid=10)
+        r = bench.burst(w, skew=6, frames=[(2001, fec, 6), (63, fec, 6), (2000, fec, 6)])
+        lost += r["frames"][:2]
+        good.append(r["frames"][2])
+    # A first start with 4 bit errors: later starts are late and unexpected
+    w = plan.window(frame_tq([(64, False)] * 2) + 6, llid=11)
+    r = bench.burst(w, skew=0, frames=[(64, True, 6)] * 2)
+    for at in (1, 12, 23, 34):
+        bench.line.ui[r["first_idle"] + r["frames"][0]["index"] * 10 + at] ^= 1
+    lost += r["frames"]
+    return good, lost
+
+
+def mode_timing(rng, bench):
+    plan = Plan(bench)
+    tol = bench.win_tol * UI_PER_TQ
+    # Tolerance edges of unicast windows
+    good, lost = [], []
+    for skew in (-tol - 1, -tol, tol, tol + 1):
+        w = plan.window(frame_tq([(64, False)]) + 6 + 3, llid=20)
+        r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+        (good if abs(skew) <= tol else lost).extend(r["frames"])
+    # Inactive LLID, cancelled window, window that has accepted a burst
+    for options in ({"active": False}, {"cancelled": True}, {"accepted": True}, {"active": False, "disc": True}):
+        w = plan.window(frame_tq([(64, True)]) + 6, llid=21, **options)
+        r = bench.burst(w, skew=3, frames=[(64, True, 6)])
+        (good if options.get("disc") else lost).extend(r["frames"])
+    # Cuts: a frame across the limit, a start past it, a start just within it
+    for extra in (-30, -10, -2, 0, 1):
+        w = plan.window(frame_tq([(64, False), (64, False)]) + extra, llid=22)
+        bench.burst(w, skew=rng.randrange(16), frames=[(64, False, 6), (64, False, 6)])
+    w = plan.window(4, llid=23, disc=True)
+    bench.burst(w, skew=0, frames=[(64, True, 6)])
+    # Signal detect falls inside a frame
+    for fec in (False, True):
+        w = plan.window(frame_tq([(200, fec)]) + 6, llid=24)
+        r = bench.burst(w, skew=5, frames=[(200, fec, 6)])
+        for c in range(r["first_idle"] // WORD + 40, r["sd_off"]):
+            bench.line.sd[c] = 0
+    # Discovery: signal detect without a start, code errors inside plain frames
+    w = plan.window(80, disc=True)
+    first = bench.ui_of_tq(w["start"] + 4) // WORD
+    for c in range(first, first + 30):
+        bench.line.sd[c] = 1
+    w = plan.window(frame_tq([(64, False)] * 2) + 6, disc=True)
+    r = bench.burst(w, skew=0, frames=[(64, False, 6)] * 2)
+    bench.line.ui[r["first_idle"] + (r["frames"][0]["index"] + 20) * 10 + 3] ^= 1
+    bench.line.ui[r["first_idle"] + (r["frames"][0]["index"] + 30) * 10 + 3] ^= 1
+    # A receiver reset pulse and the 10G rate in the middle of bursts
+    w = plan.window(frame_tq([(300, False)]) + 6, llid=25)
+    r = bench.burst(w, skew=2, frames=[(300, False, 6)])
+    c = r["first_idle"] // WORD + 120
+    for i in range(c, c + RESET_CYCLES):
+        bench.reset[i] = 1
+    w = plan.window(frame_tq([(300, True)]) + 6, llid=26)
+    r = bench.burst(w, skew=2, frames=[(300, True, 6)])
+    for i in range(r["first_idle"] // WORD - 20, r["end"] // WORD + 20):
+        bench.rate[i] = 0
+    # Starts at every bit of a word
+    for phase in range(WORD):
+        w = plan.window(frame_tq([(64, phase % 2 == 1)]) + 6, llid=30 + phase)
+        r = bench.burst(w, skew=skew_for_phase(bench, w, phase), frames=[(64, phase % 2 == 1, 6)])
+        good += r["frames"]
+    return good, lost
+
+
+MODES = {
+    "payload": (mode_payload, 1),
+    "lock": (mode_lock, 0),
+    "delimiters": (mode_delimiters, 0),
+    "start": (mode_start, 0),
+    "timing": (mode_timing, 0),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--mode", choices=sorted(MODES), default="payload")
+    parser.add_argument("--tq0", type=int, default=1000)
+    parser.add_argument("--cycles", type=int, default=0)
+    options = parser.parse_args()
+    rng = random.Random(f"{options.mode}-{options.seed}")
+
+    mode, clean = MODES[options.mode]
+    # The line is sized after a dry run of the layout
+    probe = Bench(random.Random(0), 1 << 22, tq0=options.tq0)
+    mode(random.Random(f"{options.mode}-{options.seed}"), probe)
+    rng = random.Random(f"{options.mode}-{options.seed}")
+    last = max(w["close"] for w in probe.windows) + 60
+    cycles = options.cycles or (last * 5 - probe.now0) // FIFTHS_PER_CYCLE
+
+    bench = Bench(random.Random(f"noise-{options.seed}"), cycles, tq0=options.tq0)
+    sent = mode(rng, bench)
+    receiver = Receiver(bench.line, bench.control(), bench.now0)
+    out = receiver.run()
+    expected_end_reports(receiver, out)
+    good, lost = sent
+    check_line(out, good, lost, options.mode, exact=clean)
+    os.makedirs(options.out, exist_ok=True)
+    active = write(options.out, bench, out)
+    frames = delivered(out)
+    events = {}
+    for o in out.values():
+        for key in o["evt"]:
+            events[key] = events.get(key, 0) + 1
+    print(f"{options.mode} seed {options.seed}: {cycles} cycles, {len(bench.windows)} windows, "
+          f"{sum(not f['bad'] for f in frames)} good and {sum(f['bad'] for f in frames)} dropped frames, "
+          f"{active} active cycles, events {dict(sorted(events.items()))}")
+
+
+if __name__ == "__main__":
+    main()

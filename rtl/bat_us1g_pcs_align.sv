@@ -1,0 +1,306 @@
+// Comma lock and gearbox of the 1.25 Gb/s receiver.
+module bat_us1g_pcs_align
+  import bat_pkg::*;
+  import bat_us1g_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input time_t                       i_now,
+    input logic      [UI_PER_WORD-1:0] i_data,
+    input logic                        i_rate1g,
+    input logic                        i_rx_reset,
+    input logic                        i_sd,
+    input us1g_arm_t [            1:0] i_arm1g,
+
+    input logic i_lost,  // the decoder lost lock in this cycle
+
+    output us1g_cg_t   [CG_PER_CYCLE-1:0] o_cg,
+    output us1g_word_t                    o_word
+);
+
+  localparam int W = UI_PER_WORD;
+  localparam int SPAN_MAX = 2 ** (SPAN_W - 1) - 1;
+  localparam int DIST_W = 21;  // TQ distances are clamped to this width
+
+  localparam logic [CG_W-1:0] K28_5_N = cg_encode(K28_5, 1'b1, 1'b0);
+  localparam logic [CG_W-1:0] K28_5_P = cg_encode(K28_5, 1'b1, 1'b1);
+  localparam logic [CG_W-1:0] D5_6 = cg_encode(8'hC5, 1'b0, 1'b0);  // same in both columns
+  localparam logic [CG_W-1:0] D16_2_N = cg_encode(8'h50, 1'b0, 1'b0);
+  localparam logic [CG_W-1:0] D16_2_P = cg_encode(8'h50, 1'b0, 1'b1);
+
+  // WINDOW VIEW
+  // Each armed window is seen from the next word's bit 0, in UI. A window is
+  // taken one cycle before the word it serves, so a slot that closes at the
+  // end of a discovery window is still there for a start that arrived on time.
+  function automatic logic signed [DIST_W-1:0] tq_clamp(input tq_t a, input tq_t b);
+    logic signed [31:0] d;
+    d = tq_diff(a, b);
+    if (d > 32'sd1048575) return DIST_W'(1048575);
+    if (d < -32'sd1048575) return -DIST_W'(1048575);
+    return DIST_W'(d);
+  endfunction
+
+  function automatic logic signed [LIM_W-1:0] ui_from(input tq_t target, input time_t now);
+    logic signed [LIM_W-1:0] d;
+    d = LIM_W'(tq_clamp(target, now.tq));
+    return d * LIM_W'(UI_PER_TQ) - LIM_W'(32'(now.fifth) * UI_PER_FIFTH) - LIM_W'(W);
+  endfunction
+
+  function automatic logic signed [SPAN_W-1:0] span_clamp(input logic signed [LIM_W-1:0] ui);
+    if (ui > LIM_W'(SPAN_MAX)) return SPAN_W'(SPAN_MAX);
+    if (ui < -LIM_W'(SPAN_MAX + 1)) return SPAN_W'(-(SPAN_MAX + 1));
+    return SPAN_W'(ui);
+  endfunction
+
+  us1g_view_t [1:0] view;
+  us1g_view_t [1:0] view_r;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      view[s].valid     = i_arm1g[s].valid;
+      view[s].id        = i_arm1g[s].id;
+      view[s].llid      = i_arm1g[s].llid;
+      view[s].disc      = i_arm1g[s].disc;
+      view[s].cancelled = i_arm1g[s].cancelled;
+      view[s].accepted  = i_arm1g[s].accepted;
+      view[s].active    = i_arm1g[s].active;
+      view[s].lo        = span_clamp(ui_from(i_arm1g[s].acc_lo, i_now));
+      view[s].hi        = span_clamp(ui_from(i_arm1g[s].acc_hi, i_now));
+      view[s].lim       = ui_from(i_arm1g[s].close, i_now);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) view_r <= '0;
+    else view_r <= view;
+  end
+
+  // INPUT
+  logic [W-1:0] word0_r;
+  logic [W-1:0] word1_r;
+  time_t time0_r;
+  us1g_view_t [1:0] view0_r;
+  logic examine0_r;  // examined and signal detect high
+  logic examine1_r;
+  logic on0_r;  // examined, whatever signal detect says
+  logic on1_r;
+  logic sd1_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      word0_r    <= '0;
+      word1_r    <= '0;
+      time0_r    <= '0;
+      view0_r    <= '0;
+      examine0_r <= 1'b0;
+      examine1_r <= 1'b0;
+      on0_r      <= 1'b0;
+      on1_r      <= 1'b0;
+      sd1_r      <= 1'b0;
+    end else begin
+      word0_r    <= i_data;
+      word1_r    <= word0_r;
+      time0_r    <= i_now;
+      view0_r    <= view_r;
+      examine0_r <= i_rate1g && !i_rx_reset && i_sd;
+      examine1_r <= examine0_r;
+      on0_r      <= i_rate1g && !i_rx_reset;
+      on1_r      <= on0_r;
+      sd1_r      <= examine0_r;
+    end
+  end
+
+  logic [2*W-1:0] pair;
+  logic [2*W+CG_W-1:0] pair_wide;  // reads past the top give zero
+  assign pair = {word0_r, word1_r};
+  assign pair_wide = {{CG_W{1'b0}}, pair};
+
+  // COMMA SEARCH
+  // Code-group patterns at the 16 positions that end in the new word. A
+  // window that reaches into a word that was not examined matches nothing.
+  logic [W-1:0] k_n;
+  logic [W-1:0] k_p;
+  logic [W-1:0] d56;
+  logic [W-1:0] d162_n;
+  logic [W-1:0] d162_p;
+  logic [W-1:0] k_n_r;
+  logic [W-1:0] k_p_r;
+  logic [W-1:0] unit;  // K28.5 and a matching idle byte end here
+  logic [W-1:0] unit_r;
+  logic [W-1:0] unit2_r;
+  logic [W-1:0] lock_at;
+
+  always_comb begin
+    logic [CG_W-1:0] group;
+    logic ok;
+    for (int q = 0; q < W; q++) begin
+      group = pair[W-CG_W+1+q+:CG_W];
+      ok = examine0_r && (q >= CG_W - 1 || examine1_r);
+      k_n[q] = ok && group == K28_5_N;
+      k_p[q] = ok && group == K28_5_P;
+      d56[q] = ok && group == D5_6;
+      d162_n[q] = ok && group == D16_2_N;
+      d162_p[q] = ok && group == D16_2_P;
+    end
+  end
+
+  // K28.5- leaves positive disparity and K28.5+ negative
+  always_comb begin
+    logic [2*W-1:0] kn_ext;
+    logic [2*W-1:0] kp_ext;
+    logic [3*W-1:0] unit_ext;
+    kn_ext = {k_n, k_n_r};
+    kp_ext = {k_p, k_p_r};
+    for (int q = 0; q < W; q++) begin
+      unit[q] = (kn_ext[q+W-CG_W] && (d56[q] || d162_p[q]))
+          || (kp_ext[q+W-CG_W] && (d56[q] || d162_n[q]));
+    end
+    unit_ext = {unit, unit_r, unit2_r};
+    for (int q = 0; q < W; q++) begin
+      lock_at[q] = unit_ext[q+2*W-CG_W] && unit_ext[q+2*W-3*CG_W] && (k_n[q] || k_p[q]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      k_n_r   <= '0;
+      k_p_r   <= '0;
+      unit_r  <= '0;
+      unit2_r <= '0;
+    end else begin
+      k_n_r   <= k_n;
+      k_p_r   <= k_p;
+      unit_r  <= unit;
+      unit2_r <= unit_r;
+    end
+  end
+
+  // Lowest position of the third K28.5
+  logic       lock_found;
+  logic [3:0] lock_pos;
+  logic       lock_rd;
+
+  always_comb begin
+    lock_found = 1'b0;
+    lock_pos   = '0;
+    lock_rd    = 1'b0;
+    for (int q = W - 1; q >= 0; q--) begin
+      if (lock_at[q]) begin
+        lock_found = 1'b1;
+        lock_pos   = 4'(q);
+        lock_rd    = k_n[q];
+      end
+    end
+  end
+
+  // GEARBOX
+  // left_r counts the UI of the previous word not yet taken. A lock leaves
+  // 15 - q of them, and when those hold a whole code-group (the idle byte of
+  // the third /I/) it is skipped, so that no word brings three.
+  logic       lock_r;
+  logic [3:0] left_r;
+  logic       even_r;  // the next code-group is at an even position
+  logic       burst_r;
+  logic       start_r;  // the next word starts a burst
+  logic       start_rd_r;
+  logic       take;
+  logic       lock_now;
+  logic       two;
+
+  assign take = lock_r && examine0_r;
+  assign lock_now = !lock_r && lock_found && !i_lost;
+  assign two = left_r >= 4'd4;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_r     <= 1'b0;
+      left_r     <= '0;
+      even_r     <= 1'b0;
+      burst_r    <= 1'b0;
+      start_r    <= 1'b0;
+      start_rd_r <= 1'b0;
+    end else begin
+      start_r <= 1'b0;
+      if (i_lost || (lock_r && !examine0_r)) begin
+        lock_r <= 1'b0;
+      end else if (lock_now) begin
+        lock_r     <= 1'b1;
+        start_r    <= 1'b1;
+        start_rd_r <= lock_rd;
+        burst_r    <= !burst_r;
+        if (lock_pos <= 4'd5) begin
+          left_r <= 4'd5 - lock_pos;
+          even_r <= 1'b1;
+        end else begin
+          left_r <= 4'd15 - lock_pos;
+          even_r <= 1'b0;
+        end
+      end else if (take) begin
+        left_r <= two ? left_r - 4'd4 : left_r + 4'd6;
+        even_r <= two ? even_r : !even_r;
+      end
+    end
+  end
+
+  us1g_cg_t [CG_PER_CYCLE-1:0] cg;
+
+  always_comb begin
+    logic [5:0] first;
+    logic [5:0] second;
+    first = 6'(W) - 6'(left_r);
+    second = first + 6'(CG_W);
+    cg[0].valid = take;
+    cg[0].raw = pair_wide[first+:CG_W];
+    cg[0].even = even_r;
+    cg[0].burst = burst_r;
+    cg[0].rel = -REL_W'(left_r);
+    cg[1].valid = take && two;
+    cg[1].raw = pair_wide[second+:CG_W];
+    cg[1].even = !even_r;
+    cg[1].burst = burst_r;
+    cg[1].rel = REL_W'(CG_W) - REL_W'(left_r);
+  end
+
+  // WORD MARKERS
+  us1g_word_t word;
+
+  always_comb begin
+    word = '0;
+    word.start = start_r;
+    word.rd = start_rd_r;
+    word.finish = lock_r && !examine0_r;
+    word.count = {take && two, take && !two};
+    word.sd_rise = examine0_r && !sd1_r;
+    word.sd_fall = on0_r && on1_r && sd1_r && !examine0_r;
+    word.sd_disc = view0_r[0].valid && view0_r[0].disc && view0_r[0].lo <= 0 && view0_r[0].lim >= 0;
+    word.word_time = time0_r;
+    word.view = view0_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_cg   <= '0;
+      o_word <= '0;
+    end else begin
+      o_cg   <= cg;
+      o_word <= word;
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  a_left_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) left_r <= 4'd9)
+  else $error("bat_us1g_pcs_align: gearbox holds more than a code-group");
+
+  a_second_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cg[1].valid |-> cg[0].valid)
+  else $error("bat_us1g_pcs_align: second code-group without a first");
+
+  a_start_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> lock_r || i_lost)
+  else $error("bat_us1g_pcs_align: a burst started without lock");
+`endif
+
+endmodule
