@@ -1137,8 +1137,138 @@ reported as ``US_OVERFLOW_DROP``. The FIFO's read side is ``o_us1g_beat``
 (data, keep, last, link index, error) with valid and ready, and
 ``o_us1g_frame`` is high while it holds a committed frame.
 
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 16 54
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``i_byte``
+     - in
+     - ``us1g_fec_byte_t [2]``
+     - frame bytes from preamble byte 1 to the last FCS byte, ``o_byte`` of
+       ``bat_us1g_fec``
+   * - ``i_ctx``
+     - in
+     - ``us1g_ctx_t``
+     - the frame's context, ``o_ctx`` of ``bat_us1g_fec``, valid with
+       ``first``
+   * - ``o_out1g``
+     - out
+     - ``us1g_out_t``
+     - one pulse for every frame: ``valid``, ``reason``, the context's
+       ``llid`` and ``disc``, and ``marked`` (the frame had ``bad``), to
+       ``bat_us_mac`` (``i_out1g``)
+   * - ``o_msg1g_valid``
+     - out
+     - 1 bit
+     - pulse with each parsed MPCP message, to ``bat_us_mac``
+       (``i_msg1g``)
+   * - ``o_msg1g``
+     - out
+     - ``mpcp_msg_t``
+     - the message, valid with ``o_msg1g_valid``
+   * - ``o_us1g_beat``
+     - out
+     - ``us1g_beat_t``
+     - FIFO head: ``data`` (byte 0 in [7:0]), ``keep``, ``last``, ``link``
+       (the context's LLID), ``disc`` and ``err`` (with ``last``)
+   * - ``o_us1g_beat_valid``
+     - out
+     - 1 bit
+     - a beat of a committed frame is offered
+   * - ``i_us1g_beat_ready``
+     - in
+     - 1 bit
+     - the beat is taken when both are high
+   * - ``o_us1g_frame``
+     - out
+     - 1 bit
+     - the FIFO holds a committed frame not wholly taken
+
+``us1g_out_t`` holds ``valid``, ``reason`` (3 bits), ``llid``, ``disc`` and
+``marked`` in that order (14 bits). The reasons follow the check order of
+``bat_us_mac`` and say what ``bat_us_mac`` counts for the frame:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 24 68
+
+   * - value
+     - reason
+     - meaning and count
+   * - 0
+     - ``OUT1G_CLIENT``
+     - committed to the FIFO. Nothing is counted here, ``US_FRAME`` and
+       ``US_FEC_MARKED`` follow when the client takes the last beat.
+   * - 1
+     - ``OUT1G_MPCP``
+     - a REPORT, REGISTER_REQ or REGISTER_ACK left on ``o_msg1g`` in the
+       same cycle. It is counted when ``bat_us_mac`` offers it.
+   * - 2
+     - ``OUT1G_CRC8``
+     - ``US_CRC8_DROP``
+   * - 3
+     - ``OUT1G_LLID``
+     - ``US_LLID_DROP``
+   * - 4
+     - ``OUT1G_FCS``
+     - ``US_FCS_DROP``, also when ``marked``
+   * - 5
+     - ``OUT1G_MPCP_DROP``
+     - ``US_MPCP_DROP`` for an MPCP frame with another opcode or with
+       ``marked``. The link counts ``US_FEC_MARKED`` when ``marked`` is set
+       and ``MPCP_DROP`` otherwise, as at 10G.
+   * - 6
+     - ``OUT1G_OVERFLOW``
+     - ``US_OVERFLOW_DROP``, a client frame that passed every check and did
+       not fit in the FIFO
+
+The message carries ``kind`` from the opcode, the context's ``llid`` and
+``disc``, ``mac`` from SA, ``rate_1g`` set and the fields of its opcode
+(``report`` from offset 22, ``flags`` from offset 20, ``pending`` from
+offset 21 and ``port`` from offset 21). Every other field is zero. ``rtt``
+is the low 16 bits of the rounded arrival of ``start`` less the timestamp
+at offset 16. A beat's ``keep`` is all ones except on the last beat of a
+frame, where it has its low ``n`` bits set for ``n`` bytes.
+
+The merge in ``bat_us_mac`` relies on these cycle relations:
+
+- ``o_out1g`` is valid exactly 4 cycles after the cycle in which the frame's
+  last byte is on ``i_byte``. Frames arrive at least 36 cycles apart, so
+  outcomes are at least 36 cycles apart as well.
+- ``o_msg1g_valid`` pulses in the cycle of the frame's ``OUT1G_MPCP``
+  outcome and never otherwise. There is no ready.
+- A frame with ``OUT1G_CLIENT`` is committed in the cycle after its
+  outcome, and ``o_us1g_frame`` is high from that cycle until the cycle
+  after the one in which the last beat of the last committed frame is
+  taken.
+- Beats of a frame are offered only once the frame is committed, so
+  ``o_us1g_frame`` is high whenever ``o_us1g_beat_valid`` is. The first
+  beat is offered at most 2 cycles after the frame's commit, or once the
+  beats before it are taken, and while ``i_us1g_beat_ready`` is high the
+  beats of a committed frame follow each other in consecutive cycles.
+- A beat that is offered stays offered and unchanged until it is taken.
+  ``o_us1g_beat`` is undefined while ``o_us1g_beat_valid`` is low.
+
+Packing. The bytes from DA on enter the CRC and a packer, which holds a full
+beat back until more than an FCS follows it, so the frame end always builds
+the last beat. A frame whose client bytes end past a beat boundary writes a
+second beat in the cycle after its first. A beat that finds the FIFO full
+marks the frame, and the frame is dropped as ``OUT1G_OVERFLOW`` at its end
+if it passes the checks. Every frame that is not committed is rolled back,
+so the next frame starts where the dropped one did. The FIFO takes at most
+one write a cycle. A frame end writes 3 and 4 cycles after its last byte,
+and the next frame writes its first beat no sooner than 14 cycles after its
+preamble byte 1, so the two never meet.
+
 Outcomes come 4 cycles after a frame's last byte arrives, and frames arrive
 at least 36 cycles apart, so the unit sends at most one event in 36 cycles.
+
+Reset. ``i_rst_n`` empties the FIFO, ends the open frame and discards every
+frame whose outcome has not left. No outcome or message leaves for them.
 
 bat_disc
 --------

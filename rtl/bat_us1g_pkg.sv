@@ -308,4 +308,34 @@ package bat_us1g_pkg;
   endfunction
   /* verilator coverage_on */
 
+  // BAT_US1G_MAC OUTPUTS
+  // Outcome of every frame that reaches the MAC
+  typedef enum logic [2:0] {
+    OUT1G_CLIENT    = 3'd0,  // committed to the output FIFO
+    OUT1G_MPCP      = 3'd1,  // passed on as a message
+    OUT1G_CRC8      = 3'd2,
+    OUT1G_LLID      = 3'd3,
+    OUT1G_FCS       = 3'd4,
+    OUT1G_MPCP_DROP = 3'd5,  // unknown opcode or decoder mark
+    OUT1G_OVERFLOW  = 3'd6
+  } us1g_reason_e;
+
+  typedef struct packed {
+    logic         valid;
+    us1g_reason_e reason;
+    llid_t        llid;    // window's LLID
+    logic         disc;    // discovery window, so of no link
+    logic         marked;  // a codeword of the frame failed
+  } us1g_out_t;
+
+  // One beat of the MAC's output FIFO
+  typedef struct packed {
+    logic [AXIS_W-1:0]      data;  // byte 0 in [7:0]
+    logic [AXIS_KEEP_W-1:0] keep;
+    logic                   last;
+    llid_t                  link;
+    logic                   disc;
+    logic                   err;   // with last, delivered with TUSER error
+  } us1g_beat_t;
+
 endpackage
