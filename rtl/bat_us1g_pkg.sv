@@ -308,4 +308,28 @@ package bat_us1g_pkg;
   endfunction
   /* verilator coverage_on */
 
+  // PORTS OF BAT_US1G_FEC
+  // Frame bytes after correction
+  typedef struct packed {
+    logic       valid;
+    logic [7:0] data;
+    logic       first;  // preamble byte 1
+    logic       last;   // last FCS byte
+    logic       bad;    // a codeword of the frame failed, with last
+  } us1g_fec_byte_t;
+
+  // Frame dropped for a PCS error
+  typedef struct packed {
+    logic  valid;
+    llid_t llid;
+    logic  disc;
+  } us1g_drop_t;
+
+  // Port event pulses, indexed by the names below
+  typedef logic [2:0] us1g_fec_evt_t;
+
+  localparam int EV_FEC1G_CW_CORR = 0;
+  localparam int EV_FEC1G_CW_FAIL = 1;
+  localparam int EV_US1G_BUF_DROP = 2;
+
 endpackage
