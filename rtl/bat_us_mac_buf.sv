@@ -1,6 +1,7 @@
 // Upstream client frames packed into beats and stored whole before they leave.
 module bat_us_mac_buf
   import bat_pkg::*;
+  import bat_us1g_pkg::*;
   import bat_us_mac_pkg::*;
 (
     input logic i_clk,
@@ -8,6 +9,12 @@ module bat_us_mac_buf
     input logic i_sweep_busy,
 
     input pblk_t [SLOTS-1:0] i_pblk,
+
+    // Committed frames of the 1G output FIFO
+    input  us1g_beat_t i_beat1g,
+    input  logic       i_beat1g_valid,
+    output logic       o_beat1g_ready,
+    input  logic       i_frame1g,
 
     output logic [     AXIS_W-1:0] o_tdata,
     output logic [AXIS_KEEP_W-1:0] o_tkeep,
@@ -228,6 +235,7 @@ module bat_us_mac_buf
   );
 
   // READ SIDE
+  logic sel1g;  // the client stream serves the 1G FIFO
   logic skid_ready;
   logic skid_valid;
   beat_t skid_beat;
@@ -257,16 +265,71 @@ module bat_us_mac_buf
       .o_ready(skid_ready),
       .o_valid(skid_valid),
       .o_data (skid_beat),
-      .i_ready(i_tready && !i_sweep_busy),
+      .i_ready(i_tready && !i_sweep_busy && !sel1g),
       .o_level(skid_level)
   );
 
+  // SOURCE CHOICE
+  // Whole frames are taken in turn. At a frame boundary the source not
+  // served last goes first when it holds a committed frame. The choice is
+  // kept once a first beat is offered, so the offer holds until taken.
+  logic have10g;
+  logic prefer1g;
+  logic in_frame_r;
+  logic offered_r;
+  logic cur1g_r;
+  logic last1g_r;
+
+  assign have10g = skid_valid || commit_r != rd_ptr_r;
+  assign prefer1g = last1g_r ? i_frame1g && !have10g : i_frame1g;
+  assign sel1g = (in_frame_r || offered_r) ? cur1g_r : prefer1g;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_frame_r <= 1'b0;
+      offered_r  <= 1'b0;
+      cur1g_r    <= 1'b0;
+      last1g_r   <= 1'b0;
+    end else begin
+      offered_r <= o_tvalid && !i_tready;
+      if (o_tvalid) cur1g_r <= sel1g;
+      if (pop) in_frame_r <= !o_tlast;
+      if (pop && o_tlast) last1g_r <= sel1g;
+    end
+  end
+
   // CLIENT STREAM
-  assign o_tvalid = skid_valid && !i_sweep_busy;
-  assign o_tdata = skid_beat.data;
-  assign o_tlast = skid_beat.last;
-  assign o_tkeep = skid_beat.last ? AXIS_KEEP_W'((17'd2 << skid_beat.count_m1) - 17'd1) : '1;
-  assign o_tuser = {skid_beat.last && skid_beat.err, 1'b0, skid_beat.link};
+  logic [4:0] beat_bytes;
+  logic beat_err;
+  logic beat_disc;
+  llid_t beat_link;
+
+  assign o_beat1g_ready = i_tready && !i_sweep_busy && sel1g;
+  assign o_tvalid = (sel1g ? i_beat1g_valid : skid_valid) && !i_sweep_busy;
+
+  always_comb begin
+    if (sel1g) begin
+      o_tdata    = i_beat1g.data;
+      o_tlast    = i_beat1g.last;
+      o_tkeep    = i_beat1g.keep;
+      beat_err   = i_beat1g.err;
+      beat_disc  = i_beat1g.disc;
+      beat_link  = i_beat1g.link;
+      o_tuser    = {i_beat1g.last && i_beat1g.err, 1'b0, i_beat1g.link};
+      beat_bytes = '0;
+      for (int i = 0; i < AXIS_KEEP_W; i++) beat_bytes = beat_bytes + 5'(i_beat1g.keep[i]);
+    end else begin
+      o_tdata    = skid_beat.data;
+      o_tlast    = skid_beat.last;
+      o_tkeep    = skid_beat.last ? AXIS_KEEP_W'((17'd2 << skid_beat.count_m1) - 17'd1) : '1;
+      beat_err   = skid_beat.err;
+      beat_disc  = skid_beat.disc;
+      beat_link  = skid_beat.link;
+      o_tuser    = {skid_beat.last && skid_beat.err, 1'b0, skid_beat.link};
+      beat_bytes = 5'(skid_beat.count_m1) + 5'd1;
+    end
+  end
+
   assign pop = o_tvalid && i_tready;
 
   always_ff @(posedge i_clk) begin
@@ -276,8 +339,8 @@ module bat_us_mac_buf
       o_evt_marked   <= 1'b0;
     end else begin
       o_evt_overflow <= evt_overflow;
-      o_evt_frame    <= pop && skid_beat.last;
-      o_evt_marked   <= pop && skid_beat.last && skid_beat.err;
+      o_evt_frame    <= pop && o_tlast;
+      o_evt_marked   <= pop && o_tlast && beat_err;
     end
   end
 
@@ -287,7 +350,7 @@ module bat_us_mac_buf
   logic [FRAME_BYTES_W-1:0] taken_bytes_r;
   logic [FRAME_BYTES_W-1:0] taken_bytes;
 
-  assign taken_bytes = taken_bytes_r + FRAME_BYTES_W'(skid_beat.count_m1) + FRAME_BYTES_W'(1);
+  assign taken_bytes = taken_bytes_r + FRAME_BYTES_W'(beat_bytes);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -295,7 +358,7 @@ module bat_us_mac_buf
       o_link_overflow <= '0;
       o_link_deliver  <= '0;
     end else begin
-      if (pop) taken_bytes_r <= skid_beat.last ? '0 : taken_bytes;
+      if (pop) taken_bytes_r <= o_tlast ? '0 : taken_bytes;
 
       o_link_overflow.valid  <= evt_overflow && !overflow_disc;
       o_link_overflow.link   <= overflow_link;
@@ -304,12 +367,12 @@ module bat_us_mac_buf
       o_link_overflow.bytes  <= '0;
       o_link_overflow.marked <= 1'b0;
 
-      o_link_deliver.valid  <= pop && skid_beat.last && !skid_beat.disc;
-      o_link_deliver.link   <= skid_beat.link;
+      o_link_deliver.valid  <= pop && o_tlast && !beat_disc;
+      o_link_deliver.link   <= beat_link;
       o_link_deliver.cnt    <= MIB_US_FRAMES;
       o_link_deliver.inc    <= 3'd1;
       o_link_deliver.bytes  <= taken_bytes + FRAME_BYTES_W'(FCS_BYTES);
-      o_link_deliver.marked <= skid_beat.err;
+      o_link_deliver.marked <= beat_err;
     end
   end
 
@@ -353,6 +416,10 @@ module bat_us_mac_buf
       {o_tdata, o_tkeep, o_tlast, o_tuser}
   ))
   else $error("bat_us_mac_buf: client beat changed before it was taken");
+
+  a_1g_offer_has_frame :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_beat1g_valid |-> i_frame1g)
+  else $error("bat_us_mac_buf: 1G beat offered without a committed frame");
 
   a_no_beat_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sweep_busy |-> !o_tvalid)

@@ -1,7 +1,10 @@
 // Burst receiver: delimiter search, alignment and window check.
 module bat_us_sync
   import bat_pkg::*;
-(
+  import bat_us1g_pkg::*;
+#(
+    parameter bit US1G_EN = 1'b1
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     input cfg_t  i_cfg,
@@ -12,6 +15,8 @@ module bat_us_sync
     input  logic [PMA_W-1:0] i_pma_data,
     input  logic             i_pma_sd,
     output logic             o_pma_rx_reset,
+    output logic             o_pma_rx_rate,
+    output logic             o_sd,            // synchronized signal detect
 
     input logic [LLID_N-1:0] i_llid_active,
 
@@ -24,6 +29,10 @@ module bat_us_sync
     // Aligned blocks to the decoder
     output us_slot_t   [SLOTS-1:0] o_slot,
     output burst_tag_t             o_tag,
+
+    // 1G receiver
+    output us1g_arm_t     [1:0] o_arm1g,
+    input  us1g_pcs_evt_t       i_evt1g,
 
     output evt_vec_t                   o_evt,
     output link_evt_t [SYNC_LANES-1:0] o_link_evt
@@ -38,6 +47,8 @@ module bat_us_sync
       .i_d    (i_pma_sd),
       .o_q    (sd)
   );
+
+  assign o_sd = sd;
 
   // DELIMITER SEARCH
   logic [PMA_W-1:0] word;
@@ -76,8 +87,15 @@ module bat_us_sync
   logic evt_dereg;
   logic evt_sd_collision;
   llid_t evt_llid;
+  logic hold1g;
+  logic seen1g;
+  logic [1:0] seen1g_id;
+  logic take1g;
+  win_t take_win;
 
-  bat_us_sync_win u_win (
+  bat_us_sync_win #(
+      .US1G_EN(US1G_EN)
+  ) u_win (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
@@ -90,6 +108,9 @@ module bat_us_sync
       .i_llid_active   (i_llid_active),
       .i_sd            (sd),
       .i_busy          (busy),
+      .i_hold1g        (hold1g),
+      .i_seen1g        (seen1g),
+      .i_seen1g_id     (seen1g_id),
       .i_win_valid     (i_win_valid),
       .i_win           (i_win),
       .o_win_pop       (o_win_pop),
@@ -104,6 +125,9 @@ module bat_us_sync
       .o_missed_valid  (missed_valid),
       .o_missed_llid   (missed_llid),
       .o_pma_rx_reset  (o_pma_rx_reset),
+      .o_rate1g        (o_pma_rx_rate),
+      .o_take1g        (take1g),
+      .o_take_win      (take_win),
       .o_evt_ok        (evt_ok),
       .o_evt_missed    (evt_missed),
       .o_evt_unexpected(evt_unexpected),
@@ -135,8 +159,66 @@ module bat_us_sync
       .o_evt_collision(evt_overlap)
   );
 
+  // 1G SLOTS
+  logic evt1g_ok;
+  logic evt1g_missed;
+  logic evt1g_unexpected;
+  logic evt1g_dereg;
+  logic evt1g_cut;
+  logic evt1g_collision;
+  link_evt_t link1g_delim;
+  link_evt_t link1g_missed;
+  link_evt_t link1g_cut;
+
+  if (US1G_EN) begin : g_arm
+    bat_us_sync_arm u_arm (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_cfg           (i_cfg),
+        .i_now           (i_now),
+        .i_llid_active   (i_llid_active),
+        .i_take          (take1g),
+        .i_win           (take_win),
+        .o_arm1g         (o_arm1g),
+        .i_evt1g         (i_evt1g),
+        .o_hold          (hold1g),
+        .o_seen          (seen1g),
+        .o_seen_id       (seen1g_id),
+        .o_evt_ok        (evt1g_ok),
+        .o_evt_missed    (evt1g_missed),
+        .o_evt_unexpected(evt1g_unexpected),
+        .o_evt_dereg     (evt1g_dereg),
+        .o_evt_cut       (evt1g_cut),
+        .o_evt_collision (evt1g_collision),
+        .o_link_delim    (link1g_delim),
+        .o_link_missed   (link1g_missed),
+        .o_link_cut      (link1g_cut)
+    );
+  end else begin : g_no_arm
+    assign o_arm1g          = '0;
+    assign hold1g           = 1'b0;
+    assign seen1g           = 1'b0;
+    assign seen1g_id        = '0;
+    assign evt1g_ok         = 1'b0;
+    assign evt1g_missed     = 1'b0;
+    assign evt1g_unexpected = 1'b0;
+    assign evt1g_dereg      = 1'b0;
+    assign evt1g_cut        = 1'b0;
+    assign evt1g_collision  = 1'b0;
+    assign link1g_delim     = '0;
+    assign link1g_missed    = '0;
+    assign link1g_cut       = '0;
+
+    // The 1G receiver does not exist, so its reports and the popped
+    // windows are left unread
+    logic unused_1g;
+    assign unused_1g = ^{i_evt1g, take1g, take_win};
+  end
+
   // EVENTS
   // Both collision sources can fire in one cycle, so one of them waits.
+  // The 1G receiver and the delimiter search never report in one cycle,
+  // because the search is off while the 1G receiver reports.
   logic collision_held_r;
 
   always_ff @(posedge i_clk) begin
@@ -146,12 +228,12 @@ module bat_us_sync
 
   always_comb begin
     o_evt = '0;
-    o_evt[EV_BURST_OK] = evt_ok;
-    o_evt[EV_BURST_MISSED] = evt_missed;
-    o_evt[EV_BURST_UNEXPECTED] = evt_unexpected;
-    o_evt[EV_BURST_CUT] = evt_cut;
-    o_evt[EV_BURST_DEREG] = evt_dereg;
-    o_evt[EV_COLLISION] = evt_overlap || evt_sd_collision || collision_held_r;
+    o_evt[EV_BURST_OK] = evt_ok || evt1g_ok;
+    o_evt[EV_BURST_MISSED] = evt_missed || evt1g_missed;
+    o_evt[EV_BURST_UNEXPECTED] = evt_unexpected || evt1g_unexpected;
+    o_evt[EV_BURST_CUT] = evt_cut || evt1g_cut;
+    o_evt[EV_BURST_DEREG] = evt_dereg || evt1g_dereg;
+    o_evt[EV_COLLISION] = evt_overlap || evt_sd_collision || collision_held_r || evt1g_collision;
   end
 
   // PER-LINK EVENTS
@@ -196,6 +278,9 @@ module bat_us_sync
     o_link_evt[SYNC_LANE_CUT].valid = evt_cut && !cut_burst_r.disc;
     o_link_evt[SYNC_LANE_CUT].link = cut_burst_r.llid;
     o_link_evt[SYNC_LANE_CUT].cnt = MIB_BURST_CUT;
+    if (link1g_delim.valid) o_link_evt[SYNC_LANE_DELIM] = link1g_delim;
+    if (link1g_missed.valid) o_link_evt[SYNC_LANE_MISSED] = link1g_missed;
+    if (link1g_cut.valid) o_link_evt[SYNC_LANE_CUT] = link1g_cut;
   end
 
   // ASSERTIONS
@@ -208,6 +293,14 @@ module bat_us_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       collision_held_r |-> !(evt_overlap || evt_sd_collision))
   else $error("bat_us_sync: three collisions in two cycles");
+
+  a_rates_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !((evt_ok || evt_unexpected || evt_dereg || evt_cut || evt_missed || evt_overlap
+         || evt_sd_collision || collision_held_r)
+        && (evt1g_ok || evt1g_unexpected || evt1g_dereg || evt1g_cut || evt1g_missed
+            || evt1g_collision)))
+  else $error("bat_us_sync: both receivers counted in one cycle");
 `endif
 
 endmodule

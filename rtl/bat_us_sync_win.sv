@@ -1,7 +1,9 @@
 // Window check of burst delimiters against the expected-arrival list.
 module bat_us_sync_win
   import bat_pkg::*;
-(
+#(
+    parameter bit US1G_EN = 1'b1
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     // Only the tolerance, the receiver reset lead and the seed are read
@@ -21,6 +23,11 @@ module bat_us_sync_win
     input logic              i_sd,
     input logic              i_busy,         // a burst is being aligned
 
+    // 1G receiver, seen through the 1G slots
+    input logic       i_hold1g,    // an accepted 1G burst holds the reset off
+    input logic       i_seen1g,    // a first start decided in a 1G window
+    input logic [1:0] i_seen1g_id,
+
     // Expected-arrival list
     input  logic i_win_valid,
     input  win_t i_win,
@@ -39,6 +46,11 @@ module bat_us_sync_win
     output logic  o_missed_valid,
     output llid_t o_missed_llid,
     output logic  o_pma_rx_reset,
+    output logic  o_rate1g,
+
+    // Windows popped, for the 1G slots
+    output logic o_take1g,
+    output win_t o_take_win,
 
     output logic o_evt_ok,
     output logic o_evt_missed,
@@ -63,8 +75,10 @@ module bat_us_sync_win
     tq_t        acc_hi;      // latest delimiter accepted, on the TQ boundary
     tq_t        close;       // window end plus tolerance
     tq_t        reset_at;    // receiver reset time
-    logic       got_bd;      // a delimiter landed in it
+    logic       got_bd;      // a delimiter or first start landed in it
     logic       reset_done;
+    logic       rate_1g;
+    logic [1:0] id1g;        // slot id on the 1G receiver's arm port
   } slot_t;
 
   function automatic logic at_or_after(input tq_t a, input tq_t b);
@@ -84,7 +98,8 @@ module bat_us_sync_win
   endfunction
 
   function automatic slot_t slot_load(input win_t w, input tq_t win_tol, input tq_t reset_lead,
-                                      input logic [1:0] id, input logic reset_done);
+                                      input logic [1:0] id, input logic [1:0] id1g,
+                                      input logic reset_done);
     slot_t s;
     s.valid      = 1'b1;
     s.id         = id;
@@ -97,16 +112,45 @@ module bat_us_sync_win
     s.reset_at   = w.start - reset_lead;
     s.got_bd     = 1'b0;
     s.reset_done = reset_done;
+    s.rate_1g    = w.rate_1g;
+    s.id1g       = id1g;
     return s;
   endfunction
 
   tq_t  tol;
   tq_t  lead;
   logic run;
+  win_t head;
 
   assign tol  = tq_t'(i_cfg.win_tol);
   assign lead = tq_t'(i_cfg.rx_reset_lead);
   assign run  = !i_sweep_busy;
+
+  // Without the 1G path every window is a 10G one
+  always_comb begin
+    head = i_win;
+    head.rate_1g = US1G_EN && i_win.rate_1g;
+  end
+
+  // RATE AND SEARCH GATE
+  // The search examines a word only at 10G and outside a pulse that brings
+  // the rate down from 1G, because the 1G receiver still reports on the
+  // words before that pulse. Each word's flag follows it to the hit stage.
+  localparam int HIT_DELAY = 4;
+
+  logic rate_r;
+  logic fall_pulse_r;
+  logic examine;
+  logic [HIT_DELAY-1:0] examine_pipe_r;
+
+  assign examine = !rate_r && !(o_pma_rx_reset && fall_pulse_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) examine_pipe_r <= '1;
+    else examine_pipe_r <= {examine_pipe_r[HIT_DELAY-2:0], examine};
+  end
+
+  assign o_rate1g = rate_r;
 
   // LOCAL QUEUE
   // Slot 0 is the older window. A window leaves slot 0 when the stream passes
@@ -114,6 +158,7 @@ module bat_us_sync_win
   slot_t slot_r[2];
   slot_t slot_nxt[2];
   logic [1:0] next_id_r;
+  logic [1:0] next_id1g_r;
   logic head_reset_done_r;
   logic pop_r;
   logic pop_due_r;
@@ -125,12 +170,25 @@ module bat_us_sync_win
   assign o_win_pop = pop_r;
   assign take = pop_r && i_win_valid;
   assign close0 = run && slot_r[0].valid && past(i_word_time, slot_r[0].close);
-  assign hit = run && i_hit;
+  assign hit = run && i_hit && examine_pipe_r[HIT_DELAY-1];
+  assign o_take1g = take && head.rate_1g;
+  assign o_take_win = head;
 
-  // Zones never overlap, so at most one slot matches
+  // Zones never overlap, so at most one slot matches. A delimiter never
+  // matches a 1G window.
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      match[s] = slot_r[s].valid && in_zone(i_bd_time, slot_r[s].acc_lo, slot_r[s].acc_hi);
+      match[s] = slot_r[s].valid && !slot_r[s].rate_1g &&
+          in_zone(i_bd_time, slot_r[s].acc_lo, slot_r[s].acc_hi);
+    end
+  end
+
+  // A first start decided in a 1G window leaves its pulse out from now on
+  logic [1:0] seen1g;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      seen1g[s] = i_seen1g && slot_r[s].valid && slot_r[s].rate_1g && slot_r[s].id1g == i_seen1g_id;
     end
   end
 
@@ -191,24 +249,40 @@ module bat_us_sync_win
 
   target_e rx_target;
   tq_t rx_reset_at;
+  logic rx_rate;
   logic rx_fire;
   logic head_fire;
   logic [3:0] rx_count_r;
   logic head_seen_r;  // head shown for a cycle, so its fields are settled
   tq_t head_reset_at_r;  // the head's receiver reset time, valid with head_seen_r
+  logic head_rate_r;
+  logic [1:0] owed;
+
+  // A window whose burst has landed keeps no pulse, unless its rate differs
+  // from the one in use
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      owed[s] = slot_r[s].valid && !slot_r[s].reset_done
+          && !((slot_r[s].got_bd || seen1g[s]) && slot_r[s].rate_1g == rate_r);
+    end
+  end
 
   always_comb begin
     rx_target   = TARGET_NONE;
     rx_reset_at = '0;
-    if (slot_r[0].valid && !slot_r[0].reset_done && !slot_r[0].got_bd) begin
+    rx_rate     = 1'b0;
+    if (owed[0]) begin
       rx_target   = TARGET_SLOT0;
       rx_reset_at = slot_r[0].reset_at;
-    end else if (slot_r[1].valid && !slot_r[1].reset_done && !slot_r[1].got_bd) begin
+      rx_rate     = slot_r[0].rate_1g;
+    end else if (owed[1]) begin
       rx_target   = TARGET_SLOT1;
       rx_reset_at = slot_r[1].reset_at;
+      rx_rate     = slot_r[1].rate_1g;
     end else if (i_win_valid && head_seen_r && !head_reset_done_r) begin
       rx_target   = TARGET_HEAD;
       rx_reset_at = head_reset_at_r;
+      rx_rate     = head_rate_r;
     end
   end
 
@@ -220,7 +294,7 @@ module bat_us_sync_win
   assign next_tq = i_now.tq + tq_t'(i_now.fifth != '0);
   assign rx_due = at_or_after(next_tq, rx_reset_at);
   assign rx_fire = run && rx_target != TARGET_NONE && rx_count_r == '0 && !i_busy && !o_start
-      && rx_due;
+      && !i_hold1g && rx_due;
   assign head_fire = rx_fire && rx_target == TARGET_HEAD;
 
   always_ff @(posedge i_clk) begin
@@ -229,9 +303,17 @@ module bat_us_sync_win
       head_reset_done_r <= 1'b0;
       head_seen_r       <= 1'b0;
       head_reset_at_r   <= '0;
+      head_rate_r       <= 1'b0;
+      rate_r            <= 1'b0;
+      fall_pulse_r      <= 1'b0;
     end else begin
       head_seen_r <= i_win_valid && !pop_r;
       head_reset_at_r <= i_win.start - lead;
+      head_rate_r <= head.rate_1g;
+      if (rx_fire) begin
+        rate_r       <= rx_rate;
+        fall_pulse_r <= rate_r && !rx_rate;
+      end
       if (rx_fire) rx_count_r <= 4'(RX_RESET_CYCLES);
       else if (rx_count_r != '0) rx_count_r <= rx_count_r - 1'b1;
       if (take) head_reset_done_r <= 1'b0;
@@ -244,13 +326,18 @@ module bat_us_sync_win
   // QUEUE UPDATE
   always_comb begin
     slot_t incoming;
-    incoming = slot_load(i_win, tol, lead, next_id_r, head_reset_done_r || head_fire);
+    incoming = slot_load(head, tol, lead, next_id_r, next_id1g_r, head_reset_done_r || head_fire);
     slot_nxt = slot_r;
 
-    if (hit && match[0]) slot_nxt[0].got_bd = 1'b1;
-    if (hit && match[1]) slot_nxt[1].got_bd = 1'b1;
-    if (rx_fire && rx_target == TARGET_SLOT0) slot_nxt[0].reset_done = 1'b1;
-    if (rx_fire && rx_target == TARGET_SLOT1) slot_nxt[1].reset_done = 1'b1;
+    if ((hit && match[0]) || seen1g[0]) slot_nxt[0].got_bd = 1'b1;
+    if ((hit && match[1]) || seen1g[1]) slot_nxt[1].got_bd = 1'b1;
+
+    // A pulse for a later window ends every older claim, so a window passed
+    // over by the leave-out rule never fires after the rate has moved on
+    if (rx_fire) begin
+      slot_nxt[0].reset_done = 1'b1;
+      if (rx_target != TARGET_SLOT0) slot_nxt[1].reset_done = 1'b1;
+    end
 
     if (close0) begin
       slot_nxt[0] = slot_nxt[1];
@@ -264,13 +351,15 @@ module bat_us_sync_win
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_r[0] <= '0;
-      slot_r[1] <= '0;
-      next_id_r <= '0;
+      slot_r[0]   <= '0;
+      slot_r[1]   <= '0;
+      next_id_r   <= '0;
+      next_id1g_r <= '0;
     end else begin
       slot_r[0] <= slot_nxt[0];
       slot_r[1] <= slot_nxt[1];
       if (take) next_id_r <= next_id_r + 1'b1;
+      if (o_take1g) next_id1g_r <= next_id1g_r + 1'b1;
     end
   end
 
@@ -308,8 +397,8 @@ module bat_us_sync_win
   // MISSED AND CLOSED WINDOWS
   logic missed;
 
-  assign missed = close0 && !slot_r[0].disc && !slot_r[0].cancelled && !slot_r[0].got_bd
-      && !(hit && match[0]);
+  assign missed = close0 && !slot_r[0].rate_1g && !slot_r[0].disc && !slot_r[0].cancelled
+      && !slot_r[0].got_bd && !(hit && match[0]);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -335,8 +424,11 @@ module bat_us_sync_win
   logic sd_r;
   logic sd_bd_r;
   logic disc_open;
+  logic word_hit;
 
-  assign disc_open = slot_r[0].valid && slot_r[0].disc && at_or_after(
+  assign word_hit = i_hit && examine_pipe_r[HIT_DELAY-1];
+
+  assign disc_open = slot_r[0].valid && slot_r[0].disc && !slot_r[0].rate_1g && at_or_after(
       i_word_time.tq, slot_r[0].acc_lo
   );
 
@@ -347,9 +439,9 @@ module bat_us_sync_win
       o_evt_collision <= 1'b0;
     end else begin
       sd_r            <= i_sd;
-      o_evt_collision <= run && sd_r && !i_sd && !sd_bd_r && !i_hit && disc_open;
-      if (i_sd && !sd_r) sd_bd_r <= i_hit;
-      else if (i_hit) sd_bd_r <= 1'b1;
+      o_evt_collision <= run && examine && sd_r && !i_sd && !sd_bd_r && !word_hit && disc_open;
+      if (i_sd && !sd_r) sd_bd_r <= word_hit;
+      else if (word_hit) sd_bd_r <= 1'b1;
     end
   end
 

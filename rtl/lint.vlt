@@ -19,3 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*stats_host*"
 
 // Without the allocator nothing takes the LLID_CFG writes.
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*cfg_wr*"
+
+// The 1G package states the line code and every link of the 1G path, and
+// each unit reads the part it needs.
+lint_off -rule UNUSEDPARAM -file "*/bat_us1g_pkg.sv"
+lint_off -rule UNUSEDSIGNAL -file "*/bat_us1g_pkg.sv"

@@ -42,6 +42,18 @@ RECEIVING_FROM = 6  # a burst holds the receiver reset off, from the delimiter's
 RECEIVING_UNTIL = 7  # and up to this many cycles after its end cycle
 RX_RESET_CYCLES = 8
 
+# The 1G receiver, which the testbench stands in for
+UI_PER_TQ = 20
+UI_PER_FIFTH = 4
+UI_PER_WORD = 16
+LASER_ON_1G = 4
+SYNC_TIME_1G = 6
+HOLD_FROM_1G = 11  # an accepted 1G burst holds the reset off, from the cycle with its first UI
+SLOT_STAY = 9  # a 1G slot stays up to this many cycles after the first cycle past its limit
+MISSED_1G = 10  # and a missed 1G window is counted in the cycle after that
+HOLD_LIMIT_1G = 7  # a 1G burst at its limit holds the reset off up to this many cycles after that cycle
+REPORT_ACCEPT, REPORT_UNEXPECTED, REPORT_DEREG, REPORT_CUT, REPORT_COLLISION, REPORT_END = range(6)
+
 DEFAULT_CFG = {
     "laser_on": 32,
     "laser_off": 32,
@@ -132,6 +144,7 @@ class Line:
         self.found_bd = set()  # bits where a delimiter must be found
         self.ebd_checks = []  # (first block bit, blocks, bd_tol) that must not read as an end delimiter
         self.windows = 0
+        self.windows1g = 0  # 1G windows of the segment, which number the 1G slots
         self.last_append = 0
         self.segment = 0
         self.segment_start = 0
@@ -212,10 +225,14 @@ class Line:
 
     # WINDOWS
 
-    def window(self, length, llid, disc=False, cancelled=False, gap=0, lead=None, span=DISC_SPAN, append=None):
+    def window(self, length, llid, disc=False, cancelled=False, gap=0, lead=None, span=DISC_SPAN, append=None,
+               rate_1g=False):
         cfg = self.cfg
         start = self.cursor + gap
-        bd = start + cfg["laser_on"] + cfg["sync_time"]
+        if rate_1g:
+            bd = start + LASER_ON_1G + SYNC_TIME_1G
+        else:
+            bd = start + cfg["laser_on"] + cfg["sync_time"]
         stop = start + length + (span if disc else 0)
         if append is None:
             # bat_grant appends a window some hundreds of TQ before its start
@@ -227,13 +244,19 @@ class Line:
         self.windows += 1
         self.command(
             append,
-            f"W {start % (1 << 32):x} {bd % (1 << 32):x} {stop % (1 << 32):x} {llid:x} {int(disc)} {int(cancelled)}",
+            f"W {start % (1 << 32):x} {bd % (1 << 32):x} {stop % (1 << 32):x} {llid:x} {int(disc)} {int(cancelled)}"
+            f" {int(rate_1g)}",
         )
-        pulse = {"segment": self.segment, "due": self.cycle_reaching(start - cfg["rx_reset_lead"]), "found": None}
+        pulse = {"segment": self.segment, "due": self.cycle_reaching(start - cfg["rx_reset_lead"]), "found": None,
+                 "rate_1g": rate_1g, "found_lead": HOLD_FROM_1G if rate_1g else RECEIVING_FROM, "rise": None}
         self.pulse_windows.append(pulse)
         self.cursor = stop + cfg["laser_off"] + cfg["guard"]
+        id1g = None
+        if rate_1g:
+            id1g = self.windows1g % 4
+            self.windows1g += 1
         return {"index": index, "start": start, "bd": bd, "stop": stop, "llid": llid, "disc": disc, "append": append,
-                "pulse": pulse}
+                "pulse": pulse, "rate_1g": rate_1g, "id1g": id1g, "cancelled": cancelled}
 
     def close_cycle(self, window):
         return self.cycle_past(window["stop"] + self.cfg["win_tol"])
@@ -266,11 +289,13 @@ class Line:
         self.receiving.append((self.segment, first, end_cycle + RECEIVING_UNTIL))
 
     def pulses(self):
-        """Each window's pulse rises at its due cycle, or once the bursts that hold it off have ended."""
+        """Each window's pulse rises at its due cycle, or once the bursts that hold it off have ended. A burst
+        found in the window leaves its pulse out, unless the window's rate differs from the rate in use."""
         for segment in range(self.segment + 1):
             spans = [(lo, hi) for seg, lo, hi in self.receiving if seg == segment]
             end = self.segment_ends.get(segment)
             previous = None
+            rate = False
             for window in sorted((w for w in self.pulse_windows if w["segment"] == segment), key=lambda w: w["due"]):
                 rise = window["due"]
                 if previous is not None:
@@ -282,13 +307,73 @@ class Line:
                         if lo <= rise <= hi:
                             rise = hi + 1
                             moved = True
-                if window["found"] is not None and window["found"] + RECEIVING_FROM <= rise:
+                if (window["found"] is not None and window["found"] + window["found_lead"] <= rise
+                        and window["rate_1g"] == rate):
                     continue
                 if end is not None and rise > end:
                     continue
                 assert end is None or rise + RX_RESET_CYCLES <= end, "a receiver reset pulse would meet the reset"
-                self.expect.append(("P", rise, f"P {rise}"))
+                assert window["rise"] is None or window["rise"] == rise, "a pulse the scenario relies on moved"
+                self.expect.append(("P", rise, f"P {rise} {int(window['rate_1g'])}"))
                 previous = rise
+                rate = window["rate_1g"]
+
+    # 1G RECEIVER
+
+    def time_of(self, cycle):
+        """localTime of a cycle in the current segment, in UI."""
+        return self.time_start * UI_PER_TQ + UI_PER_WORD * (cycle - self.segment_start)
+
+    def first_start(self, tq, ui=0):
+        """A first start whose first UI arrives ui past TQ tq: its cycle, bit, arrival and decision cycle."""
+        at = tq * UI_PER_TQ + ui - self.time_of(self.segment_start)
+        cycle = self.segment_start + at // UI_PER_WORD
+        bit = at % UI_PER_WORD
+        total = tq * UI_PER_TQ + ui
+        arrival = ((total // UI_PER_TQ) % (1 << 32), (total % UI_PER_TQ) // UI_PER_FIFTH, total % UI_PER_FIFTH)
+        # The start's preamble byte 1 ends two words later from bit 13 on
+        decide = cycle + (10 if bit >= 13 else 9)
+        return {"cycle": cycle, "bit": bit, "arrival": arrival, "decide": decide}
+
+    def report(self, cycle, kind, window=None, arrival=(0, 0, 0)):
+        slot = window["id1g"] if window is not None else 0
+        llid = window["llid"] if window is not None else 0
+        self.command(cycle, f"R {kind} {slot} {llid:x} {arrival[0]:x} {arrival[1]} {arrival[2]}")
+
+    def expect_slot(self, window):
+        """The window's slot on the arm port, from a cycle by which it is surely popped to its last cycle."""
+        tol = self.cfg["win_tol"]
+        disc = window["disc"]
+        acc_lo = window["start"] - tol if disc else window["bd"] - tol
+        acc_hi = window["stop"] + tol if disc else window["bd"] + tol
+        close = window["stop"] + tol
+        reach = window["start"] if disc else min(window["bd"], window["stop"])
+        lo = self.cycle_reaching(reach - tol - 4) + 12
+        hi = self.close_cycle(window) + SLOT_STAY
+        mask = (1 << 32) - 1
+        self.expect.append(("H", lo, f"H {window['id1g']} {window['llid']:x} {int(disc)} {int(window['cancelled'])} "
+                                     f"{acc_lo & mask:x} {acc_hi & mask:x} {close & mask:x} {lo} {hi}"))
+
+    def missed_1g(self, window):
+        at = self.close_cycle(window) + MISSED_1G
+        self.event(EV_BURST_MISSED, at, at)
+        self.expect.append(("M", at, f"M {window['llid']:x} {at} {at}"))
+
+    def accept_1g(self, window, start, end_report=None):
+        """An accepted first start. The burst holds the reset off to its end report or to its limit."""
+        self.report(start["decide"], REPORT_ACCEPT, window, start["arrival"])
+        self.event(EV_BURST_OK, start["decide"] + 1, start["decide"] + 1)
+        pulse = window["pulse"]
+        if pulse["found"] is None or start["cycle"] < pulse["found"]:
+            pulse["found"] = start["cycle"]
+        if end_report is not None:
+            self.report(end_report, REPORT_END)
+            last = end_report
+        else:
+            last = self.close_cycle(window) + HOLD_LIMIT_1G
+        first = start["cycle"] + HOLD_FROM_1G
+        if first <= last:
+            self.receiving.append((self.segment, first, last))
 
     # BURSTS
 
@@ -447,12 +532,15 @@ class Line:
         self.origin = self.segment_start * WORD - self.time_start * BITS_PER_TQ
         self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 120
         self.last_append = 0
+        self.windows1g = 0
 
     def abandon(self, lo, cycle):
         """Drops what the current segment would have shown from cycle lo on, for a reset at cycle."""
         self.ignore(BURST_EVENTS, lo, cycle + 4)
         self.ignore_output(lo, cycle + 4)
-        self.expect = [item for item in self.expect if item[0] not in "EMS" or item[1] < lo]
+        self.expect = [item for item in self.expect if item[0] not in "EMSH" or item[1] < lo]
+        held = [item for item in self.expect if item[0] == "H" and int(item[2].split()[-1]) >= lo]
+        assert not held, "a 1G slot is held across the reset"
         self.commands = [command for command in self.commands if command[0] < cycle]
         self.end_bit = (cycle + 3) * WORD
         self.writes = [(bit, bits) for bit, bits in self.writes if bit + len(bits) <= cycle * WORD]
@@ -785,7 +873,115 @@ def smoke_scenario(line, rng):
     burst = line.burst(line.bit_at(placed["bd"]) + 99, 30, 2, 2)
     line.expect_burst(placed, burst)
     normal_bursts.append(burst)
+
+    smoke_1g(line, rng, window)
     return normal_bursts
+
+
+def smoke_1g(line, rng, window):
+    """1G windows served from the same list: their slots on the arm port, the reports of the 1G receiver, misses
+    at the limit, and a pulse back to 10G with delimiters and 1G decisions in each of its cycles."""
+    cfg = line.cfg
+    tol = cfg["win_tol"]
+    lead = cfg["rx_reset_lead"]
+    overhead = LASER_ON_1G + SYNC_TIME_1G
+
+    def window1g(length, llid, **options):
+        placed = window(length, llid, rate_1g=True, **options)
+        line.expect_slot(placed)
+        return placed
+
+    def limit_cycle(placed):
+        return line.close_cycle(placed)
+
+    # no first start at all
+    line.missed_1g(window1g(overhead + 40, 60))
+
+    # on time, ending by lost lock or signal detect well inside the window
+    placed = window1g(overhead + 80, 61)
+    start = line.first_start(placed["bd"], rng.randrange(0, UI_PER_TQ * (tol + 1)))
+    line.accept_1g(placed, start, end_report=start["decide"] + rng.randint(20, 60))
+
+    # each UI of a word for the first start, early and late within the tolerance
+    for ui in range(UI_PER_WORD):
+        placed = window1g(overhead + 60, 62 + ui)
+        offset = ui - tol * UI_PER_TQ if ui % 2 == 0 else tol * UI_PER_TQ - UI_PER_WORD + ui
+        start = line.first_start(placed["bd"], offset)
+        line.accept_1g(placed, start, end_report=start["decide"] + rng.randint(5, 30))
+
+    # windows that end at their expected start: the last first start within the limit is decided in the 8th cycle
+    # after the first cycle past it, one UI later it is unexpected, and the window is missed in the 10th
+    for index in range(4):
+        placed = window1g(overhead, 80 + index)
+        limit = placed["stop"] + tol
+        past = limit_cycle(placed)
+        if index % 2 == 0:
+            start = line.first_start(limit, 0)
+            assert start["cycle"] == past - 1 and start["decide"] == past + 8
+            line.accept_1g(placed, start)
+        else:
+            start = line.first_start(limit, 1)
+            line.report(start["decide"], REPORT_UNEXPECTED)
+            line.event(EV_BURST_UNEXPECTED, start["decide"] + 1, start["decide"] + 1)
+            line.missed_1g(placed)
+
+    # a first start in the window of an inactive LLID leaves it missed as well
+    placed = window1g(overhead + 30, 250)
+    start = line.first_start(placed["bd"], 3)
+    line.report(start["decide"], REPORT_DEREG, placed)
+    line.event(EV_BURST_DEREG, start["decide"] + 1, start["decide"] + 1)
+    line.missed_1g(placed)
+
+    # a cancelled window is never missed, and a first start in it is unexpected
+    placed = window1g(overhead + 30, 84, cancelled=True)
+    start = line.first_start(placed["bd"], 7)
+    line.report(start["decide"], REPORT_UNEXPECTED)
+    line.event(EV_BURST_UNEXPECTED, start["decide"] + 1, start["decide"] + 1)
+
+    # discovery: two bursts, a cut, a collision and nothing missed
+    placed = window1g(300, 0, disc=True, span=0)
+    first = line.first_start(placed["start"] + 30, 5)
+    line.accept_1g(placed, first, end_report=first["decide"] + 80)
+    second = line.first_start(placed["start"] + 150, 14)
+    line.accept_1g(placed, second, end_report=second["decide"] + 40)
+    line.report(second["decide"] + 20, REPORT_CUT, placed)
+    line.event(EV_BURST_CUT, second["decide"] + 21, second["decide"] + 21)
+    line.report(second["decide"] + 30, REPORT_COLLISION)
+    line.event(EV_COLLISION, second["decide"] + 31, second["decide"] + 31)
+
+    # A 1G burst held to its limit, then a 10G window whose pulse comes due 7 TQ after that limit. Its pulse takes
+    # the rate back to 10G in the 8th cycle after the first cycle past the limit. A delimiter in each word from
+    # the cycle before the pulse to its last cycle is not searched, and one in the word after the pulse is. The 1G
+    # receiver decides a start in each of the pulse's first seven cycles.
+    placed = window1g(overhead + 60, 90)
+    start = line.first_start(placed["bd"], 9)
+    line.accept_1g(placed, start)
+    line.cursor = placed["stop"] + tol + 7 + lead
+    tenth = window(window_length(line, 12), 91)
+    rise = max(line.cycle_reaching(tenth["start"] - lead), limit_cycle(placed) + HOLD_LIMIT_1G + 1)
+    tenth["pulse"]["rise"] = rise
+    for cycle in range(rise - 1, rise + RX_RESET_CYCLES + 1):
+        bit = cycle * WORD + rng.randrange(0, WORD - BLK)
+        line.lay(bit, BURST_DELIM)
+        line.found_bd.add(bit)
+        if cycle == rise + RX_RESET_CYCLES:
+            line.event(EV_BURST_UNEXPECTED, cycle, cycle + EVENT_SLACK)
+    for cycle in range(rise, rise + RX_RESET_CYCLES - 1):
+        line.report(cycle, REPORT_UNEXPECTED)
+        line.event(EV_BURST_UNEXPECTED, cycle + 1, cycle + 1)
+    burst = line.burst(line.bit_at(tenth["bd"]) + rng.randrange(0, WORD), 12)
+    line.expect_burst(tenth, burst)
+
+    # The same with the next pulse due before the hold at the limit ends, closer than placement allows, so that
+    # it rises exactly in the 8th cycle after the first cycle past the limit
+    line.gap(20)
+    placed = window1g(overhead + 60, 92)
+    start = line.first_start(placed["bd"], 2)
+    line.accept_1g(placed, start)
+    line.cursor = placed["stop"] + tol + 2 + lead
+    tenth = window(window_length(line, 12), 93)
+    tenth["pulse"]["rise"] = limit_cycle(placed) + HOLD_LIMIT_1G + 1
+    line.missed(tenth)
 
 
 def plan_smoke(line, rng, args):

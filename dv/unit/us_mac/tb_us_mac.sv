@@ -1,5 +1,6 @@
 module tb_us_mac;
   import bat_pkg::*;
+  import bat_us1g_pkg::*;
 
   typedef enum int {
     F_CLIENT,
@@ -346,6 +347,16 @@ module tb_us_mac;
   report_wr_t rpt;
   logic rpt_ready;
   evt_vec_t evt;
+  evt1g_vec_t evt1g;
+  link_evt_t [US_LANES-1:0] link_evt;
+  us1g_beat_t beat1g;
+  logic beat1g_valid;
+  logic beat1g_ready;
+  logic frame1g;
+  logic msg1g_valid;
+  mpcp_msg_t msg1g;
+  us1g_out_t out1g;
+  us1g_drop_t code1g;
 
   bat_us_mac u_dut (
       .i_clk       (clk),
@@ -365,7 +376,17 @@ module tb_us_mac;
       .o_rpt_valid (rpt_valid),
       .o_rpt       (rpt),
       .i_rpt_ready (rpt_ready),
-      .o_evt       (evt)
+      .i_us1g_beat      (beat1g),
+      .i_us1g_beat_valid(beat1g_valid),
+      .o_us1g_beat_ready(beat1g_ready),
+      .i_us1g_frame     (frame1g),
+      .i_msg1g_valid    (msg1g_valid),
+      .i_msg1g          (msg1g),
+      .i_out1g          (out1g),
+      .i_code1g         (code1g),
+      .o_evt       (evt),
+      .o_evt1g     (evt1g),
+      .o_link_evt  (link_evt)
   );
 
   initial clk = 1'b0;
@@ -516,6 +537,13 @@ module tb_us_mac;
     msg_ready_permille = 1000;
     tail_idle = 1'b1;
     sweep_busy = 1'b0;
+    beat1g = '0;
+    beat1g_valid = 1'b0;
+    frame1g = 1'b0;
+    msg1g_valid = 1'b0;
+    msg1g = '0;
+    out1g = '0;
+    code1g = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;

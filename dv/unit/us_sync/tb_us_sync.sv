@@ -1,5 +1,6 @@
 module tb_us_sync;
   import bat_pkg::*;
+  import bat_us1g_pkg::*;
 
   localparam int RESET_CYCLES = 5;
   localparam int RX_RESET_CYCLES = 8;
@@ -41,6 +42,18 @@ module tb_us_sync;
     int   index;
   } list_entry_t;
 
+  typedef struct {
+    int cycle;
+    bit rate_1g;
+  } exp_pulse_t;
+
+  // A 1G slot that must be on o_arm1g from cycle lo to hi and gone in hi + 1
+  typedef struct {
+    int        lo;
+    int        hi;
+    us1g_arm_t arm;
+  } exp_arm_t;
+
   // DUT
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -61,6 +74,10 @@ module tb_us_sync;
   llid_t missed_llid;
   link_evt_t [SYNC_LANES-1:0] link_evt;
   evt_vec_t evt;
+  logic rx_rate;
+  logic sd_out;
+  us1g_arm_t [1:0] arm1g;
+  us1g_pcs_evt_t evt1g;
 
   bat_us_sync u_dut (
       .i_clk         (clk),
@@ -71,6 +88,8 @@ module tb_us_sync;
       .i_pma_data    (pma_data),
       .i_pma_sd      (pma_sd),
       .o_pma_rx_reset(rx_reset),
+      .o_pma_rx_rate (rx_rate),
+      .o_sd          (sd_out),
       .i_llid_active (llid_active),
       .i_win_valid   (win_valid),
       .i_win         (win),
@@ -78,6 +97,8 @@ module tb_us_sync;
       .o_win_open    (win_open),
       .o_slot        (slot),
       .o_tag         (tag),
+      .o_arm1g       (arm1g),
+      .i_evt1g       (evt1g),
       .o_evt         (evt),
       .o_link_evt    (link_evt)
   );
@@ -97,7 +118,11 @@ module tb_us_sync;
   span_t ignored[EV_KINDS][$];
   span_t ignored_out[$];
   exp_missed_t exp_missed[$];
-  int exp_pulses[$];
+  exp_pulse_t exp_pulses[$];
+  exp_arm_t exp_arms[$];
+  bit exp_rate;
+  int arms_checked;
+  int rate_pulses;
   exp_burst_t exp_bursts[$];
   exp_block_t exp_blocks[$];
 
@@ -153,6 +178,12 @@ module tb_us_sync;
     logic [BLK_W-1:0] blk;
     exp_burst_t b;
     exp_block_t k;
+    int rate;
+    int cancelled;
+    logic [31:0] acc_lo;
+    logic [31:0] acc_hi;
+    logic [31:0] close;
+    exp_arm_t a;
 
     fd = $fopen({data_dir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expect.txt", data_dir);
@@ -176,8 +207,23 @@ module tb_us_sync;
           exp_missed.push_back('{lo, hi, llid});
         end
         "P": begin
-          void'($sscanf(line, "P %d", lo));
-          exp_pulses.push_back(lo);
+          rate = 0;
+          void'($sscanf(line, "P %d %d", lo, rate));
+          exp_pulses.push_back('{lo, rate[0]});
+        end
+        "H": begin
+          void'($sscanf(line, "H %d %h %d %d %h %h %h %d %d", kind, llid, disc, cancelled, acc_lo, acc_hi, close, lo,
+                        hi));
+          a = '{lo: lo, hi: hi, arm: '0};
+          a.arm.valid = 1'b1;
+          a.arm.id = 2'(kind);
+          a.arm.llid = llid;
+          a.arm.disc = disc[0];
+          a.arm.cancelled = cancelled[0];
+          a.arm.acc_lo = acc_lo;
+          a.arm.acc_hi = acc_hi;
+          a.arm.close = close;
+          exp_arms.push_back(a);
         end
         "S": begin
           void'($sscanf(line, "S %d %d %d %d %h %d %h %d %d %h %d", out, low, high, loose, llid, disc, tq, fifth, lbit,
@@ -210,7 +256,7 @@ module tb_us_sync;
       endcase
     end
     $fclose(fd);
-    exp_pulses.sort();
+    exp_pulses.sort(p) with (p.cycle);
     $display("tb_us_sync: %s, %0d cycles, %0d bursts and %0d receiver resets expected", mode, cycles_total,
              exp_bursts.size(), exp_pulses.size());
   endfunction
@@ -260,7 +306,11 @@ module tb_us_sync;
     int cancelled;
     list_entry_t entry;
 
-    void'($sscanf(text, "W %h %h %h %h %d %d", start, bd, stop, llid, disc, cancelled));
+    int rate;
+    rate = 0;
+    void'($sscanf(text, "W %h %h %h %h %d %d %d", start, bd, stop, llid, disc, cancelled, rate));
+    entry.win = '0;
+    entry.win.rate_1g = rate[0];
     entry.win.start = start;
     entry.win.bd = bd;
     entry.win.stop = stop;
@@ -291,6 +341,31 @@ module tb_us_sync;
     llid_active[llid] = active[0];
   endfunction
 
+  // A report of the 1G receiver, driven with the next cycle row only
+  function automatic void add_report(string text, ref us1g_pcs_evt_t report);
+    int kind;
+    int id;
+    logic [7:0] llid;
+    logic [31:0] tq;
+    int fifth;
+    int ui;
+    void'($sscanf(text, "R %d %d %h %h %d %d", kind, id, llid, tq, fifth, ui));
+    case (kind)
+      0: report.accept = 1'b1;
+      1: report.unexpected = 1'b1;
+      2: report.dereg = 1'b1;
+      3: report.cut = 1'b1;
+      4: report.collision = 1'b1;
+      5: report.burst_end = 1'b1;
+      default: $fatal(1, "unknown 1G report kind %0d", kind);
+    endcase
+    report.id = 2'(id);
+    report.llid = llid;
+    report.arrival.tq = tq;
+    report.arrival.fifth = fifth_t'(fifth);
+    report.arrival.ui = ui_t'(ui);
+  endfunction
+
   // Reads commands up to the next cycle row and drives that row
   task automatic drive_row();
     string line;
@@ -300,6 +375,9 @@ module tb_us_sync;
     logic [31:0] tq;
     int fifth;
     logic [PMA_W-1:0] data;
+    us1g_pcs_evt_t report;
+
+    report = '0;
 
     forever begin
       if (stim_done || $fgets(line, stim_fd) <= 0 || line.getc(0) == "Q") begin
@@ -311,6 +389,7 @@ module tb_us_sync;
         "W": add_window(line);
         "X": cancel_window(line);
         "A": set_active(line);
+        "R": add_report(line, report);
         "L": break;
         default: $fatal(1, "cannot read stimulus line: %s", line);
       endcase
@@ -323,6 +402,7 @@ module tb_us_sync;
     now.tq <= tq;
     now.fifth <= fifth_t'(fifth);
     pma_data <= data;
+    evt1g <= report;
   endtask
 
   // The list is bat_grant's RAM FIFO, which may show the next head a cycle or two after a pop.
@@ -393,13 +473,57 @@ module tb_us_sync;
     end
   endfunction
 
+  // The rate register takes the rate of each window in the cycle its pulse rises
   function automatic void check_rx_reset();
     bit expected;
-    while (exp_pulses.size() > 0 && exp_pulses[0] + RX_RESET_CYCLES <= cycle) void'(exp_pulses.pop_front());
-    expected = exp_pulses.size() > 0 && exp_pulses[0] <= cycle;
+    while (exp_pulses.size() > 0 && exp_pulses[0].cycle + RX_RESET_CYCLES <= cycle) void'(exp_pulses.pop_front());
+    expected = exp_pulses.size() > 0 && exp_pulses[0].cycle <= cycle;
+    if (exp_pulses.size() > 0 && exp_pulses[0].cycle == cycle) begin
+      if (exp_pulses[0].rate_1g != exp_rate) rate_pulses++;
+      exp_rate = exp_pulses[0].rate_1g;
+    end
     if (rx_reset !== expected)
       fail($sformatf("o_pma_rx_reset is %b, expected %b%s", rx_reset, expected,
-                     exp_pulses.size() > 0 ? $sformatf(" (next pulse from cycle %0d)", exp_pulses[0]) : ""));
+                     exp_pulses.size() > 0 ? $sformatf(" (next pulse from cycle %0d)", exp_pulses[0].cycle) : ""));
+    if (rx_rate !== exp_rate) fail($sformatf("o_pma_rx_rate is %b, expected %b", rx_rate, exp_rate));
+  endfunction
+
+  function automatic bit arm_shown(us1g_arm_t want);
+    for (int s = 0; s < 2; s++) begin
+      if (arm1g[s].valid === 1'b1 && arm1g[s].id == want.id && arm1g[s].close == want.close) begin
+        if (arm1g[s].llid !== want.llid || arm1g[s].disc !== want.disc || arm1g[s].cancelled !== want.cancelled
+            || arm1g[s].acc_lo !== want.acc_lo || arm1g[s].acc_hi !== want.acc_hi)
+          fail($sformatf("1G slot %0d shows LLID %0d disc %b cancelled %b span %0d to %0d, expected %0d %b %b %0d to %0d",
+                         want.id, arm1g[s].llid, arm1g[s].disc, arm1g[s].cancelled, arm1g[s].acc_lo, arm1g[s].acc_hi,
+                         want.llid, want.disc, want.cancelled, want.acc_lo, want.acc_hi));
+        if (!want.disc && arm1g[s].active !== llid_active[want.llid])
+          fail($sformatf("1G slot %0d active is %b", want.id, arm1g[s].active));
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check_arms();
+    int n;
+    n = 0;
+    for (int s = 0; s < 2; s++) begin
+      if ($isunknown(arm1g[s].valid)) fail($sformatf("o_arm1g[%0d].valid is unknown", s));
+      else if (arm1g[s].valid) n++;
+    end
+    if (arm1g[1].valid === 1'b1 && arm1g[0].valid !== 1'b1) fail("o_arm1g[1] valid without o_arm1g[0]");
+    foreach (exp_arms[i]) begin
+      if (exp_arms[i].lo <= cycle && cycle <= exp_arms[i].hi) begin
+        if (!arm_shown(exp_arms[i].arm))
+          fail($sformatf("1G slot %0d (limit %0d) is not on o_arm1g, expected in cycles %0d to %0d", exp_arms[i].arm.id,
+                         exp_arms[i].arm.close, exp_arms[i].lo, exp_arms[i].hi));
+        else arms_checked++;
+      end else if (cycle == exp_arms[i].hi + 1 && arm_shown(exp_arms[i].arm)) begin
+        fail($sformatf("1G slot %0d (limit %0d) is still on o_arm1g after cycle %0d", exp_arms[i].arm.id,
+                       exp_arms[i].arm.close, exp_arms[i].hi));
+      end
+    end
+    while (exp_arms.size() > 0 && exp_arms[0].hi + 1 < cycle) void'(exp_arms.pop_front());
   endfunction
 
   function automatic void start_burst(int s);
@@ -505,6 +629,9 @@ module tb_us_sync;
     if (evt !== '0) fail("o_evt not zero in reset");
     if (missed_valid !== 1'b0) fail("missed-window event in reset");
     if (rx_reset !== 1'b0) fail("o_pma_rx_reset in reset");
+    if (rx_rate !== 1'b0) fail("o_pma_rx_rate in reset");
+    if (arm1g[0].valid !== 1'b0 || arm1g[1].valid !== 1'b0) fail("o_arm1g valid in reset");
+    exp_rate = 1'b0;
   endfunction
 
   // CLOCK
@@ -516,6 +643,7 @@ module tb_us_sync;
         check_events();
         check_missed();
         check_rx_reset();
+        check_arms();
         check_slots();
       end
       if (!rst_n) begin
@@ -543,6 +671,8 @@ module tb_us_sync;
       $display("RESULT: any block leaves %0d to %0d cycles after its last bit arrived", block_latency_min,
                block_latency_max);
     end
+    if (rate_pulses > 0 || arms_checked > 0)
+      $display("RESULT: %0d pulses changed the rate, 1G slots checked in %0d cycles", rate_pulses, arms_checked);
     if (loose_max > 0)
       $display("RESULT: bursts truncated by a later delimiter end after %0d to %0d blocks", loose_min, loose_max);
   endfunction
@@ -562,6 +692,7 @@ module tb_us_sync;
     llid_active = '1;
     win_valid = 1'b0;
     win = '0;
+    evt1g = '0;
     cycle = -RESET_CYCLES - 1;
     start_latency_min = 1 << 30;
     start_latency_max = -1;
@@ -585,6 +716,7 @@ module tb_us_sync;
         fail($sformatf("%0d %s events never came, the first expected from cycle %0d", exp_events[k].size(),
                        event_name(k), exp_events[k][0].lo));
     if (exp_missed.size() > 0) fail($sformatf("%0d missed-window reports never came", exp_missed.size()));
+    if (exp_arms.size() > 0) fail($sformatf("%0d 1G slots were never checked to their end", exp_arms.size()));
     if (exp_bursts.size() > 0)
       fail($sformatf("%0d bursts never left, the first expected in cycle %0d", exp_bursts.size(),
                      exp_bursts[0].out));
