@@ -3,7 +3,7 @@ module bat_us1g_fec_chien
   import bat_pkg::*;
   import bat_us1g_fec_pkg::*;
 #(
-    parameter int TAG_W = 11
+    parameter int TAG_W = US1G_TAG_W
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -15,9 +15,10 @@ module bat_us1g_fec_chien
     input  logic            [     TAG_W-1:0] i_tag,
     output logic                             o_ready,
 
-    output logic                   o_valid,  // one cycle
+    output logic                   o_valid,  // one cycle, the record is handed over
     output us1g_corr_t             o_corr,
-    output logic       [TAG_W-1:0] o_tag
+    output logic       [TAG_W-1:0] o_tag,
+    input  logic                   i_ready   // the correction store can take it
 );
 
   localparam int POS = 8;  // positions per cycle
@@ -215,14 +216,14 @@ module bat_us1g_fec_chien
           if (PLACE_W'(step_r) + 1'b1 == count_r) state_r <= CH_FINISH;
           step_r <= step_r + 1'b1;
         end
-        CH_FINISH: state_r <= CH_IDLE;
+        CH_FINISH: if (i_ready) state_r <= CH_IDLE;
         default:   state_r <= CH_IDLE;
       endcase
     end
   end
 
   assign o_ready = state_r == CH_IDLE;
-  assign o_valid = state_r == CH_FINISH;
+  assign o_valid = state_r == CH_FINISH && i_ready;
   assign o_corr.verdict = verdict_r;
   assign o_corr.count = verdict_r == US1G_CW_CORR ? count_r[3:0] : 4'd0;
   assign o_corr.position = position_r;
@@ -235,7 +236,7 @@ module bat_us1g_fec_chien
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || take) busy_r <= '0;
-    else if (state_r != CH_IDLE) busy_r <= busy_r + 1'b1;
+    else if (state_r != CH_IDLE && state_r != CH_FINISH) busy_r <= busy_r + 1'b1;
   end
 
   a_budget :

@@ -3,21 +3,22 @@ module bat_us1g_fec_dec
   import bat_pkg::*;
   import bat_us1g_fec_pkg::*;
 #(
-    parameter int TAG_W = 11
+    parameter int TAG_W = US1G_TAG_W
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic [      1:0]      i_valid,  // slot 0 holds the earlier byte
-    input logic [      1:0][7:0] i_data,
-    input logic                  i_start,  // the first byte of the cycle opens a block
-    input logic                  i_last,   // the last byte of the cycle ends it
-    input logic [TAG_W-1:0]      i_tag,    // with i_start
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic [           1:0]      i_valid,   // check bytes, slot 0 the earlier
+    input logic [           1:0][7:0] i_data,
+    input logic                       i_start,   // the first byte of the cycle opens a block
+    input logic                       i_last,    // the last byte of the cycle ends it
+    input logic [US1G_LEN_W-1:0]      i_length,  // k, with i_start
+    input logic [     TAG_W-1:0]      i_tag,     // with i_start
+    input logic                       i_abort,   // ends the open run without a block
 
-    output logic o_valid,  // one cycle per block
+    output logic o_valid,  // one cycle per block, the record is handed over
     output us1g_corr_t o_corr,
     output logic [TAG_W-1:0] o_tag,
-    output logic o_lost,  // a block found the queue full and is not decoded
-    output logic [TAG_W-1:0] o_lost_tag,
+    input logic i_ready,  // the correction store has room, else stage 2 waits
     output logic [$clog2(US1G_CW_QUEUE + 1)-1:0] o_queue_level
 );
 
@@ -40,7 +41,9 @@ module bat_us1g_fec_dec
       .i_data  (i_data),
       .i_start (i_start),
       .i_last  (i_last),
+      .i_length(i_length),
       .i_tag   (i_tag),
+      .i_abort (i_abort),
       .o_valid (syn_valid),
       .o_syn   (syn_entry.syn),
       .o_length(syn_entry.length),
@@ -48,8 +51,6 @@ module bat_us1g_fec_dec
   );
 
   // CODEWORD QUEUE
-  // The budgets keep the queue from filling. Should it fill, the block is
-  // reported lost rather than stalling the line.
   logic   queue_ready;
   logic   queue_valid;
   entry_t queue_entry;
@@ -58,7 +59,7 @@ module bat_us1g_fec_dec
   bat_fifo #(
       .WIDTH         ($bits(entry_t)),
       .DEPTH         (US1G_CW_QUEUE),
-      .OVERFLOW_CHECK(1'b0)
+      .OVERFLOW_CHECK(1'b1)
   ) u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -70,9 +71,6 @@ module bat_us1g_fec_dec
       .i_ready(kes_ready),
       .o_level(o_queue_level)
   );
-
-  assign o_lost = syn_valid && !queue_ready;
-  assign o_lost_tag = syn_entry.tag;
 
   // KEY EQUATION
   logic kes_valid;
@@ -117,7 +115,22 @@ module bat_us1g_fec_dec
       .o_ready    (chien_ready),
       .o_valid    (o_valid),
       .o_corr     (o_corr),
-      .o_tag      (o_tag)
+      .o_tag      (o_tag),
+      .i_ready    (i_ready)
   );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  // The line can never bring more, so a full queue is a fault
+  a_queue_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_queue_level <= $bits(
+      o_queue_level
+  )'(US1G_CW_QUEUE - 1))
+  else $error("bat_us1g_fec_dec: codeword queue at %0d", o_queue_level);
+
+  a_no_loss :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) syn_valid |-> queue_ready)
+  else $error("bat_us1g_fec_dec: block found the codeword queue full");
+`endif
 
 endmodule

@@ -3,7 +3,7 @@ module bat_us1g_fec_kes
   import bat_pkg::*;
   import bat_us1g_fec_pkg::*;
 #(
-    parameter int TAG_W = 11
+    parameter int TAG_W = US1G_TAG_W
 ) (
     input  logic                       i_clk,
     input  logic                       i_rst_n,
@@ -24,6 +24,7 @@ module bat_us1g_fec_kes
 
   localparam int TERMS = US1G_RS_T + 1;
   localparam int STEP_W = 4;
+  localparam int PACE_W = $clog2(US1G_STAGE_CYCLES);
 
   typedef enum logic [2:0] {
     KS_IDLE,
@@ -50,7 +51,7 @@ module bat_us1g_fec_kes
   logic [US1G_LEN_W-1:0] length_r;
   logic [TAG_W-1:0] tag_r;
 
-  assign take = state_r == KS_IDLE && i_valid;
+  assign take = o_ready && i_valid;
 
   // MULTIPLIERS
   // The discrepancy and evaluator products and the gamma products of the
@@ -112,6 +113,17 @@ module bat_us1g_fec_kes
     endcase
   end
 
+  // PACE
+  // A codeword starts at most once in 48 cycles, also when the last one
+  // finished sooner, because the correction store is sized for that pace.
+  logic [PACE_W-1:0] pace_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pace_r <= '0;
+    else if (take) pace_r <= PACE_W'(US1G_STAGE_CYCLES - 1);
+    else if (pace_r != '0) pace_r <= pace_r - 1'b1;
+  end
+
   // CONTROL
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -140,7 +152,7 @@ module bat_us1g_fec_kes
     end
   end
 
-  assign o_ready = state_r == KS_IDLE;
+  assign o_ready = state_r == KS_IDLE && pace_r == '0;
   assign o_valid = state_r == KS_DONE;
   assign o_locator = locator_r;
   assign o_evaluator = evaluator_r;
@@ -161,6 +173,10 @@ module bat_us1g_fec_kes
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       state_r != KS_IDLE |-> busy_r < 6'(US1G_STAGE_CYCLES))
   else $error("bat_us1g_fec_kes: codeword took more than %0d cycles", US1G_STAGE_CYCLES);
+
+  a_pace :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |=> !take [* US1G_STAGE_CYCLES - 1])
+  else $error("bat_us1g_fec_kes: two codewords started within %0d cycles", US1G_STAGE_CYCLES);
 
   a_gamma_nonzero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

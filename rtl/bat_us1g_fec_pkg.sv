@@ -10,6 +10,11 @@ package bat_us1g_fec_pkg;
   localparam int US1G_LEN_W = 8;  // block length k, and byte offsets in a block
   localparam int US1G_STAGE_CYCLES = 48;  // most cycles of a solver stage per codeword
   localparam int US1G_CW_QUEUE = 8;  // codeword queue entries
+  localparam int US1G_TAG_W = 11;  // frame number and block index
+  localparam int US1G_FRAME_NO_W = 7;
+  localparam int US1G_BLOCK_W = 4;
+  localparam int US1G_BLOCKS_MAX = 9;  // blocks of a frame of 2,007 protected bytes
+  localparam int US1G_DECODE_MIN = 71;  // least m whose blocks are decoded
 
   typedef logic [US1G_RS_PAR-1:0][7:0] us1g_syn_t;  // [j] = r(alpha^j)
   typedef logic [US1G_RS_T:0][7:0] us1g_locator_t;  // [j] is the coefficient of x^j
@@ -53,6 +58,23 @@ package bat_us1g_fec_pkg;
     power[0] = 8'h01;
     for (int e = 1; e < RS_N; e++) power[e] = gf_mul(power[e-1], 8'h02);
     return power;
+  endfunction
+
+  // Generator (x - alpha^0) ... (x - alpha^15), [i] the coefficient of x^i
+  // below the leading one
+  function automatic logic [US1G_RS_PAR-1:0][7:0] generator_table();
+    logic [RS_N-1:0][7:0] power;
+    logic [US1G_RS_PAR:0][7:0] product;
+    power = gf_power_table();
+    product = '0;
+    product[0] = 8'h01;
+    for (int r = 0; r < US1G_RS_PAR; r++) begin
+      for (int i = US1G_RS_PAR; i > 0; i--) begin
+        product[i] = product[i-1] ^ gf_mul(product[i], power[r]);
+      end
+      product[0] = gf_mul(product[0], power[r]);
+    end
+    return product[US1G_RS_PAR-1:0];
   endfunction
 
   function automatic logic [255:0][7:0] gf_inverse_table();

@@ -1,17 +1,19 @@
-// RS(255,239) block syndromes by Horner's rule, up to two bytes a cycle.
+// RS(255,239) syndromes of a block's 16 check bytes by Horner's rule, up to two a cycle.
 module bat_us1g_fec_syn
   import bat_pkg::*;
   import bat_us1g_fec_pkg::*;
 #(
-    parameter int TAG_W = 11
+    parameter int TAG_W = US1G_TAG_W
 ) (
-    input logic                  i_clk,
-    input logic                  i_rst_n,
-    input logic [      1:0]      i_valid,  // slot 0 holds the earlier byte
-    input logic [      1:0][7:0] i_data,
-    input logic                  i_start,  // the first byte of the cycle opens a block
-    input logic                  i_last,   // the last byte of the cycle ends it
-    input logic [TAG_W-1:0]      i_tag,    // with i_start
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic [           1:0]      i_valid,   // slot 0 holds the earlier byte
+    input logic [           1:0][7:0] i_data,
+    input logic                       i_start,   // the first byte of the cycle opens a block
+    input logic                       i_last,    // the last byte of the cycle ends it
+    input logic [US1G_LEN_W-1:0]      i_length,  // with i_start
+    input logic [     TAG_W-1:0]      i_tag,     // with i_start
+    input logic                       i_abort,   // drops the open run
 
     output logic                       o_valid,   // one cycle, the block is complete
     output us1g_syn_t                  o_syn,
@@ -19,12 +21,11 @@ module bat_us1g_fec_syn
     output logic      [     TAG_W-1:0] o_tag
 );
 
-  localparam int COUNT_W = 9;  // block bytes, up to 255
   localparam logic [RS_N-1:0][7:0] POWER = gf_power_table();
 
   // HORNER STEPS
-  // Leading zeros of a shortened block add nothing, so every block starts
-  // from zero and transmitted byte u ends up weighted alpha^(j (k + 15 - u)).
+  // The check bytes are the remainder of the received block by the
+  // generator, first byte at x^15, so their syndromes are the block's.
   us1g_syn_t base;
   us1g_syn_t first;
   us1g_syn_t syn_nxt;
@@ -38,22 +39,21 @@ module bat_us1g_fec_syn
     end
   end
 
-  // BLOCK LENGTH AND TAG
+  // LENGTH AND TAG
   logic take;
-  logic [COUNT_W-1:0] count_r;
-  logic [COUNT_W-1:0] count_nxt;
+  logic [US1G_LEN_W-1:0] length_r;
   logic [TAG_W-1:0] tag_r;
   logic done_r;
 
   assign take = |i_valid;
-  assign count_nxt = (i_start ? '0 : count_r) + COUNT_W'(i_valid[0]) + COUNT_W'(i_valid[1]);
 
   always_ff @(posedge i_clk) begin
-    if (take) begin
-      syn_r   <= syn_nxt;
-      count_r <= count_nxt;
+    if (i_abort) syn_r <= '0;
+    else if (take) syn_r <= syn_nxt;
+    if (take && i_start) begin
+      length_r <= i_length;
+      tag_r <= i_tag;
     end
-    if (take && i_start) tag_r <= i_tag;
   end
 
   always_ff @(posedge i_clk) begin
@@ -63,16 +63,27 @@ module bat_us1g_fec_syn
 
   assign o_valid  = done_r;
   assign o_syn    = syn_r;
-  assign o_length = US1G_LEN_W'(count_r - COUNT_W'(US1G_RS_PAR));
+  assign o_length = length_r;
   assign o_tag    = tag_r;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  localparam int COUNT_W = 5;
+
   logic open_r;
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+
+  assign count_nxt = (i_start ? '0 : count_r) + COUNT_W'(i_valid[0]) + COUNT_W'(i_valid[1]);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) open_r <= 1'b0;
-    else if (take) open_r <= !i_last;
+    if (!i_rst_n || i_abort) begin
+      open_r  <= 1'b0;
+      count_r <= '0;
+    end else if (take) begin
+      open_r  <= !i_last;
+      count_r <= count_nxt;
+    end
   end
 
   a_marker_with_byte :
@@ -87,10 +98,19 @@ module bat_us1g_fec_syn
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && !i_start |-> open_r)
   else $error("bat_us1g_fec_syn: byte outside a block");
 
+  a_abort_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_abort |-> !take && open_r)
+  else $error("bat_us1g_fec_syn: abort with a byte or without an open run");
+
+  a_run_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take |-> (i_last ? count_nxt == COUNT_W'(US1G_RS_PAR) : count_nxt < COUNT_W'(US1G_RS_PAR)))
+  else $error("bat_us1g_fec_syn: run of %0d check bytes", count_nxt);
+
   a_length_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && i_last |-> count_nxt > COUNT_W'(US1G_RS_PAR) && count_nxt <= COUNT_W'(US1G_RS_K + US1G_RS_PAR))
-  else $error("bat_us1g_fec_syn: block of %0d bytes", count_nxt);
+      take && i_start |-> i_length != '0 && i_length <= US1G_LEN_W'(US1G_RS_K))
+  else $error("bat_us1g_fec_syn: block of %0d data bytes", i_length);
 `endif
 
 endmodule

@@ -19,7 +19,6 @@ CLEAN, CORRECTED, FAILED = 0, 1, 2
 FULL, LINE, RANDOM = 0, 1, 2
 
 STAGE_CYCLES = 48  # spacing of back-to-back codewords
-BACK_TO_BACK_K = 2 * STAGE_CYCLES - RS_PAR  # longest block that arrives in 48 cycles at 2 bytes a cycle
 
 
 # Shifts of the generator are codewords of weight 17. Errors on 9 to 12 of its
@@ -35,6 +34,7 @@ class Block:
         self.cadence = FULL
         self.reset_at = -1
         self.reset_cycles = 0
+        self.abort_after = 0  # check bytes handed before an abort, 0 for a whole run
         message = [rng.randrange(256) for _ in range(k)]
         self.sent = [int(s) for s in RS.encode(GF(message))]
         self.received = list(self.sent)
@@ -54,6 +54,11 @@ class Block:
             flips = [(place, rng.randrange(1, 256)) for place in places]
         for place, value in flips:
             self.received[place] ^= value
+        # Check bytes: the parity that galois gives the received data, XORed
+        # into the received parity, which is the remainder of the received
+        # block by the generator
+        again = [int(s) for s in RS.encode(GF(self.received[:k]))]
+        self.check = [a ^ r for a, r in zip(again[k:], self.received[k:])]
         if errors <= T:
             self.passed = True
             self.fixes = sorted((u, r ^ c) for u, (r, c) in enumerate(zip(self.received, self.sent)) if r != c)
@@ -72,7 +77,7 @@ class Block:
                 raise SystemExit(f"galois reports {count} errors and changes {len(self.fixes)} bytes")
 
     def cycles(self):
-        return (self.k + RS_PAR + 1) // 2
+        return RS_PAR // 2
 
 
 def pick_length(rng):
@@ -89,7 +94,6 @@ def random_block(rng, errors):
     edges = rng.random() < 0.1
     near = errors > T and rng.random() < 0.05
     block = Block(rng, pick_length(rng), errors, parity_only=parity_only, edges=edges, near=near)
-    block.gap = rng.choice([0, 0, 0, 1, 2, 5])
     block.cadence = rng.choice([FULL, LINE, RANDOM])
     return block
 
@@ -97,19 +101,37 @@ def random_block(rng, errors):
 # MODES
 
 
+def pace(rng, blocks, largest=8):
+    """Spaces the runs as a line can bring them: groups of up to largest blocks whose runs end
+    about 10 cycles apart, as the parity of a long frame does, with each group given 48 cycles
+    a block before the next. The queue then never holds more than a long frame's blocks."""
+    index = 0
+    while index < len(blocks):
+        size = rng.randint(1, largest)
+        group = blocks[index:index + size]
+        group[0].gap = (38 * size + 40) if index else 0
+        for block in group[1:]:
+            block.gap = 2
+        index += size
+
+
 def plan_correct(rng, count):
-    return [random_block(rng, rng.randint(0, T)) for _ in range(count)]
+    blocks = [random_block(rng, rng.randint(0, T)) for _ in range(count)]
+    pace(rng, blocks)
+    return blocks
 
 
 def plan_miscorrect(rng, count):
-    return [random_block(rng, rng.randint(T + 1, T + 4)) for _ in range(count)]
+    blocks = [random_block(rng, rng.randint(T + 1, T + 4)) for _ in range(count)]
+    pace(rng, blocks)
+    return blocks
 
 
 def plan_backtoback(rng, count):
     """Blocks end exactly STAGE_CYCLES apart, so each stage gets a codeword at its budget."""
     blocks = []
     for _ in range(count):
-        k = BACK_TO_BACK_K if rng.random() < 0.3 else rng.randint(1, BACK_TO_BACK_K)
+        k = RS_K if rng.random() < 0.3 else rng.randint(1, RS_K)
         errors = rng.randint(0, T) if rng.random() < 0.9 else rng.randint(T + 1, T + 4)
         blocks.append(Block(rng, k, errors, parity_only=rng.random() < 0.1 and 0 < errors <= T))
     for index, block in enumerate(blocks):
@@ -126,15 +148,28 @@ def plan_reset(rng, count):
     return blocks
 
 
-PLANS = {"correct": plan_correct, "miscorrect": plan_miscorrect, "backtoback": plan_backtoback, "reset": plan_reset}
+def plan_abort(rng, count):
+    """Runs aborted after 1 to 15 check bytes, each followed by a whole run in the next cycle."""
+    blocks = plan_correct(rng, count)
+    aborts = 0
+    for index, block in enumerate(blocks[:-1]):
+        if blocks[index + 1].gap == 2 and rng.random() < 0.5:
+            block.abort_after = 1 + aborts % 15
+            blocks[index + 1].gap = 0
+            aborts += 1
+    return blocks
+
+
+PLANS = {"correct": plan_correct, "miscorrect": plan_miscorrect, "backtoback": plan_backtoback, "reset": plan_reset,
+         "abort": plan_abort}
 
 
 def write(folder, mode, blocks):
     lines = [f"M {mode}"]
     for index, block in enumerate(blocks):
         lines.append(f"B {index} {block.k} {block.errors} {block.gap} {block.cadence} {block.reset_at} "
-                     f"{block.reset_cycles}")
-        lines.append("D " + "".join(f"{byte:02x}" for byte in block.received))
+                     f"{block.reset_cycles} {block.abort_after}")
+        lines.append("D " + "".join(f"{byte:02x}" for byte in block.check))
         verdict = (CLEAN if not block.fixes else CORRECTED) if block.passed else FAILED
         fixes = " ".join(f"{offset:02x} {value:02x}" for offset, value in block.fixes)
         lines.append(f"X {verdict} {len(block.fixes)} {fixes}".rstrip())

@@ -21,6 +21,7 @@ module tb_us1g_fec_core;
     cadence_e   cadence;
     int         reset_at;
     int         reset_cycles;
+    int         abort_after;  // check bytes before an abort, 0 for a whole run
     int         first_byte;  // index into block_bytes
     us1g_corr_t corr;
   } block_t;
@@ -37,12 +38,13 @@ module tb_us1g_fec_core;
   logic [1:0][7:0] in_data;
   logic in_start;
   logic in_last;
+  logic [US1G_LEN_W-1:0] in_length;
   logic [TAG_W-1:0] in_tag;
+  logic in_abort;
   logic out_valid;
   us1g_corr_t out_corr;
   logic [TAG_W-1:0] out_tag;
-  logic lost;
-  logic [TAG_W-1:0] lost_tag;
+  logic store_ready;
   logic [$clog2(US1G_CW_QUEUE + 1)-1:0] queue_level;
 
   bat_us1g_fec_dec #(
@@ -54,12 +56,13 @@ module tb_us1g_fec_core;
       .i_data       (in_data),
       .i_start      (in_start),
       .i_last       (in_last),
+      .i_length     (in_length),
       .i_tag        (in_tag),
+      .i_abort      (in_abort),
       .o_valid      (out_valid),
       .o_corr       (out_corr),
       .o_tag        (out_tag),
-      .o_lost       (lost),
-      .o_lost_tag   (lost_tag),
+      .i_ready      (store_ready),
       .o_queue_level(queue_level)
   );
 
@@ -82,6 +85,8 @@ module tb_us1g_fec_core;
   int heavy_checked;
   int heavy_passed;
   int dropped;
+  int aborted;
+  int stall_cycles;
   int latency_max;
   int kes_cycles_max;
   int chien_cycles_max;
@@ -117,6 +122,7 @@ module tb_us1g_fec_core;
     int cadence;
     int reset_at;
     int reset_cycles;
+    int abort_after;
     int verdict;
     int offset;
     int value;
@@ -129,8 +135,8 @@ module tb_us1g_fec_core;
       case (line.getc(0))
         "M": void'($sscanf(line, "M %s", mode));
         "B": begin
-          void'($sscanf(line, "B %d %d %d %d %d %d %d", id, k, symbol_errors, gap, cadence, reset_at,
-                        reset_cycles));
+          void'($sscanf(line, "B %d %d %d %d %d %d %d %d", id, k, symbol_errors, gap, cadence, reset_at,
+                        reset_cycles, abort_after));
           b.id = id;
           b.k = k;
           b.errors = symbol_errors;
@@ -138,13 +144,14 @@ module tb_us1g_fec_core;
           b.cadence = cadence_e'(cadence);
           b.reset_at = reset_at;
           b.reset_cycles = reset_cycles;
+          b.abort_after = abort_after;
           b.first_byte = block_bytes.size();
           b.corr = '0;
         end
         "D": begin
           void'($sscanf(line, "D %s", text));
-          if (text.len() != 2 * (b.k + US1G_RS_PAR)) $fatal(1, "block %0d: %0d hex digits", b.id, text.len());
-          for (int i = 0; i < b.k + US1G_RS_PAR; i++) begin
+          if (text.len() != 2 * US1G_RS_PAR) $fatal(1, "block %0d: %0d hex digits", b.id, text.len());
+          for (int i = 0; i < US1G_RS_PAR; i++) begin
             byte_value = 8'(text.substr(2 * i, 2 * i + 1).atohex());
             block_bytes.push_back(byte_value);
           end
@@ -197,6 +204,8 @@ module tb_us1g_fec_core;
     in_last  <= 1'b0;
     in_data  <= '0;
     in_tag   <= '0;
+    in_length <= '0;
+    in_abort <= 1'b0;
   endtask
 
   task automatic drive();
@@ -219,7 +228,7 @@ module tb_us1g_fec_core;
       return;
     end
     b = blocks[block_index];
-    size = b.k + US1G_RS_PAR;
+    size = b.abort_after > 0 ? b.abort_after : US1G_RS_PAR;
 
     // A reset ends the block and everything in flight. The next block starts
     // in the first cycle after it.
@@ -234,6 +243,16 @@ module tb_us1g_fec_core;
     if (!started && gap_left > 0) begin
       gap_left--;
       drive_idle();
+      return;
+    end
+
+    // An aborted run ends with i_abort in a cycle of its own, and the next
+    // run starts in the cycle after
+    if (started && b.abort_after > 0 && byte_index == size) begin
+      drive_idle();
+      in_abort <= 1'b1;
+      aborted++;
+      next_block(1);
       return;
     end
 
@@ -257,8 +276,10 @@ module tb_us1g_fec_core;
       return;
     end
 
+    in_abort <= 1'b0;
     in_start <= byte_index == 0;
     in_tag <= TAG_W'(b.id);
+    in_length <= US1G_LEN_W'(b.k);
     in_valid <= mask;
     in_data <= '0;
     for (int s = 0; s < 2; s++) begin
@@ -267,8 +288,8 @@ module tb_us1g_fec_core;
         byte_index++;
       end
     end
-    in_last <= byte_index == size;
-    if (byte_index == size) begin
+    in_last <= byte_index == size && b.abort_after == 0;
+    if (byte_index == size && b.abort_after == 0) begin
       pending.push_back('{id: b.id, last_cycle: cycle});
       if (b.reset_at < 0 || b.reset_at < block_cycle) next_block(1);
     end
@@ -294,12 +315,12 @@ module tb_us1g_fec_core;
     block_t b;
     int latency;
 
-    if ($isunknown(out_valid) || $isunknown(lost)) begin
-      fail("o_valid or o_lost is unknown");
+    if ($isunknown(out_valid)) begin
+      fail("o_valid is unknown");
       return;
     end
-    if (lost) fail($sformatf("block %0d lost at a full queue", lost_tag));
     if (!out_valid) return;
+    if (!store_ready) fail("record handed over while the store is full");
     if (pending.size() == 0) begin
       fail($sformatf("record for tag %0d with no complete block waiting", out_tag));
       return;
@@ -325,7 +346,6 @@ module tb_us1g_fec_core;
 
   function automatic void check_quiet();
     if (out_valid !== 1'b0) fail("o_valid in reset");
-    if (lost !== 1'b0) fail("o_lost in reset");
   endfunction
 
   // STAGE TIMES
@@ -368,6 +388,15 @@ module tb_us1g_fec_core;
   assert property (@(posedge clk) disable iff (!rst_n || !idle_check) u_dut.kes_valid |-> u_dut.chien_ready)
   else $error("tb_us1g_fec_core: the Chien search is busy when its next codeword comes");
 
+  // CORRECTION STORE
+  // In the correct and abort runs the store is now and then full, so that
+  // stage 2 must hold its record and stage 1 behind it.
+  always @(posedge clk) begin
+    if (mode == "correct" || mode == "abort") store_ready <= $urandom_range(0, 7) != 0;
+    else store_ready <= 1'b1;
+    if (!store_ready) stall_cycles++;
+  end
+
   // CLOCK
   // A reset takes effect at the end of its cycle, so the outputs go quiet from the next one.
   always @(posedge clk) begin
@@ -392,6 +421,7 @@ module tb_us1g_fec_core;
     idle_check = mode == "backtoback";
     cycle = -RESET_CYCLES - 1;
     drive_idle();
+    store_ready = 1'b1;
     block_index = 0;
     gap_left = blocks.size() > 0 ? blocks[0].gap : 0;
 
@@ -401,7 +431,8 @@ module tb_us1g_fec_core;
     if (pending.size() > 0) fail($sformatf("%0d blocks never got a record, first %0d", pending.size(), pending[0].id));
     $display("RESULT: blocks checked %0d: no error %0d, corrected %0d, failed %0d, symbols corrected %0d", checked,
              verdicts[US1G_CW_OK], verdicts[US1G_CW_CORR], verdicts[US1G_CW_FAIL], symbols);
-    $display("RESULT: blocks lost to resets %0d", dropped);
+    $display("RESULT: blocks lost to resets %0d, runs aborted %0d, cycles with the store full %0d", dropped, aborted,
+             stall_cycles);
     $display("RESULT: blocks beyond 8 errors %0d, decoded to another codeword %0d, each as galois decided",
              heavy_checked, heavy_passed);
     $display("RESULT: stage cycles key equation %0d, Chien and Forney %0d, last byte to record %0d", kes_cycles_max,
