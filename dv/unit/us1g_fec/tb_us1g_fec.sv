@@ -1,5 +1,6 @@
 module tb_us1g_fec;
   import bat_pkg::*;
+  import bat_us1g_pkg::*;
 
   localparam int RESET_CYCLES = 5;
   localparam int DRAIN_CYCLES = 1600;
@@ -7,7 +8,7 @@ module tb_us1g_fec;
 
   // Figures of the specification
   localparam int DELAY_MAX = 1100 - 8 - 4;  // outcome bound less the PCS and the MAC
-  localparam int DROP_DELAY_MAX = 2;  // the drop is reported in the cycle of the last byte
+  localparam int DROP_DELAY = 1;  // the drop is reported in the cycle after the last byte
   localparam int STAGE_CYCLES = 48;
   localparam int QUEUE_DELAY = 3;  // from the 16th parity byte to the codeword queue
   localparam int VERDICT_SLACK = 4;
@@ -64,12 +65,11 @@ module tb_us1g_fec;
   logic rst_n = 1'b0;
   us1g_byte_t [1:0] byte_in;
   us1g_ctx_t ctx_in;
-  us1g_byte_t [1:0] byte_out;
+  us1g_fec_byte_t [1:0] byte_out;
   us1g_ctx_t ctx_out;
-  logic bad_out;
   us1g_drop_t code_drop;
   logic [3:0] sym1g;
-  evt_vec_t evt;
+  us1g_fec_evt_t evt;
 
   bat_us1g_fec u_dut (
       .i_clk      (clk),
@@ -78,7 +78,6 @@ module tb_us1g_fec;
       .i_ctx      (ctx_in),
       .o_byte     (byte_out),
       .o_ctx      (ctx_out),
-      .o_bad      (bad_out),
       .o_code_drop(code_drop),
       .o_sym1g    (sym1g),
       .o_evt      (evt)
@@ -335,7 +334,7 @@ module tb_us1g_fec;
   endtask
 
   // OUTPUT CHECKS
-  function automatic void check_byte(us1g_byte_t b);
+  function automatic void check_byte(us1g_fec_byte_t b);
     int delay;
 
     if (current == null) begin
@@ -377,8 +376,8 @@ module tb_us1g_fec;
     out_index++;
     if (!b.last && out_index < current.data.size()) return;
 
-    if (bad_out !== current.bad)
-      fail($sformatf("frame %0d: o_bad is %b, expected %b", current.ident, bad_out, current.bad));
+    if (b.bad !== current.bad)
+      fail($sformatf("frame %0d: bad is %b, expected %b", current.ident, b.bad, current.bad));
     delay = cycle - current.last_cycle;
     if (delay > delay_max) delay_max = delay;
     if (delay > DELAY_MAX)
@@ -405,7 +404,7 @@ module tb_us1g_fec;
     d = drops.pop_front();
     delay = cycle - d.cycle;
     if (delay > drop_delay_max) drop_delay_max = delay;
-    if (delay < 0 || delay > DROP_DELAY_MAX)
+    if (delay != DROP_DELAY)
       fail($sformatf("frame %0d: coding drop %0d cycles after its last byte", d.ident, delay));
     if (code_drop.llid !== d.llid || code_drop.disc !== d.disc)
       fail($sformatf("frame %0d: coding drop of link %h disc %b, expected %h %b", d.ident, code_drop.llid,
@@ -420,9 +419,6 @@ module tb_us1g_fec;
       fail("o_evt or o_sym1g is unknown");
       return;
     end
-    for (int n = 0; n < EV_N; n++)
-      if (evt[n] && !(n inside {EV_FEC1G_CW_CORR, EV_FEC1G_CW_FAIL, EV_US1G_BUF_DROP}))
-        fail($sformatf("event %0d does not belong to the unit", n));
     if (evt[EV_US1G_BUF_DROP]) begin
       seen_buffer_drops++;
       fail("frame buffer drop at the line rate");
