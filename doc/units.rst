@@ -1246,10 +1246,11 @@ The merge in ``bat_us_mac`` relies on these cycle relations:
   after the one in which the last beat of the last committed frame is
   taken.
 - Beats of a frame are offered only once the frame is committed, so
-  ``o_us1g_frame`` is high whenever ``o_us1g_beat_valid`` is. The first
-  beat is offered at most 2 cycles after the frame's commit, or once the
-  beats before it are taken, and while ``i_us1g_beat_ready`` is high the
-  beats of a committed frame follow each other in consecutive cycles.
+  ``o_us1g_frame`` is high whenever ``o_us1g_beat_valid`` is. A frame's
+  first beat is offered no later than 2 cycles after its commit, and every
+  beat no later than the cycle after the beat before it is taken. While
+  ``i_us1g_beat_ready`` is high the beats of committed frames therefore
+  leave in consecutive cycles.
 - A beat that is offered stays offered and unchanged until it is taken.
   ``o_us1g_beat`` is undefined while ``o_us1g_beat_valid`` is low.
 
