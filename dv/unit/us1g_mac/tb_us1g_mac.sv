@@ -98,7 +98,9 @@ module tb_us1g_mac;
     exp_frame by_ident[int];
     fd = $fopen({data_dir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expect.txt", data_dir);
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line.len() == 0 || line[0] == "#") continue;
       void'($sscanf(line, "%s", word));
       if (word == "mode") begin
@@ -118,8 +120,18 @@ module tb_us1g_mac;
         end
         f = new();
         f.ident = ident;
-        if ($sscanf(line, "frame %d %d %s %d %d %d %d %s", ident, f.cycle, reasons, f.llid, f.disc,
-                    f.marked, count, hex) != 8) begin
+        if ($sscanf(
+                line,
+                "frame %d %d %s %d %d %d %d %s",
+                ident,
+                f.cycle,
+                reasons,
+                f.llid,
+                f.disc,
+                f.marked,
+                count,
+                hex
+            ) != 8) begin
           $fatal(1, "bad frame line: %s", line);
         end
         begin
@@ -135,17 +147,29 @@ module tb_us1g_mac;
           end
           f.reasons.push_back(value);
         end
-        if (hex.len() != 2 * count) $fatal(1, "frame %0d: %0d hex digits for %0d bytes", ident, hex.len(), count);
+        if (hex.len() != 2 * count)
+          $fatal(1, "frame %0d: %0d hex digits for %0d bytes", ident, hex.len(), count);
         for (int i = 0; i < count; i++) f.data.push_back(8'(hex.substr(2 * i, 2 * i + 1).atohex()));
         outcomes.push_back(f);
         by_ident[ident] = f;
       end else if (word == "msg") begin
         string mac_text;
-        if ($sscanf(line, "msg %d", ident) != 1 || !by_ident.exists(ident)) $fatal(1, "bad msg line: %s", line);
+        if ($sscanf(line, "msg %d", ident) != 1 || !by_ident.exists(ident))
+          $fatal(1, "bad msg line: %s", line);
         f = by_ident[ident];
         f.has_msg = 1'b1;
-        if ($sscanf(line, "msg %d %d %s %d %d %d %d %d", ident, f.kind, mac_text, f.rtt, f.flags, f.pending, f.port,
-                    f.report) != 8) begin
+        if ($sscanf(
+                line,
+                "msg %d %d %s %d %d %d %d %d",
+                ident,
+                f.kind,
+                mac_text,
+                f.rtt,
+                f.flags,
+                f.pending,
+                f.port,
+                f.report
+            ) != 8) begin
           $fatal(1, "bad msg line: %s", line);
         end
         void'($sscanf(mac_text, "%h", f.mac));
@@ -177,9 +201,13 @@ module tb_us1g_mac;
     ctx_in = '0;
     beat_ready = 1'b0;
 
-    while ($fgets(line, fd)) begin
+    while ($fgets(
+        line, fd
+    )) begin
       if (line[0] == "#") continue;
-      if ($sscanf(line, "%d %d %h %h %h %d %h %d %d", r, ready, slot0, slot1, llid, disc, tq, fifth, ui) != 9) begin
+      if ($sscanf(
+              line, "%d %d %h %h %h %d %h %d %d", r, ready, slot0, slot1, llid, disc, tq, fifth, ui
+          ) != 9) begin
         $fatal(1, "bad stimulus line: %s", line);
       end
       rst_n = r[0];
@@ -188,10 +216,10 @@ module tb_us1g_mac;
       byte_in[0] = slot0[11] ? slot0 : {1'b0, 11'bx};
       byte_in[1] = slot1[11] ? slot1 : {1'b0, 11'bx};
       if (slot0[11]) begin
-        ctx_in.llid = llid;
-        ctx_in.disc = disc[0];
+        ctx_in.llid  = llid;
+        ctx_in.disc  = disc[0];
         ctx_in.start = '{tq: tq, fifth: 3'(fifth), ui: 2'(ui)};
-        ctx_in.fec = 1'b0;
+        ctx_in.fec   = 1'b0;
       end else begin
         ctx_in = 'x;  // only read with a first byte
       end
@@ -225,11 +253,22 @@ module tb_us1g_mac;
         next_out++;
         allowed = 1'b0;
         foreach (f.reasons[i]) allowed |= f.reasons[i] == int'(out1g.reason);
-        if (f.cycle != cycle) fail($sformatf("frame %0d outcome in cycle %0d, expected %0d", f.ident, cycle, f.cycle));
-        if (!allowed) fail($sformatf("frame %0d outcome %0d, expected one of %p", f.ident, out1g.reason, f.reasons));
+        if (f.cycle != cycle)
+          fail($sformatf("frame %0d outcome in cycle %0d, expected %0d", f.ident, cycle, f.cycle));
+        if (!allowed)
+          fail($sformatf(
+               "frame %0d outcome %0d, expected one of %p", f.ident, out1g.reason, f.reasons));
         if (out1g.llid != 8'(f.llid) || out1g.disc != f.disc || out1g.marked != f.marked) begin
-          fail($sformatf("frame %0d outcome context %0d/%0d/%0d, expected %0d/%0d/%0d", f.ident, out1g.llid,
-                         out1g.disc, out1g.marked, f.llid, f.disc, f.marked));
+          fail($sformatf(
+               "frame %0d outcome context %0d/%0d/%0d, expected %0d/%0d/%0d",
+               f.ident,
+               out1g.llid,
+               out1g.disc,
+               out1g.marked,
+               f.llid,
+               f.disc,
+               f.marked
+               ));
         end
         if (allowed) seen[out1g.reason]++;
         if (f.reasons.size() > 1) ambiguous++;
@@ -240,7 +279,8 @@ module tb_us1g_mac;
         end
         if (out1g.reason == OUT1G_MPCP) begin
           outcome_mpcp = 1'b1;
-          if (!f.has_msg) fail($sformatf("frame %0d passed as a message with none expected", f.ident));
+          if (!f.has_msg)
+            fail($sformatf("frame %0d passed as a message with none expected", f.ident));
           else if (msg_valid) begin
             messages++;
             if (int'(msg.kind) != f.kind || msg.llid != 8'(f.llid) || msg.disc != f.disc || msg.mac != f.mac
@@ -248,33 +288,57 @@ module tb_us1g_mac;
                 || int'(msg.port) != f.port || msg.report != f.report || !msg.rate_1g) begin
               fail($sformatf(
                    "frame %0d message %0d llid %0d disc %0d mac %h rtt %0d flags %0d pending %0d port %0d report %0d rate %0d, expected %0d %0d %0d %h %0d %0d %0d %0d %0d 1",
-                   f.ident, msg.kind, msg.llid, msg.disc, msg.mac, msg.rtt, msg.flags, msg.pending, msg.port,
-                   msg.report, msg.rate_1g, f.kind, f.llid, f.disc, f.mac, f.rtt, f.flags, f.pending, f.port,
-                   f.report));
+                   f.ident,
+                   msg.kind,
+                   msg.llid,
+                   msg.disc,
+                   msg.mac,
+                   msg.rtt,
+                   msg.flags,
+                   msg.pending,
+                   msg.port,
+                   msg.report,
+                   msg.rate_1g,
+                   f.kind,
+                   f.llid,
+                   f.disc,
+                   f.mac,
+                   f.rtt,
+                   f.flags,
+                   f.pending,
+                   f.port,
+                   f.report
+                   ));
             end
           end
         end
       end
     end
     if (next_out < outcomes.size() && outcomes[next_out].cycle <= cycle && !out1g.valid) begin
-      fail($sformatf("frame %0d: no outcome in cycle %0d", outcomes[next_out].ident, outcomes[next_out].cycle));
+      fail($sformatf(
+           "frame %0d: no outcome in cycle %0d", outcomes[next_out].ident, outcomes[next_out].cycle
+           ));
       next_out++;
     end
-    if (msg_valid != outcome_mpcp) fail($sformatf("message valid %0d with an MPCP outcome %0d", msg_valid, outcome_mpcp));
+    if (msg_valid != outcome_mpcp)
+      fail($sformatf("message valid %0d with an MPCP outcome %0d", msg_valid, outcome_mpcp));
 
     // Committed frames
     if (frame_held !== (committed != 0)) begin
-      fail($sformatf("o_us1g_frame %0d with %0d committed frames not wholly taken", frame_held, committed));
+      fail($sformatf(
+           "o_us1g_frame %0d with %0d committed frames not wholly taken", frame_held, committed));
     end
     if (beat_valid && !frame_held) fail("beat offered with o_us1g_frame low");
-    if (!reset_r && held_r && !(beat_valid && beat == beat_r)) fail("offered beat withdrawn or changed before it was taken");
+    if (!reset_r && held_r && !(beat_valid && beat == beat_r))
+      fail("offered beat withdrawn or changed before it was taken");
 
     // Latest cycle for the next beat
     if (delivery.size() != 0 && delivery[0].commit <= cycle) begin
       int due;
       due = first_beat ? delivery[0].commit + FIRST_BEAT_DELAY : 0;
       if (last_take >= 0 && last_take + 1 > due) due = last_take + 1;
-      if (cycle >= due && !beat_valid) fail($sformatf("frame %0d: no beat offered by cycle %0d", delivery[0].ident, due));
+      if (cycle >= due && !beat_valid)
+        fail($sformatf("frame %0d: no beat offered by cycle %0d", delivery[0].ident, due));
     end
 
     // Beats taken
@@ -290,8 +354,10 @@ module tb_us1g_mac;
         beats_taken++;
         count = 0;
         while (count < 16 && beat.keep[count]) count++;
-        if (beat.keep != 16'((17'd1 << count) - 1) || count == 0) fail($sformatf("keep %h is not a run from bit 0", beat.keep));
-        if (!beat.last && count != 16) fail($sformatf("keep %h on a beat before the last", beat.keep));
+        if (beat.keep != 16'((17'd1 << count) - 1) || count == 0)
+          fail($sformatf("keep %h is not a run from bit 0", beat.keep));
+        if (!beat.last && count != 16)
+          fail($sformatf("keep %h on a beat before the last", beat.keep));
         if (beat.link != 8'(f.llid) || beat.disc != f.disc) begin
           fail($sformatf("frame %0d beat of link %0d disc %0d", f.ident, beat.link, beat.disc));
         end
@@ -299,16 +365,23 @@ module tb_us1g_mac;
         for (int i = 0; i < count; i++) partial.push_back(beat.data[8*i+:8]);
         if (beat.last) begin
           if (partial.size() != f.data.size()) begin
-            fail($sformatf("frame %0d delivered %0d bytes, expected %0d", f.ident, partial.size(), f.data.size()));
+            fail($sformatf(
+                 "frame %0d delivered %0d bytes, expected %0d",
+                 f.ident,
+                 partial.size(),
+                 f.data.size()
+                 ));
           end else begin
             foreach (partial[i]) begin
               if (partial[i] != f.data[i]) begin
-                fail($sformatf("frame %0d byte %0d is %h, expected %h", f.ident, i, partial[i], f.data[i]));
+                fail($sformatf(
+                     "frame %0d byte %0d is %h, expected %h", f.ident, i, partial[i], f.data[i]));
                 break;
               end
             end
           end
-          if (beat.err != f.marked) fail($sformatf("frame %0d err %0d, expected %0d", f.ident, beat.err, f.marked));
+          if (beat.err != f.marked)
+            fail($sformatf("frame %0d err %0d, expected %0d", f.ident, beat.err, f.marked));
           partial = {};
           void'(delivery.pop_front());
           first_beat = 1'b1;
@@ -320,8 +393,8 @@ module tb_us1g_mac;
 
     committed += commit_next;
     commit_next = 0;
-    held_r  = beat_valid && !beat_ready;
-    beat_r  = beat;
+    held_r = beat_valid && !beat_ready;
+    beat_r = beat;
     reset_r = !rst_n;
 
     // Reset empties the FIFO and ends the frame the client is taking
@@ -340,16 +413,21 @@ module tb_us1g_mac;
     last_take  = -1;
     first_beat = 1'b1;
     wait (stim_done);
-    if (next_out != outcomes.size()) fail($sformatf("%0d frames without an outcome", outcomes.size() - next_out));
-    if (delivery.size() != 0) fail($sformatf("%0d committed frames never delivered", delivery.size()));
+    if (next_out != outcomes.size())
+      fail($sformatf("%0d frames without an outcome", outcomes.size() - next_out));
+    if (delivery.size() != 0)
+      fail($sformatf("%0d committed frames never delivered", delivery.size()));
     if (partial.size() != 0) fail("a frame left half delivered");
     if (messages != seen[OUT1G_MPCP]) fail("an MPCP outcome without its message");
-    $display("RESULT: mode %s, %0d cycles, %0d frames, %0d cut by reset", mode, cycle, frames_total, frames_cut);
-    $display("RESULT: outcomes client %0d, mpcp %0d, crc8 %0d, llid %0d, fcs %0d, mpcp drop %0d, overflow %0d",
-             seen[OUT1G_CLIENT], seen[OUT1G_MPCP], seen[OUT1G_CRC8], seen[OUT1G_LLID], seen[OUT1G_FCS],
-             seen[OUT1G_MPCP_DROP], seen[OUT1G_OVERFLOW]);
+    $display("RESULT: mode %s, %0d cycles, %0d frames, %0d cut by reset", mode, cycle,
+             frames_total, frames_cut);
+    $display(
+        "RESULT: outcomes client %0d, mpcp %0d, crc8 %0d, llid %0d, fcs %0d, mpcp drop %0d, overflow %0d",
+        seen[OUT1G_CLIENT], seen[OUT1G_MPCP], seen[OUT1G_CRC8], seen[OUT1G_LLID], seen[OUT1G_FCS],
+        seen[OUT1G_MPCP_DROP], seen[OUT1G_OVERFLOW]);
     $display("RESULT: %0d frames near the FIFO limit either fitted or overflowed", ambiguous);
-    $display("RESULT: %0d messages checked, %0d frames delivered in %0d beats", messages, delivered, beats_taken);
+    $display("RESULT: %0d messages checked, %0d frames delivered in %0d beats", messages,
+             delivered, beats_taken);
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1, "tb_us1g_mac failed");
