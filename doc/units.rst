@@ -1189,8 +1189,8 @@ reported as ``US_OVERFLOW_DROP``. The FIFO's read side is ``o_us1g_beat``
      - the FIFO holds a committed frame not wholly taken
 
 ``us1g_out_t`` holds ``valid``, ``reason`` (3 bits), ``llid``, ``disc`` and
-``marked`` in that order (14 bits). The reasons follow the check order of
-``bat_us_mac`` and say what ``bat_us_mac`` counts for the frame:
+``marked`` in that order (14 bits). The reason says what ``bat_us_mac``
+counts for the frame:
 
 .. list-table::
    :header-rows: 1
@@ -1256,8 +1256,8 @@ The merge in ``bat_us_mac`` relies on these cycle relations:
 
 Packing. The bytes from DA on enter the CRC and a packer, which holds a full
 beat back until more than an FCS follows it, so the frame end always builds
-the last beat. A frame whose client bytes end past a beat boundary writes a
-second beat in the cycle after its first. A beat that finds the FIFO full
+the last beat. When the last client bytes of a frame make two beats, the
+second is written in the cycle after the first. A beat that finds the FIFO full
 marks the frame, and the frame is dropped as ``OUT1G_OVERFLOW`` at its end
 if it passes the checks. Every frame that is not committed is rolled back,
 so the next frame starts where the dropped one did. The FIFO takes at most
@@ -1265,8 +1265,9 @@ one write a cycle. A frame end writes 3 and 4 cycles after its last byte,
 and the next frame writes its first beat no sooner than 14 cycles after its
 preamble byte 1, so the two never meet.
 
-Outcomes come 4 cycles after a frame's last byte arrives, and frames arrive
-at least 36 cycles apart, so the unit sends at most one event in 36 cycles.
+The 256 beats are those of the RAM. Beats already read wait in a 4-entry
+stage in front of ``o_us1g_beat``, so a stalled client can leave up to 260
+beats in the unit before a frame is dropped.
 
 Reset. ``i_rst_n`` empties the FIFO, ends the open frame and discards every
 frame whose outcome has not left. No outcome or message leaves for them.
