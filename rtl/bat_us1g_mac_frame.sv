@@ -28,7 +28,6 @@ module bat_us1g_mac_frame
 );
 
   localparam int POS_W = 11;
-  localparam logic [POS_W-1:0] POS_MAX = '1;
   localparam int PRE_BYTES = PREAMBLE_BYTES - 1;  // preamble bytes 1 to 7
   localparam int HEAD_BYTES = 26;  // every MPCP field lies in the first 26 bytes
   localparam int PRE_LLID = 4;  // preamble byte 5 at position 4
@@ -39,6 +38,9 @@ module bat_us1g_mac_frame
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
   localparam logic [31:0] CRC_RESIDUE = 32'hDEBB_20E3;  // register after a frame and its FCS
 
+  // CONSTANT TABLES
+  // Worked out at elaboration, so left out of line coverage
+  /* verilator coverage_off */
   function automatic logic [31:0] crc_serial(input logic [31:0] crc, input logic [15:0] data,
                                              input int bits);
     logic [31:0] c;
@@ -48,7 +50,7 @@ module bat_us1g_mac_frame
   endfunction
 
   // Each register bit after one or two bytes is the parity of a fixed set of
-  // register and data bits, worked out at elaboration
+  // register and data bits
   localparam int CRC_IN_W = 32 + 16;
 
   typedef logic [31:0][CRC_IN_W-1:0] crc_matrix_t;
@@ -64,6 +66,8 @@ module bat_us1g_mac_frame
     end
     return m;
   endfunction
+
+  /* verilator coverage_on */
 
   localparam crc_matrix_t CRC_MATRIX_1 = crc_matrix(8);
   localparam crc_matrix_t CRC_MATRIX_2 = crc_matrix(16);
@@ -93,7 +97,7 @@ module bat_us1g_mac_frame
 
   // OPEN FRAME
   logic open_r;
-  logic [POS_W-1:0] pos_r;  // bytes so far from preamble byte 1
+  logic [POS_W-1:0] pos_r;  // bytes so far from preamble byte 1, at most 2,008
   logic [PRE_BYTES-1:0][7:0] pre_r;
   logic [HEAD_BYTES-1:0][7:0] head_r;
   logic [31:0] crc_r;
@@ -112,7 +116,6 @@ module bat_us1g_mac_frame
   logic stray;  // a byte with no frame open
 
   always_comb begin
-    logic [POS_W-1:0] at;
     logic [31:0] crc_in;
 
     open = open_r;
@@ -125,7 +128,6 @@ module bat_us1g_mac_frame
     close = 1'b0;
     stray = 1'b0;
     crc_in = crc_r;
-    at = pos_r;
 
     if (in_r[0].valid && in_r[0].first) begin
       open = 1'b1;
@@ -136,24 +138,20 @@ module bat_us1g_mac_frame
     end
 
     for (int s = 0; s < 2; s++) begin
-      if (in_r[s].valid) begin
-        if (!open) begin
-          stray = 1'b1;
-        end else begin
-          at = pos;
-          for (int p = 1; p < PRE_BYTES; p++) begin
-            if (at == POS_W'(p)) pre[p] = in_r[s].data;
-          end
-          for (int p = 0; p < HEAD_BYTES; p++) begin
-            if (at == POS_W'(p + PRE_BYTES)) head[p] = in_r[s].data;
-          end
-          feed[s] = at >= POS_W'(PRE_BYTES);
-          if (pos != POS_MAX) pos = pos + 1'b1;
-          if (in_r[s].last) begin
-            close = 1'b1;
-            bad   = in_r[s].bad;
-            open  = 1'b0;
-          end
+      stray = stray || (in_r[s].valid && !open);
+      if (in_r[s].valid && open) begin
+        for (int p = 1; p < PRE_BYTES; p++) begin
+          if (pos == POS_W'(p)) pre[p] = in_r[s].data;
+        end
+        for (int p = 0; p < HEAD_BYTES; p++) begin
+          if (pos == POS_W'(p + PRE_BYTES)) head[p] = in_r[s].data;
+        end
+        feed[s] = pos >= POS_W'(PRE_BYTES);
+        pos = pos + 1'b1;
+        if (in_r[s].last) begin
+          close = 1'b1;
+          bad   = in_r[s].bad;
+          open  = 1'b0;
         end
       end
     end
