@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Writes stim.txt and expect.txt for tb_us1g_mac: corrected 1G frames two bytes a cycle
-with their context, the client's ready, resets, and every outcome, message and delivered
-frame that the interface specification and the unit notes give for them."""
 import argparse
 import os
 import random
