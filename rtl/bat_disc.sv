@@ -37,6 +37,8 @@ module bat_disc
     // LLID STATE
     output logic  [LLID_N-1:0] o_llid_registered,
     output logic  [LLID_N-1:0] o_llid_active,
+    output logic  [LLID_N-1:0] o_llid_rate_1g,
+    output logic  [LLID_N-1:0] o_llid_fec,
     output llid_t              o_last_reg,
     output llid_t              o_last_dereg,
     output logic               o_disc_hold,
@@ -94,6 +96,9 @@ module bat_disc
   llid_state_e                                state_wdata;
   logic                                       release_fire;
   logic        [                  LLID_N-1:0] registering;
+  logic        [                   LLIDS-1:0] rate_1g_r;
+  logic        [                   LLIDS-1:0] fec_r;
+  logic                                       alloc_fec;
   logic        [                         1:0] slot_r;
 
   // TIME
@@ -173,6 +178,8 @@ module bat_disc
   logic                                       host_rd_r;
   logic        [                         1:0] host_sel_r;
   llid_state_e                                host_state_r;
+  logic                                       host_rate_1g_r;
+  logic                                       host_fec_r;
   logic                                       hdereg_fire;
 
   // ACK DEADLINE
@@ -328,14 +335,18 @@ module bat_disc
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      host_rd_r    <= 1'b0;
-      host_sel_r   <= '0;
-      host_state_r <= ST_FREE;
+      host_rd_r      <= 1'b0;
+      host_sel_r     <= '0;
+      host_state_r   <= ST_FREE;
+      host_rate_1g_r <= 1'b0;
+      host_fec_r     <= 1'b0;
     end else begin
       host_rd_r <= i_host_valid && slot_r == SLOT_HOST && !i_sweep_busy;
       if (slot_r == SLOT_HOST) begin
-        host_sel_r   <= i_host.sel;
-        host_state_r <= state_r[i_host.llid];
+        host_sel_r     <= i_host.sel;
+        host_state_r   <= state_r[i_host.llid];
+        host_rate_1g_r <= rate_1g_r[i_host.llid];
+        host_fec_r     <= fec_r[i_host.llid];
       end
     end
   end
@@ -345,7 +356,7 @@ module bat_disc
       SEL_MAC_LO:    o_host_rdata = mac_rdata[31:0];
       SEL_MAC_HI:    o_host_rdata = {16'h0000, mac_rdata[MAC_W-1:32]};
       SEL_LAST_SEEN: o_host_rdata = {16'h0000, ls_rdata};
-      default:       o_host_rdata = {30'd0, host_state_r};
+      default:       o_host_rdata = {28'd0, host_fec_r, host_rate_1g_r, host_state_r};
     endcase
   end
 
@@ -428,10 +439,35 @@ module bat_disc
       assign o_llid_registered[i] = state_r[i] == ST_REGISTERED;
       assign o_llid_active[i] = state_r[i] == ST_REGISTERING || state_r[i] == ST_REGISTERED;
       assign registering[i] = state_r[i] == ST_REGISTERING;
+      assign o_llid_rate_1g[i] = rate_1g_r[i];
+      assign o_llid_fec[i] = fec_r[i];
     end else begin : g_none
       assign o_llid_registered[i] = 1'b0;
       assign o_llid_active[i] = 1'b0;
       assign registering[i] = 1'b0;
+      assign o_llid_rate_1g[i] = 1'b0;
+      assign o_llid_fec[i] = 1'b0;
+    end
+  end
+
+  // RATE AND FEC
+  // Written with the state, so that no reader sees a new state with old bits.
+  // They hold through REGISTERED and QUARANTINE and clear on release.
+  assign alloc_fec = msg.rate_1g && i_cfg.fec_1g;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rate_1g_r <= '0;
+      fec_r     <= '0;
+    end else begin
+      if (msg_pop && msg_alloc) begin
+        rate_1g_r[free_head] <= msg.rate_1g;
+        fec_r[free_head]     <= alloc_fec;
+      end
+      if (release_fire) begin
+        rate_1g_r[quar_head_llid] <= 1'b0;
+        fec_r[quar_head_llid]     <= 1'b0;
+      end
     end
   end
 
@@ -543,12 +579,17 @@ module bat_disc
       reg_push_desc.llid    = build_llid_r;
       reg_push_desc.flags   = REG_FLAG_DEREGISTER;
       reg_push_desc.pending = '0;
+      reg_push_desc.rate_1g = rate_1g_r[build_llid_r];
+      reg_push_desc.fec     = fec_r[build_llid_r];
     end else if (msg_pop && (msg_alloc || msg_deny)) begin
       reg_push              = 1'b1;
       reg_push_desc.mac     = msg.mac;
       reg_push_desc.llid    = msg_alloc ? free_head : '0;
       reg_push_desc.flags   = msg_alloc ? REG_FLAG_REGISTER : REG_FLAG_DENY;
       reg_push_desc.pending = msg.pending;
+      // A deny goes at the rate of the window the request came in
+      reg_push_desc.rate_1g = msg.rate_1g;
+      reg_push_desc.fec     = msg_alloc && alloc_fec;
     end
   end
 
@@ -583,6 +624,8 @@ module bat_disc
       .i_reg_sent_valid(i_reg_sent_valid),
       .i_reg_sent      (i_reg_sent),
       .i_registering   (registering),
+      .i_llid_rate_1g  (o_llid_rate_1g),
+      .i_llid_fec      (o_llid_fec),
       .o_req_valid     (o_req_valid),
       .o_req           (o_req),
       .i_req_ready     (i_req_ready),
@@ -631,6 +674,7 @@ module bat_disc
 `ifndef SYNTHESIS
   logic [LEVEL_W-1:0] free_count;
   logic [LEVEL_W-1:0] quar_count;
+  logic [LLIDS-1:0] free_mask;
   logic [2:0] host_wait_r;
 
   always_comb begin
@@ -639,6 +683,7 @@ module bat_disc
     for (int i = 0; i < LLIDS; i++) begin
       free_count += LEVEL_W'(state_r[i] == ST_FREE);
       quar_count += LEVEL_W'(state_r[i] == ST_QUARANTINE);
+      free_mask[i] = state_r[i] == ST_FREE;
     end
   end
 
@@ -724,6 +769,14 @@ module bat_disc
   a_host_data_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_host_ack |-> !$isunknown(o_host_rdata))
   else $error("bat_disc: host read data unknown");
+
+  a_rate_with_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ((rate_1g_r | fec_r) & free_mask) == '0)
+  else $error("bat_disc: a FREE LLID keeps its rate or FEC bit");
+
+  a_fec_1g_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (fec_r & ~rate_1g_r) == '0)
+  else $error("bat_disc: FEC bit set on a 10G LLID");
 
   a_no_alloc_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_pop |-> !o_disc_hold)

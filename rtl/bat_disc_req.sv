@@ -24,6 +24,8 @@ module bat_disc_req
     input  reg_desc_t              i_reg_sent,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic      [LLID_N-1:0] i_registering,
+    input  logic      [LLID_N-1:0] i_llid_rate_1g,
+    input  logic      [LLID_N-1:0] i_llid_fec,
 
     // GRANT REQUESTS
     output logic         o_req_valid,
@@ -46,6 +48,16 @@ module bat_disc_req
 
   localparam int WAIT_W = $clog2(WAIT_MAX + 1);
   localparam tq_t ACK_MARGIN = 32'd1000;  // TQ past the ACK window's end
+  // A 1G REGISTER_ACK can wait behind a whole store-and-forward buffer
+  localparam tq_t ACK_MARGIN_1G = 32'd3000;
+  localparam int SUM_W = 18;  // two 16-bit overheads and a tail
+  localparam logic [SUM_W-1:0] LEN_MAX = SUM_W'(16'hFFFF);
+  // Line time of the discovery and ACK bursts past their overheads, TQ
+  localparam logic [SUM_W-1:0] DISC_TAIL = SUM_W'(7);
+  localparam logic [SUM_W-1:0] DISC_TAIL_1G = SUM_W'(51);
+  localparam logic [SUM_W-1:0] ACK_TAIL = SUM_W'(11);
+  localparam logic [SUM_W-1:0] ACK_TAIL_1G = SUM_W'(84);
+  localparam logic [SUM_W-1:0] ACK_TAIL_1G_FEC = SUM_W'(102);
 
   // RESET HOLD
   logic hold_r;
@@ -77,6 +89,23 @@ module bat_disc_req
   logic deadline_valid_r;
   llid_t deadline_llid_r;
   logic [UNIT_W-1:0] deadline_r;
+  tq_t deadline_margin;
+
+  // RATES AND LENGTHS
+  logic last_10g_r;  // the last discovery request was for 10G ONUs
+  logic disc_rate_1g;
+  logic ack_rate_1g;
+  logic ack_fec;
+  logic [SUM_W-1:0] over_10g;
+  logic [SUM_W-1:0] over_1g;
+  logic [SUM_W-1:0] disc_floor;
+  logic [SUM_W-1:0] disc_floor_1g;
+  logic [SUM_W-1:0] ack_floor;
+  logic [SUM_W-1:0] ack_floor_1g;
+  logic [SUM_W-1:0] disc_least;
+  logic [SUM_W-1:0] ack_least;
+  logic [15:0] disc_len;
+  logic [15:0] ack_len;
 
   // RESET HOLD
   // Discovery stays closed for ONU_TIMEOUT after the sweep, plus the longest
@@ -160,6 +189,39 @@ module bat_disc_req
     end
   end
 
+  // DISCOVERY RATE
+  // With both rates configured the windows alternate, 10G first after reset.
+  always_comb begin
+    case (i_cfg.disc_rate)
+      2'd0:    disc_rate_1g = 1'b0;
+      2'd1:    disc_rate_1g = 1'b1;
+      default: disc_rate_1g = last_10g_r;
+    endcase
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) last_10g_r <= 1'b0;
+    else if (load_disc) last_10g_r <= !disc_rate_1g;
+  end
+
+  // GRANT LENGTHS
+  // Each grant is at least its burst overheads plus the line time of the
+  // frames it must carry, so no register setting can starve registration.
+  // The 1G overheads are clamped to 16,383 TQ each, so their sums fit 16 bits.
+  assign ack_rate_1g = i_llid_rate_1g[ack_llid];
+  assign ack_fec = i_llid_fec[ack_llid];
+  assign over_10g = SUM_W'(i_cfg.laser_on) + SUM_W'(i_cfg.sync_time);
+  assign over_1g = SUM_W'(i_cfg.laser_on_1g) + SUM_W'(i_cfg.sync_time_1g);
+  assign disc_floor = over_10g + DISC_TAIL;
+  assign disc_floor_1g = over_1g + DISC_TAIL_1G;
+  assign ack_floor = over_10g + ACK_TAIL;
+  assign ack_floor_1g = over_1g + (ack_fec ? ACK_TAIL_1G_FEC : ACK_TAIL_1G);
+
+  assign disc_least = disc_rate_1g ? disc_floor_1g : (disc_floor > LEN_MAX ? LEN_MAX : disc_floor);
+  assign ack_least = ack_rate_1g ? ack_floor_1g : (ack_floor > LEN_MAX ? LEN_MAX : ack_floor);
+  assign disc_len = SUM_W'(i_cfg.disc_len) < disc_least ? disc_least[15:0] : i_cfg.disc_len;
+  assign ack_len = SUM_W'(i_cfg.ack_len) < ack_least ? ack_least[15:0] : i_cfg.ack_len;
+
   // REQUEST STAGE
   // One request is outstanding at a time, from its offer until bat_grant
   // reports its placement.
@@ -173,16 +235,18 @@ module bat_disc_req
     end else begin
       if (load_ack) begin
         req_valid_r <= 1'b1;
-        req_r.disc  <= 1'b0;
-        req_r.llid  <= ack_llid;
-        req_r.len   <= i_cfg.ack_len;
-        req_r.last  <= 1'b1;
+        req_r.disc <= 1'b0;
+        req_r.llid <= ack_llid;
+        req_r.len <= ack_len;
+        req_r.last <= 1'b1;
+        req_r.rate_1g <= 1'b0;
       end else if (load_disc) begin
         req_valid_r <= 1'b1;
-        req_r.disc  <= 1'b1;
-        req_r.llid  <= '0;
-        req_r.len   <= i_cfg.disc_len;
-        req_r.last  <= 1'b1;
+        req_r.disc <= 1'b1;
+        req_r.llid <= '0;
+        req_r.len <= disc_len;
+        req_r.last <= 1'b1;
+        req_r.rate_1g <= disc_rate_1g;
       end else if (req_fire) begin
         req_valid_r <= 1'b0;
       end
@@ -196,6 +260,7 @@ module bat_disc_req
   assign o_req = req_r;
 
   // ACK DEADLINE
+  assign deadline_margin = i_llid_rate_1g[i_place.llid] ? ACK_MARGIN_1G : ACK_MARGIN;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -205,7 +270,7 @@ module bat_disc_req
     end else if (i_place_valid && !i_place.disc) begin
       deadline_valid_r <= 1'b1;
       deadline_llid_r  <= i_place.llid;
-      deadline_r       <= UNIT_W'((i_place.stop + ACK_MARGIN) >> UNIT_LSB);
+      deadline_r       <= UNIT_W'((i_place.stop + deadline_margin) >> UNIT_LSB);
     end else if (i_deadline_taken) begin
       deadline_valid_r <= 1'b0;
     end
@@ -241,6 +306,16 @@ module bat_disc_req
   a_ack_fifo_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_push |-> ack_room)
   else $error("bat_disc_req: ACK request queue overflow");
+
+  a_len_1g_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (load_disc && disc_rate_1g |-> disc_floor_1g <= LEN_MAX)
+      and (load_ack && ack_rate_1g |-> ack_floor_1g <= LEN_MAX))
+  else $error("bat_disc_req: 1G grant floor past 16 bits, overheads not clamped");
+
+  a_disc_rate_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load_disc |-> i_cfg.disc_rate != 2'd3)
+  else $error("bat_disc_req: DISC_RATE of 3 reached the discovery unit");
 
   a_no_req_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_disc |-> !hold_r)

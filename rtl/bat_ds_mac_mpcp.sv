@@ -82,10 +82,11 @@ module bat_ds_mac_mpcp
       b[27] = c.laser_on[7:0];
       b[28] = c.laser_off[15:8];
       b[29] = c.laser_off[7:0];
+      b[30] = {7'd0, c.reg_desc.flags == REG_FLAG_REGISTER && c.reg_desc.fec};
     end else begin
       b[14] = OPC_GATE[15:8];
       b[15] = OPC_GATE[7:0];
-      b[20] = {4'b0, c.gate.disc, c.gate.count};
+      b[20] = {3'b0, c.gate.disc && c.gate.rate_1g, c.gate.disc, c.gate.count};
       for (int g = 0; g < GATE_GRANTS_MAX; g++) begin
         if (g < int'(c.gate.count) && (g == 0 || !c.gate.disc)) begin
           for (int i = 0; i < 4; i++) b[21+6*g+i] = c.gate.grants[g].start[31-8*i-:8];
@@ -103,6 +104,7 @@ module bat_ds_mac_mpcp
 
   cand_t cand_r;
   cand_t cand_in;
+  logic rate_1g_in;
   logic loaded_r;
   logic fresh_r;
   logic reg_seen_r;
@@ -131,14 +133,17 @@ module bat_ds_mac_mpcp
       && !i_take && hold_r <= 3'd1;
   assign take_sent = i_take && !o_cand_cancel;
 
+  // The overheads of the frame's upstream rate are picked as it loads
+  assign rate_1g_in = i_reg_valid ? i_reg.rate_1g : i_gate.disc && i_gate.rate_1g;
+
   always_comb begin
     cand_in.is_reg    = i_reg_valid;
     cand_in.reg_desc  = i_reg;
     cand_in.gate      = i_gate;
     cand_in.olt_mac   = i_cfg.olt_mac;
-    cand_in.sync_time = i_cfg.sync_time;
-    cand_in.laser_on  = i_cfg.laser_on;
-    cand_in.laser_off = i_cfg.laser_off;
+    cand_in.sync_time = rate_1g_in ? i_cfg.sync_time_1g : i_cfg.sync_time;
+    cand_in.laser_on  = rate_1g_in ? i_cfg.laser_on_1g : i_cfg.laser_on;
+    cand_in.laser_off = rate_1g_in ? i_cfg.laser_off_1g : i_cfg.laser_off;
   end
 
   always_ff @(posedge i_clk) begin

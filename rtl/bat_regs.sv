@@ -3,7 +3,9 @@ module bat_regs
   import bat_pkg::*;
   import bat_regs_pkg::*;
 #(
-    parameter bit STATS_EN = 1'b0
+    parameter  bit STATS_EN  = 1'b0,
+    parameter  bit US1G_EN   = 1'b0,
+    localparam int COUNTS_1G = 5
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -77,9 +79,11 @@ module bat_regs
     input  logic                i_dba_overload,
 
     // Port counters
-    output logic                  o_cnt_clear,
-    input  logic [EV_N-1:0][31:0] i_counts,
-    input  logic [    31:0]       i_sym_count,
+    output logic                       o_cnt_clear,
+    input  logic [     EV_N-1:0][31:0] i_counts,
+    input  logic [         31:0]       i_sym_count,
+    // US1G_CODE_ERR, FEC1G_CW_CORR, FEC1G_SYMBOLS, FEC1G_CW_FAIL, US1G_BUF_DROP
+    input  logic [COUNTS_1G-1:0][31:0] i_counts_1g,
 
     // Per-link counters
     output logic                            o_stats_cmd_valid,
@@ -129,7 +133,11 @@ module bat_regs
   localparam logic [15:0] A_DBA_PASSES = 16'h008C;
   localparam logic [15:0] A_DBA_RPT_DROP = 16'h0090;
   localparam logic [15:0] A_COUNT = 16'h0100;  // 32 words
+  localparam logic [15:0] A_LASER_ON_1G = 16'h00A0;
+  localparam logic [15:0] A_LASER_OFF_1G = 16'h00A4;
+  localparam logic [15:0] A_SYNC_TIME_1G = 16'h00A8;
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
+  localparam logic [15:0] A_COUNT_1G = 16'h0184;  // 5 words
   localparam logic [15:0] A_REGISTERED = 16'h0200;  // 8 words
   localparam logic [15:0] A_ACTIVE = 16'h0220;  // 8 words
   localparam logic [15:0] A_SNAP = 16'h0300;  // 32 words
@@ -142,6 +150,11 @@ module bat_regs
   localparam logic [3:0] BD_TOL_LIMIT = 4'(BD_TOL_MAX);
   // The decoder needs 5 TQ between bursts (bat_us_fec lane spacing)
   localparam logic [15:0] SYNC_TIME_MIN = 16'd5;
+  // Four idle ordered sets for comma alignment ahead of the first /S/
+  localparam logic [15:0] SYNC_TIME_1G_MIN = 16'd4;
+  // Keeps the 1G REGISTER_ACK grant inside its 16-bit length
+  localparam logic [15:0] OVERHEAD_1G_MAX = 16'd16_383;
+  localparam logic [1:0] DISC_RATE_BOTH = 2'd2;
   localparam logic [31:0] DBA_CYCLE_MIN = 32'd15_625;
   localparam logic [31:0] DBA_CYCLE_MAX = 32'd125_000;
   localparam logic [31:0] LLID_CFG_FIELDS = 32'hFFFF_7FFF;
@@ -280,7 +293,7 @@ module bat_regs
       case (addr)
         A_ID: dec_rdata = ID_VALUE;
         A_CTRL: begin
-          dec_rdata     = {31'd0, cfg_r.disc_en};
+          dec_rdata     = ctrl_word();
           dec_read_only = 1'b0;
           dec_wr_kind   = WR_RW;
         end
@@ -299,6 +312,8 @@ module bat_regs
         A_LOCAL_TIME: dec_rdata = i_now.tq;
         A_HGRANT_STATUS: dec_rdata = {23'd0, !hgrant_fifo_ready, 3'd0, hgrant_level};
         A_FEC_SYMBOLS: dec_rdata = i_sym_count;
+        A_COUNT_1G, A_COUNT_1G + 16'h4, A_COUNT_1G + 16'h8, A_COUNT_1G + 16'hC, A_COUNT_1G + 16'h10:
+        dec_rdata = US1G_EN ? i_counts_1g[3'((addr-A_COUNT_1G)>>2)] : '0;
         A_DBA_STATUS: dec_rdata = {30'd0, i_dba_status.busy, i_dba_status.overload};
         A_DBA_PASSES: dec_rdata = i_dba_passes;
         A_DBA_RPT_DROP: dec_rdata = i_dba_rpt_drop;
@@ -451,7 +466,7 @@ module bat_regs
   always_comb begin
     logic [31:0] old_word;
     case (acc_addr_r)
-      A_CTRL:       old_word = {31'd0, cfg_r.disc_en};
+      A_CTRL:       old_word = ctrl_word();
       A_IRQ_ENABLE: old_word = 32'(irq_enable_r);
       default:      old_word = cfg_word(acc_addr_r);
     endcase
@@ -478,9 +493,19 @@ module bat_regs
       cfg_r.us_seed       <= '1;
       cfg_r.dba_cycle     <= 17'd62_500;
       cfg_r.dba_poll      <= 32'd312_500;
+      cfg_r.laser_on_1g   <= 16'd32;
+      cfg_r.laser_off_1g  <= 16'd32;
+      cfg_r.sync_time_1g  <= 16'd54;
     end else if (wr_fire && acc_wr_kind_r == WR_RW) begin
       case (acc_addr_r)
-        A_CTRL: cfg_r.disc_en <= wr_word[0];
+        A_CTRL: begin
+          cfg_r.disc_en <= wr_word[0];
+          // Without the 1G path every LLID is a 10G one
+          if (US1G_EN) begin
+            cfg_r.disc_rate <= wr_word[2:1] > DISC_RATE_BOTH ? DISC_RATE_BOTH : wr_word[2:1];
+            cfg_r.fec_1g    <= wr_word[3];
+          end
+        end
         A_IRQ_ENABLE: irq_enable_r <= wr_word[IRQ_N-1:0];
         A_OLT_MAC_LO: cfg_r.olt_mac[31:0] <= wr_word;
         A_OLT_MAC_HI: cfg_r.olt_mac[47:32] <= wr_word[15:0];
@@ -502,6 +527,10 @@ module bat_regs
         A_US_SEED_HI: cfg_r.us_seed[SCR_W-1:32] <= wr_word[SCR_W-33:0];
         A_DBA_CYCLE: cfg_r.dba_cycle <= 17'(dba_cycle_clamp(wr_word));
         A_DBA_POLL: cfg_r.dba_poll <= wr_word;
+        A_LASER_ON_1G:
+        cfg_r.laser_on_1g <= wr_word[15:0] > OVERHEAD_1G_MAX ? OVERHEAD_1G_MAX : wr_word[15:0];
+        A_LASER_OFF_1G: cfg_r.laser_off_1g <= wr_word[15:0];
+        A_SYNC_TIME_1G: cfg_r.sync_time_1g <= sync_time_1g_clamp(wr_word[15:0]);
         default: ;
       endcase
     end
@@ -517,6 +546,10 @@ module bat_regs
     o_cfg = cfg_r;
     o_cfg.rx_reset_lead = cfg_r.rx_reset_lead < reset_lead_min ? reset_lead_min
         : cfg_r.rx_reset_lead;
+    if (!US1G_EN) begin
+      o_cfg.disc_rate = '0;
+      o_cfg.fec_1g    = 1'b0;
+    end
   end
 
   // PLACEMENT HOLD
@@ -587,7 +620,7 @@ module bat_regs
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(hgrant_push),
-      .i_data (grant_req_t'({1'b0, acc_wdata_r[23:16], acc_wdata_r[15:0], acc_wdata_r[31]})),
+      .i_data (grant_req_t'({1'b0, acc_wdata_r[23:16], acc_wdata_r[15:0], acc_wdata_r[31], 1'b0})),
       .o_ready(hgrant_fifo_ready),
       .o_valid(o_hgrant_valid),
       .o_data (o_hgrant),
@@ -672,6 +705,16 @@ module bat_regs
   end
 
   // CONFIGURATION WORDS
+  function automatic logic [31:0] ctrl_word();
+    return {28'd0, cfg_r.fec_1g, cfg_r.disc_rate, cfg_r.disc_en};
+  endfunction
+
+  function automatic logic [15:0] sync_time_1g_clamp(input logic [15:0] value);
+    if (value < SYNC_TIME_1G_MIN) return SYNC_TIME_1G_MIN;
+    if (value > OVERHEAD_1G_MAX) return OVERHEAD_1G_MAX;
+    return value;
+  endfunction
+
   function automatic logic [31:0] dba_cycle_clamp(input logic [31:0] value);
     if (value < DBA_CYCLE_MIN) return DBA_CYCLE_MIN;
     if (value > DBA_CYCLE_MAX) return DBA_CYCLE_MAX;
@@ -682,7 +725,8 @@ module bat_regs
     case (a)
       A_OLT_MAC_LO, A_OLT_MAC_HI, A_LASER_ON, A_LASER_OFF, A_SYNC_TIME, A_GUARD, A_WIN_TOL,
       A_BD_TOL, A_GATE_LEAD, A_DISC_PERIOD, A_DISC_LEN, A_ONU_TIMEOUT, A_ACK_LEN,
-      A_RX_RESET_LEAD, A_US_SEED_LO, A_US_SEED_HI, A_DBA_CYCLE, A_DBA_POLL:
+      A_RX_RESET_LEAD, A_US_SEED_LO, A_US_SEED_HI, A_DBA_CYCLE, A_DBA_POLL, A_LASER_ON_1G,
+      A_LASER_OFF_1G, A_SYNC_TIME_1G:
       return 1'b1;
       default: return 1'b0;
     endcase
@@ -708,6 +752,9 @@ module bat_regs
       A_US_SEED_HI:    return {6'd0, cfg_r.us_seed[SCR_W-1:32]};
       A_DBA_CYCLE:     return {15'd0, cfg_r.dba_cycle};
       A_DBA_POLL:      return cfg_r.dba_poll;
+      A_LASER_ON_1G:   return {16'd0, cfg_r.laser_on_1g};
+      A_LASER_OFF_1G:  return {16'd0, cfg_r.laser_off_1g};
+      A_SYNC_TIME_1G:  return {16'd0, cfg_r.sync_time_1g};
       default:         return '0;
     endcase
   endfunction
@@ -788,6 +835,19 @@ module bat_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       raise_taken |=> o_place_hold ##1 o_place_hold)
   else $error("bat_regs: placement hold shorter than two cycles");
+
+  if (!US1G_EN) begin : g_no_1g_checks
+    a_1g_fields_tied :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        o_cfg.disc_rate == '0 && !o_cfg.fec_1g && cfg_r.disc_rate == '0 && !cfg_r.fec_1g)
+    else $error("bat_regs: 1G discovery or FEC configured without the 1G path");
+  end
+
+  a_1g_clamps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cfg_r.disc_rate <= DISC_RATE_BOTH && cfg_r.laser_on_1g <= OVERHEAD_1G_MAX
+      && cfg_r.sync_time_1g <= OVERHEAD_1G_MAX && cfg_r.sync_time_1g >= SYNC_TIME_1G_MIN)
+  else $error("bat_regs: a 1G field outside its clamps");
 
   a_reset_lead_in_use :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,18 +2,26 @@
 module bat_stats
   import bat_pkg::*;
   import bat_stats_pkg::*;
-(
+#(
+    parameter  bit US1G_EN   = 1'b0,
+    localparam int COUNTS_1G = 5
+) (
     input logic  i_clk,
     input logic  i_rst_n,
     input logic  i_sweep_busy,
     input llid_t i_sweep_addr,
 
     // Port counters
-    input  evt_vec_t                  i_evt,
-    input  logic     [     4:0]       i_sym_corr,
-    input  logic                      i_cnt_clear,
-    output logic     [EV_N-1:0][31:0] o_counts,
-    output logic     [    31:0]       o_sym_count,
+    input  evt_vec_t                         i_evt,
+    input  logic       [          4:0]       i_sym_corr,
+    input  logic                             i_cnt_clear,
+    output logic       [     EV_N-1:0][31:0] o_counts,
+    output logic       [         31:0]       o_sym_count,
+    input  evt1g_vec_t                       i_evt1g,
+    input  logic       [          1:0]       i_code_err,
+    input  logic       [          2:0]       i_fec1g_evt,
+    input  logic       [          3:0]       i_sym1g,
+    output logic       [COUNTS_1G-1:0][31:0] o_counts_1g,
 
     // Per-link events of the units
     input link_evt_t [  DS_LANES-1:0] i_ds_link,
@@ -34,15 +42,25 @@ module bat_stats
     output logic        [31:0] o_host_rdata
 );
 
+  // Without the 1G path its lane is left out and the US slow word has no tail
+  localparam int US_SLOW_LANES = US1G_EN ? US_SLOW_N : US_SLOW_N - 1;
+
   // PORT COUNTERS
-  bat_stats_port u_port (
+  bat_stats_port #(
+      .US1G_EN(US1G_EN)
+  ) u_port (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_evt      (i_evt),
       .i_sym_corr (i_sym_corr),
       .i_clear    (i_cnt_clear),
       .o_counts   (o_counts),
-      .o_sym_count(o_sym_count)
+      .o_sym_count(o_sym_count),
+      .i_evt1g    (i_evt1g),
+      .i_code_err (i_code_err),
+      .i_fec1g_evt(i_fec1g_evt),
+      .i_sym1g    (i_sym1g),
+      .o_counts_1g(o_counts_1g)
   );
 
   // EVENT INPUT
@@ -133,7 +151,8 @@ module bat_stats
   logic ack_r;
   logic [31:0] acc_r;
   logic [31:0] acc;
-  logic [31:0] part;
+  logic [31:0] part_fast;
+  logic [31:0] part_slow;
   logic [31:0] rdata_r;
 
   // A new request may follow the answer at once, when the window engine
@@ -172,12 +191,12 @@ module bat_stats
   assign fast_valid[G_CTL] = grant_r.valid;
   assign fast_op[G_CTL]    = event_op(grant_r);
 
-  logic [ DS_SLOW_N-1:0] ds_slow_valid;
-  op_t  [ DS_SLOW_N-1:0] ds_slow_op;
-  logic [ US_SLOW_N-1:0] us_slow_valid;
-  op_t  [ US_SLOW_N-1:0] us_slow_op;
+  logic [DS_SLOW_N-1:0] ds_slow_valid;
+  op_t [DS_SLOW_N-1:0] ds_slow_op;
+  logic [US_SLOW_LANES-1:0] us_slow_valid;
+  op_t [US_SLOW_LANES-1:0] us_slow_op;
   logic [CTL_SLOW_N-1:0] ctl_slow_valid;
-  op_t  [CTL_SLOW_N-1:0] ctl_slow_op;
+  op_t [CTL_SLOW_N-1:0] ctl_slow_op;
 
   assign ds_slow_valid[0] = ds_r[DS_LANE_SENT].valid;
   assign ds_slow_op[0] = event_op(ds_r[DS_LANE_SENT]);
@@ -185,6 +204,11 @@ module bat_stats
   assign us_slow_op[0] = event_op(us_r[US_LANE_OUTCOME]);
   assign us_slow_valid[1] = us_r[US_LANE_DELIVER].valid;
   assign us_slow_op[1] = event_op(us_r[US_LANE_DELIVER]);
+
+  if (US1G_EN) begin : g_lane_1g
+    assign us_slow_valid[2] = us_r[US_LANE_1G].valid;
+    assign us_slow_op[2] = event_op_1g(us_r[US_LANE_1G]);
+  end
 
   for (genvar lane = 0; lane < CTL_SLOW_N; lane++) begin : g_sync_lane
     assign ctl_slow_valid[lane] = sync_r[lane].valid;
@@ -232,8 +256,9 @@ module bat_stats
   bat_stats_group #(
       .SLOW_FIELDS(US_SLOW_FIELDS),
       .SLOW_OCTETS(1'b1),
+      .SLOW_TAIL  (US1G_EN),
       .FAST_FIELDS(US_FAST_FIELDS),
-      .SLOW_N     (US_SLOW_N)
+      .SLOW_N     (US_SLOW_LANES)
   ) u_us (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
@@ -290,35 +315,46 @@ module bat_stats
   );
 
   // BANK ANSWERS
-  // A count is the sum of its parts in the banks of its group. Only one
-  // part of a counter comes back in a cycle, because the two fast banks of a
-  // group answer in different cycles, so the parts of a cycle are merged by
-  // OR and one adder takes them.
+  // A count is the sum of its parts in the banks of its group. The two fast
+  // banks of a group answer in different cycles, so at most one fast and one
+  // slow part come back in a cycle. Each kind is merged by OR, and the slow
+  // part is only a count of its own for the 1G share of US_CODE_DROP.
   always_comb begin
-    part = '0;
+    part_fast = '0;
+    part_slow = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      for (int b = 0; b < BANKS; b++) begin
-        if (read_valid_bank[g][b] && (b != B_SLOW) == host_place.fast) begin
-          part = part | read_count[g][b];
-        end
+      if (read_valid_bank[g][B_SLOW] && (!host_place.fast || (US1G_EN && host_place.tail))) begin
+        part_slow = part_slow | read_count[g][B_SLOW];
+      end
+      for (int b = B_FAST0; b <= B_FAST1; b++) begin
+        if (read_valid_bank[g][b] && host_place.fast) part_fast = part_fast | read_count[g][b];
       end
     end
-    acc = acc_r + part;
+    acc = acc_r + part_fast + part_slow;
   end
 
   logic [MIB_N-1:0][31:0] snap_r;
+  logic [MIB_N-1:0][31:0] snap_fast;
+  logic [MIB_N-1:0][31:0] snap_slow;
   logic [MIB_N-1:0][31:0] snap_add;
 
+  // A fast and a slow part of US_CODE_DROP can come back in one cycle, and
+  // only that counter needs the adder.
   always_comb begin
     for (int k = 0; k < MIB_N; k++) begin
-      snap_add[k] = '0;
+      snap_fast[k] = '0;
+      snap_slow[k] = '0;
       for (int g = 0; g < GROUPS; g++) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (snap_valid_bank[g][b]) begin
-            snap_add[k] = snap_add[k] | bank_count(g, b != B_SLOW, snap_word[g][b], 5'(k));
+          if (snap_valid_bank[g][b] && b == B_SLOW) begin
+            snap_slow[k] = snap_slow[k] | bank_count(g, 1'b0, snap_word[g][b], 5'(k));
+          end else if (snap_valid_bank[g][b]) begin
+            snap_fast[k] = snap_fast[k] | bank_count(g, 1'b1, snap_word[g][b], 5'(k));
           end
         end
       end
+      snap_add[k] = mib_place(5'(k)).tail ? snap_fast[k] + snap_slow[k] :
+          snap_fast[k] | snap_slow[k];
     end
   end
 

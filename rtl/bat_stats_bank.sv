@@ -5,9 +5,11 @@ module bat_stats_bank
 #(
     parameter  int FIELDS = 1,
     parameter  bit OCTETS = 1'b0,
+    // One more count after the octets, field index FIELDS
+    parameter  bit TAIL   = 1'b0,
     // Links in the RAM, a power of two. Fewer than LLID_N only in proofs.
     parameter  int LINKS  = LLID_N,
-    localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0)
+    localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0) + (TAIL ? CNT_W : 0)
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -147,6 +149,7 @@ module bat_stats_bank
 
   // HOST READ
   localparam int FIELDS_W = FIELDS * CNT_W;
+  localparam int TAIL_LSB = FIELDS_W + (OCTETS ? OCTET_W : 0);
 
   word_t read_word;
   logic [CNT_W-1:0] read_count;
@@ -156,7 +159,7 @@ module bat_stats_bank
   logic [CNT_W-1:0] read_octets;
 
   if (OCTETS) begin : g_read_octets
-    assign read_octets = s1_place_r.high ? CNT_W'(read_word[WIDTH-1:FIELDS_W+CNT_W])
+    assign read_octets = s1_place_r.high ? CNT_W'(read_word[TAIL_LSB-1:FIELDS_W+CNT_W])
         : read_word[FIELDS_W+:CNT_W];
   end else begin : g_read_no_octets
     assign read_octets = '0;
@@ -168,6 +171,7 @@ module bat_stats_bank
       if (s1_place_r.field == FIELD_W'(f)) read_count = read_word[f*CNT_W+:CNT_W];
     end
     if (s1_place_r.octets) read_count = read_octets;
+    if (TAIL && s1_place_r.tail) read_count = read_word[WIDTH-1-:CNT_W];
   end
 
   always_ff @(posedge i_clk) begin
@@ -200,9 +204,23 @@ module bat_stats_bank
     end
   end
 
-  if (OCTETS) begin : g_octets
+  if (OCTETS && TAIL) begin : g_octets_tail
+    logic [CNT_W-1:0] tail_add;
+
+    assign tail_add = s2_op_r.field == FIELD_W'(FIELDS) ? CNT_W'(s2_op_r.inc) : '0;
+    assign sum = {
+      base[WIDTH-1-:CNT_W] + tail_add,
+      base[TAIL_LSB-1:FIELDS_W] + OCTET_W'(s2_op_r.bytes),
+      sum_fields
+    };
+  end else if (OCTETS) begin : g_octets
     assign sum = {base[WIDTH-1:FIELDS_W] + OCTET_W'(s2_op_r.bytes), sum_fields};
-  end else begin : g_no_octets
+  end else if (TAIL) begin : g_tail
+    logic [CNT_W-1:0] tail_add;
+
+    assign tail_add = s2_op_r.field == FIELD_W'(FIELDS) ? CNT_W'(s2_op_r.inc) : '0;
+    assign sum = {base[WIDTH-1-:CNT_W] + tail_add, sum_fields};
+  end else begin : g_fields
     assign sum = sum_fields;
   end
 
@@ -276,7 +294,7 @@ module bat_stats_bank
 
   a_field_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_op_valid && i_op.kind == OP_EVENT |-> 32'(i_op.field) < FIELDS
+      i_op_valid && i_op.kind == OP_EVENT |-> 32'(i_op.field) < FIELDS + 32'(TAIL)
       && (!i_op.extra || 32'(i_op.extra_field) < FIELDS))
   else $error("bat_stats_bank: event for a field the bank does not hold");
 

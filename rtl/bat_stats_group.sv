@@ -3,12 +3,14 @@ module bat_stats_group
   import bat_pkg::*;
   import bat_stats_pkg::*;
 #(
-    parameter  int SLOW_FIELDS = 1,
-    parameter  bit SLOW_OCTETS = 1'b0,
-    parameter  int FAST_FIELDS = 1,
-    parameter  int SLOW_N      = 1,
-    localparam int SLOW_W      = SLOW_FIELDS * CNT_W + (SLOW_OCTETS ? OCTET_W : 0),
-    localparam int FAST_W      = FAST_FIELDS * CNT_W
+    parameter int SLOW_FIELDS = 1,
+    parameter bit SLOW_OCTETS = 1'b0,
+    parameter bit SLOW_TAIL = 1'b0,
+    parameter int FAST_FIELDS = 1,
+    parameter int SLOW_N = 1,
+    localparam int SLOW_W      = SLOW_FIELDS * CNT_W + (SLOW_OCTETS ? OCTET_W : 0)
+        + (SLOW_TAIL ? CNT_W : 0),
+    localparam int FAST_W = FAST_FIELDS * CNT_W
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -188,7 +190,8 @@ module bat_stats_group
 
   bat_stats_bank #(
       .FIELDS(SLOW_FIELDS),
-      .OCTETS(SLOW_OCTETS)
+      .OCTETS(SLOW_OCTETS),
+      .TAIL  (SLOW_TAIL)
   ) u_slow (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

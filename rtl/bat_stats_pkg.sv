@@ -28,10 +28,11 @@ package bat_stats_pkg;
   localparam int CTL_FAST_FIELDS = 1;  // GRANTS
 
   localparam int DS_SLOW_N = 1;
-  localparam int US_SLOW_N = 2;
+  localparam int US_SLOW_N = 3;  // outcome, delivered and 1G lanes
   localparam int CTL_SLOW_N = 3;
 
-  localparam int WORD_MAX = US_SLOW_FIELDS * CNT_W + OCTET_W;  // widest bank word
+  // The US slow word ends with the 1G part of US_CODE_DROP, after the octets
+  localparam int WORD_MAX = US_SLOW_FIELDS * CNT_W + OCTET_W + CNT_W;  // widest bank word
 
   typedef enum logic [1:0] {
     OP_EVENT = 2'd0,  // add to the fields
@@ -58,6 +59,7 @@ package bat_stats_pkg;
     logic [FIELD_W-1:0] field;
     logic               octets;  // one half of the octet counter
     logic               high;    // its bits [47:32]
+    logic               tail;    // a further part at the end of the slow word
   } place_t;
 
   function automatic place_t mib_place(input logic [4:0] k);
@@ -90,6 +92,7 @@ package bat_stats_pkg;
       MIB_US_CODE_DROP: begin
         p.group = 2'(G_US);
         p.fast  = 1'b1;
+        p.tail  = 1'b1;
       end
       MIB_US_FEC_MARKED, MIB_US_OVERFLOW_DROP, MIB_MPCP_REPORT, MIB_MPCP_REG_REQ, MIB_MPCP_REG_ACK,
       MIB_MPCP_DROP: begin
@@ -121,7 +124,9 @@ package bat_stats_pkg;
     logic [OCTET_W-1:0] octets;
     p = mib_place(k);
     octets = word[slow_fields(group)*CNT_W+:OCTET_W];
-    if (!p.valid || int'(p.group) != group || p.fast != fast) return '0;
+    if (!p.valid || int'(p.group) != group) return '0;
+    if (!fast && p.tail) return word[slow_fields(group)*CNT_W+OCTET_W+:CNT_W];
+    if (p.fast != fast) return '0;
     if (p.octets) return p.high ? CNT_W'(octets[OCTET_W-1:CNT_W]) : octets[CNT_W-1:0];
     for (int f = 0; f < WORD_MAX / CNT_W; f++) begin
       if (int'(p.field) == f) return word[f*CNT_W+:CNT_W];
@@ -144,6 +149,14 @@ package bat_stats_pkg;
     op.extra       = e.marked;
     op.extra_field = q.field;
     op.bytes       = e.bytes;
+    return op;
+  endfunction
+
+  // RAM operation of a 1G lane event, whose coding drops go to the tail
+  function automatic op_t event_op_1g(input link_evt_t e);
+    op_t op;
+    op = event_op(e);
+    if (e.cnt == MIB_US_CODE_DROP) op.field = FIELD_W'(US_SLOW_FIELDS);
     return op;
   endfunction
 

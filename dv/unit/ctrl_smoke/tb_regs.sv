@@ -532,6 +532,10 @@ module tb_regs;
     c.us_seed       = {reg_model[32'h0064][25:0], reg_model[32'h0060]};
     c.dba_cycle     = reg_model[hdr_addr(24)][16:0];
     c.dba_poll      = reg_model[hdr_addr(24)+4];
+    // The 1G overheads are never written here and keep their reset values
+    c.laser_on_1g   = 16'd32;
+    c.laser_off_1g  = 16'd32;
+    c.sync_time_1g  = 16'd54;
     if (cfg != c) fail("configuration output differs from the registers");
   endtask
 
@@ -798,7 +802,7 @@ module tb_regs;
         16'h0068,
         16'h006C,
         16'h007C,
-        16'h0184,
+        16'h0198,
         16'h01FC,
         16'h0240,
         16'h0800,
@@ -818,6 +822,8 @@ module tb_regs;
         16'h0090,
         16'h010C,
         16'h0180,
+        16'h0184,
+        16'h0194,
         16'h0204,
         16'h023C,
         16'h1404,
@@ -995,6 +1001,7 @@ module tb_regs;
       g.llid = word[23:16];
       g.len  = word[15:0];
       g.last = word[31];
+      g.rate_1g = 1'b0;
       hgrant_expect.push_back(g);
       wr_check(16'(hdr_addr(3)), word, 4'(rnd()));
       rd_check(16'(hdr_addr(3) + 4), (i + 1 == depth) ? (hdr_addr(20) | (i + 1)) : i + 1);
@@ -1023,7 +1030,7 @@ module tb_regs;
     hgrant_ready = 1'b0;
     repeat (6) begin
       word = rnd();
-      hgrant_expect.push_back('{1'b0, word[23:16], word[15:0], word[31]});
+      hgrant_expect.push_back('{1'b0, word[23:16], word[15:0], word[31], 1'b0});
       wr_check(16'(hdr_addr(3)), word);
     end
     hgrant_ready = 1'b1;
@@ -1140,7 +1147,7 @@ module tb_regs;
     reg_model[32'h004C] = 32'd777;
     hgrant_ready = 1'b0;
     wr_check(16'(hdr_addr(3)), 32'h8003_0010);
-    hgrant_expect.push_back('{1'b0, 8'h03, 16'h0010, 1'b1});
+    hgrant_expect.push_back('{1'b0, 8'h03, 16'h0010, 1'b1, 1'b0});
     disc_latency = REMOTE_LATENCY_MAX;
 
     // Abandon a remote read after three wait states
