@@ -2,6 +2,7 @@
 bind bat_stats_bank bat_fv_stats_chk #(
     .FIELDS(FIELDS),
     .OCTETS(OCTETS),
+    .TAIL  (TAIL),
     .LINKS (LINKS)
 ) u_fv_chk (
     .i_clk        (i_clk),

@@ -5,8 +5,9 @@ module bat_fv_stats_chk
 #(
     parameter  int FIELDS = 1,
     parameter  bit OCTETS = 1'b0,
+    parameter  bit TAIL   = 1'b0,
     parameter  int LINKS  = LLID_N,
-    localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0)
+    localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0) + (TAIL ? CNT_W : 0)
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
@@ -47,6 +48,7 @@ module bat_fv_stats_chk
 );
 
   localparam int FIELDS_W = FIELDS * CNT_W;
+  localparam int TAIL_LSB = FIELDS_W + (OCTETS ? OCTET_W : 0);
 
   typedef logic [WIDTH-1:0] word_t;
 
@@ -104,8 +106,21 @@ module bat_fv_stats_chk
     end
   end
 
-  if (OCTETS) begin : g_octets
+  // The tail count follows the octets and takes field index FIELDS
+  logic [CNT_W-1:0] tail_inc;
+
+  assign tail_inc = c2_op_r.field == FIELD_W'(FIELDS) ? CNT_W'(c2_op_r.inc) : '0;
+
+  if (OCTETS && TAIL) begin : g_octets_tail
+    assign added = {
+      event_word[WIDTH-1-:CNT_W] + tail_inc,
+      event_word[TAIL_LSB-1:FIELDS_W] + OCTET_W'(c2_op_r.bytes),
+      added_fields
+    };
+  end else if (OCTETS) begin : g_octets
     assign added = {event_word[WIDTH-1:FIELDS_W] + OCTET_W'(c2_op_r.bytes), added_fields};
+  end else if (TAIL) begin : g_tail
+    assign added = {event_word[WIDTH-1-:CNT_W] + tail_inc, added_fields};
   end else begin : g_no_octets
     assign added = added_fields;
   end
@@ -139,7 +154,7 @@ module bat_fv_stats_chk
   assign read_word = shadow_r[c1_op_r.link];
 
   if (OCTETS) begin : g_read_octets
-    assign read_octets = c1_place_r.high ? CNT_W'(read_word[WIDTH-1:FIELDS_W+CNT_W])
+    assign read_octets = c1_place_r.high ? CNT_W'(read_word[TAIL_LSB-1:FIELDS_W+CNT_W])
         : read_word[FIELDS_W+:CNT_W];
   end else begin : g_read_no_octets
     assign read_octets = '0;
@@ -151,6 +166,7 @@ module bat_fv_stats_chk
       if (c1_place_r.field == FIELD_W'(f)) read_expect = read_word[f*CNT_W+:CNT_W];
     end
     if (c1_place_r.octets) read_expect = read_octets;
+    if (TAIL && c1_place_r.tail) read_expect = read_word[WIDTH-1-:CNT_W];
   end
 
   always_ff @(posedge i_clk) begin
@@ -163,7 +179,7 @@ module bat_fv_stats_chk
   // Operations the bank can take: a known kind, and events on its own fields
   function automatic logic well_formed(input op_t op);
     if (op.kind == OP_READ || op.kind == OP_SNAP) return 1'b1;
-    return op.kind == OP_EVENT && 32'(op.field) < FIELDS
+    return op.kind == OP_EVENT && 32'(op.field) < FIELDS + 32'(TAIL)
         && (!op.extra || 32'(op.extra_field) < FIELDS) && (OCTETS || op.bytes == '0);
   endfunction
 

@@ -1,6 +1,10 @@
 // Unit testbench of bat_stats: per-link events at the worst-case rates, MIB reads, snapshot and clear.
-module tb_stats;
+module tb_stats
   import bat_pkg::*;
+#(
+    // With the 1G path, lane 3 carries events as well
+    parameter bit US1G_EN = 1'b0
+);
 
   // Unit limits the checks rely on
   localparam int SLOW_WAIT = 6;  // longest queue wait of a slow lane
@@ -12,6 +16,7 @@ module tb_stats;
   localparam int LONG_FRAME_BLOCKS = 10;  // shortest client frame with /T/, /S/ block to /T/ block
   localparam int GAP_US_FRAME = 4;
   localparam int GAP_SYNC = 6;
+  localparam int GAP_US_1G = 8;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -47,7 +52,11 @@ module tb_stats;
   logic host_ack;
   logic [31:0] host_rdata;
 
-  bat_stats u_dut (
+  logic [4:0][31:0] counts_1g;
+
+  bat_stats #(
+      .US1G_EN(US1G_EN)
+  ) u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_sweep_busy(sweep_busy),
@@ -57,6 +66,11 @@ module tb_stats;
       .i_cnt_clear (cnt_clear),
       .o_counts    (counts),
       .o_sym_count (sym_count),
+      .i_evt1g     ('0),
+      .i_code_err  ('0),
+      .i_fec1g_evt ('0),
+      .i_sym1g     ('0),
+      .o_counts_1g (counts_1g),
       .i_ds_link   (ds_link),
       .i_us_link   (us_link),
       .i_sync_link (sync_link),
@@ -207,6 +221,8 @@ module tb_stats;
   int gap_ds_sent;
   int gap_us_outcome;
   int gap_us_deliver;
+  int gap_us_1g;
+  int lane_1g_code;  // coding drops sent on lane 3
   int gap_sync[SYNC_LANES];
   llid_t few[2];
 
@@ -275,6 +291,7 @@ module tb_stats;
     gap_ds_sent++;
     gap_us_outcome++;
     gap_us_deliver++;
+    gap_us_1g++;
     for (int lane = 0; lane < SYNC_LANES; lane++) gap_sync[lane]++;
     if (!traffic_on) return;
 
@@ -297,6 +314,16 @@ module tb_stats;
       us_link[US_LANE_DELIVER].bytes = FRAME_BYTES_W'(FRAME_MIN + rnd() % (FRAME_MAX - FRAME_MIN + 1));
       us_link[US_LANE_DELIVER].marked = rnd() % 4 == 0;
       gap_us_deliver = 0;
+    end
+    // The 1G lane joins coding drops into one event of 1 to 7
+    if (US1G_EN && gap_us_1g >= GAP_US_1G && rnd() % 100 < slow_pct) begin
+      if (rnd() % 2 == 0) begin
+        us_link[US_LANE_1G] = one(MIB_US_CODE_DROP, 1 + rnd() % 7);
+        lane_1g_code++;
+      end else begin
+        us_link[US_LANE_1G] = one(outcome[rnd()%9], 1);
+      end
+      gap_us_1g = 0;
     end
     for (int lane = 0; lane < SYNC_LANES; lane++) begin
       if (gap_sync[lane] >= GAP_SYNC && rnd() % 100 < slow_pct) begin
@@ -687,6 +714,8 @@ module tb_stats;
     gap_ds_sent = 0;
     gap_us_outcome = 0;
     gap_us_deliver = 0;
+    gap_us_1g = 0;
+    lane_1g_code = 0;
     for (int lane = 0; lane < SYNC_LANES; lane++) gap_sync[lane] = 0;
     few[0] = llid_t'(rnd());
     few[1] = few[0] + llid_t'(1 + rnd() % 255);
@@ -720,6 +749,11 @@ module tb_stats;
       errors++;
       $display("ERROR tb_stats: the test did not exercise the unit");
     end
+    if (US1G_EN && lane_1g_code == 0) begin
+      errors++;
+      $display("ERROR tb_stats: no coding drop on the 1G lane");
+    end
+    if (US1G_EN) $display("tb_stats: %0d coding drop events on the 1G lane", lane_1g_code);
     if (max_ack > ACK_MAX) begin
       errors++;
       $display("ERROR tb_stats: a MIB read took %0d cycles", max_ack);

@@ -1,0 +1,13 @@
+rtl/bat_pkg.sv
+rtl/bat_stats_pkg.sv
+rtl/bat_ram_2p.sv
+rtl/bat_fifo.sv
+rtl/bat_time.sv
+rtl/bat_stats_port.sv
+rtl/bat_stats_bank.sv
+rtl/bat_stats_group.sv
+rtl/bat_stats.sv
+formal/bat_fv_stats_chk.sv
+formal/bat_fv_stats_bind.sv
+dv/unit/stats/tb_stats.sv
+dv/unit/stats/tb_stats_1g.sv
