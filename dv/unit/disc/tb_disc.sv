@@ -58,6 +58,7 @@ module tb_disc;
   logic reg_sent_valid;
   reg_desc_t reg_sent;
   logic [LLID_N-1:0] llid_registered, llid_active;
+  logic [LLID_N-1:0] llid_rate_1g, llid_fec;
   llid_t last_reg, last_dereg;
   logic disc_hold;
   logic hdereg_valid, hdereg_ready;
@@ -92,6 +93,8 @@ module tb_disc;
       .i_reg_sent       (reg_sent),
       .o_llid_registered(llid_registered),
       .o_llid_active    (llid_active),
+      .o_llid_rate_1g   (llid_rate_1g),
+      .o_llid_fec       (llid_fec),
       .o_last_reg       (last_reg),
       .o_last_dereg     (last_dereg),
       .o_disc_hold      (disc_hold),
@@ -818,6 +821,343 @@ module tb_disc;
     $display("tb_disc: %0d LLIDs handed out, %0d releases seen", handouts, releases);
   endtask
 
+
+  // UPSTREAM RATES
+  // Expected values follow the discovery unit's rules for 1.25 Gb/s ONUs:
+  // the discovery rate sequence, the grant lengths with their floors, the
+  // rate and FEC bits of each LLID and REGISTER, and the 1G ACK deadline.
+  localparam logic [31:0] STATE_1G = 32'h4;
+  localparam logic [31:0] STATE_FEC = 32'h8;
+
+  task automatic send_rate(input mpcp_kind_e kind, input llid_t llid, input logic disc,
+                           input logic [47:0] mac, input logic [7:0] flags, input logic [15:0] port,
+                           input logic rate_1g);
+    @(negedge clk);
+    msg = '0;
+    msg.kind = kind;
+    msg.llid = llid;
+    msg.disc = disc;
+    msg.mac = mac;
+    msg.flags = flags;
+    msg.port = port;
+    msg.rtt = 16'd300;
+    msg.pending = 8'(llid);
+    msg.rate_1g = rate_1g;
+    msg_valid = 1'b1;
+    while (!msg_ready) @(negedge clk);
+    @(negedge clk);
+    msg_valid = 1'b0;
+  endtask
+
+  function automatic longint larger(input longint a, input longint b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic longint smaller(input longint a, input longint b);
+    return a < b ? a : b;
+  endfunction
+
+  function automatic longint disc_len_rule(input bit rate_1g);
+    if (rate_1g)
+      return larger(longint'(cfg.disc_len),
+                    longint'(cfg.laser_on_1g) + longint'(cfg.sync_time_1g) + 51);
+    return larger(longint'(cfg.disc_len),
+                  smaller(longint'(cfg.laser_on) + longint'(cfg.sync_time) + 7, 65535));
+  endfunction
+
+  function automatic longint ack_len_rule(input bit rate_1g, input bit fec);
+    if (rate_1g)
+      return larger(longint'(cfg.ack_len),
+                    longint'(cfg.laser_on_1g) + longint'(cfg.sync_time_1g) + (fec ? 102 : 84));
+    return larger(longint'(cfg.ack_len),
+                  smaller(longint'(cfg.laser_on) + longint'(cfg.sync_time) + 11, 65535));
+  endfunction
+
+  // Random overheads within the register clamps
+  task automatic random_overheads();
+    cfg.laser_on = 16'(rnd());
+    cfg.sync_time = 16'(5 + rnd() % 65531);
+    cfg.laser_on_1g = 16'(rnd() % 16384);
+    cfg.sync_time_1g = 16'(4 + rnd() % 16380);
+    cfg.disc_len = 16'(rnd() % 4 == 0 ? rnd() : rnd() % 400);
+    cfg.ack_len = 16'(rnd() % 4 == 0 ? rnd() : rnd() % 400);
+    if (rnd() % 3 == 0) begin
+      cfg.laser_on = 16'(rnd() % 100);
+      cfg.sync_time = 16'(5 + rnd() % 100);
+      cfg.laser_on_1g = 16'(rnd() % 100);
+      cfg.sync_time_1g = 16'(4 + rnd() % 100);
+    end
+  endtask
+
+  task automatic next_req(input bit disc, output grant_req_t r, input int limit);
+    int waited = 0;
+    r = '0;
+    while (waited < limit) begin
+      while (req_seen.size() != 0 && req_seen[0].disc != disc) void'(req_seen.pop_front());
+      if (req_seen.size() != 0) break;
+      @(posedge clk);
+      waited++;
+    end
+    if (req_seen.size() == 0) begin
+      fail($sformatf("no %s grant request", disc ? "discovery" : "ACK"));
+      return;
+    end
+    r = req_seen.pop_front();
+  endtask
+
+  task automatic expect_reg_rate(input logic [7:0] flags, input llid_t llid,
+                                 input logic [47:0] mac, input logic rate_1g, input logic fec);
+    reg_desc_t d;
+    int waited = 0;
+    while (reg_seen.size() == 0 && waited < 400) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reg_seen.size() == 0) begin
+      fail($sformatf("no REGISTER with flags %0h for LLID %0d", flags, llid));
+      return;
+    end
+    d = reg_seen.pop_front();
+    if (d.flags != flags || d.mac != mac || (flags != REG_FLAG_DENY && d.llid != llid)
+        || d.rate_1g != rate_1g || d.fec != fec)
+      fail($sformatf(
+           "REGISTER flags %0h LLID %0d rate %0b FEC %0b, expected %0h %0d %0b %0b",
+           d.flags,
+           d.llid,
+           d.rate_1g,
+           d.fec,
+           flags,
+           llid,
+           rate_1g,
+           fec
+           ));
+  endtask
+
+  task automatic check_state(input llid_t llid, input logic [31:0] expected, input string when);
+    logic [31:0] data;
+    host_read(llid, 2'd3, data);
+    if (data != expected)
+      fail($sformatf("LLID_STATE[%0d] %0h %s, expected %0h", llid, data, when, expected));
+    if (llid_rate_1g[llid] != expected[2] || llid_fec[llid] != expected[3])
+      fail($sformatf("rate and FEC outputs of LLID %0d are %0b %0b %s", llid, llid_rate_1g[llid],
+                     llid_fec[llid], when));
+  endtask
+
+  // One registration up to its ACK grant request; returns the LLID's state bits
+  task automatic register_rate(input int onu, input llid_t llid, input logic rate_1g,
+                               output logic [31:0] bits);
+    grant_req_t r;
+    logic fec;
+    fec = rate_1g && cfg.fec_1g;
+    bits = (rate_1g ? STATE_1G : '0) | (fec ? STATE_FEC : '0);
+    req_seen.delete();
+    send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(onu), REQ_FLAG_REGISTER, '0, rate_1g);
+    expect_reg_rate(REG_FLAG_REGISTER, llid, onu_mac(onu), rate_1g, fec);
+    check_state(llid, bits | 32'd1, "while REGISTERING");
+    next_req(1'b0, r, 400);
+    if (r.llid != llid || longint'(r.len) != ack_len_rule(rate_1g, fec) || !r.last || r.rate_1g)
+      fail($sformatf(
+           "ACK grant LLID %0d len %0d rate %0b, expected LLID %0d len %0d (1G %0b, FEC %0b)",
+           r.llid,
+           r.len,
+           r.rate_1g,
+           llid,
+           ack_len_rule(rate_1g, fec),
+           rate_1g,
+           fec
+           ));
+  endtask
+
+  task automatic run_rate_1g();
+    grant_req_t r;
+    logic [31:0] bits;
+    logic [31:0] data;
+    logic [1:0] rates[] = '{2'd2, 2'd2, 2'd2, 2'd2, 2'd1, 2'd1, 2'd2, 2'd2, 2'd0, 2'd0, 2'd2, 2'd2};
+    bit last_10g;
+    bit want_1g;
+    longint t0, t1, margin;
+    int free_left;
+    int n_1g;
+
+    // DISCOVERY RATES AND LENGTHS
+    $display("tb_disc: discovery rates and lengths");
+    cfg.laser_on = 16'd32;
+    cfg.sync_time = 16'd50;
+    cfg.laser_on_1g = 16'd32;
+    cfg.sync_time_1g = 16'd54;
+    cfg.disc_rate = rates[0];
+    cfg.fec_1g = 1'b1;
+    jump_tq = 20;
+    last_10g = 1'b0;
+    n_1g = 0;
+    foreach (rates[i]) begin
+      cfg.disc_rate = rates[i];
+      next_req(1'b1, r, 4000);
+      want_1g = rates[i] == 2'd0 ? 1'b0 : rates[i] == 2'd1 ? 1'b1 : last_10g;
+      last_10g = !want_1g;
+      n_1g += int'(want_1g);
+      if (r.rate_1g != want_1g || longint'(r.len) != disc_len_rule(want_1g) || !r.last)
+        fail($sformatf(
+             "discovery request %0d with DISC_RATE %0d: rate %0b len %0d, expected %0b %0d",
+             i,
+             rates[i],
+             r.rate_1g,
+             r.len,
+             want_1g,
+             disc_len_rule(want_1g)
+             ));
+      random_overheads();
+    end
+    // Largest overheads: the 1G floor reaches 32,817 and the 10G floor holds at 65,535
+    cfg.disc_rate = 2'd2;
+    for (int i = 0; i < 4; i++) begin
+      cfg.laser_on = 16'hFFFF;
+      cfg.sync_time = 16'hFFFF;
+      cfg.laser_on_1g = 16'd16_383;
+      cfg.sync_time_1g = 16'd16_383;
+      cfg.disc_len = 16'd200;
+      next_req(1'b1, r, 4000);
+      want_1g = last_10g;
+      last_10g = !want_1g;
+      if (r.rate_1g != want_1g || r.len != (want_1g ? 16'd32_817 : 16'd65_535))
+        fail($sformatf("discovery request at the largest overheads: rate %0b len %0d", r.rate_1g,
+                       r.len));
+    end
+    if (n_1g == 0) fail("no 1G discovery request");
+
+    // REGISTRATION AT EACH RATE
+    $display("tb_disc: registration at each rate");
+    cfg.disc_rate = 2'd0;
+    cfg.laser_on = 16'd32;
+    cfg.sync_time = 16'd50;
+    cfg.laser_on_1g = 16'd32;
+    cfg.sync_time_1g = 16'd54;
+    cfg.disc_len = 16'd200;
+    cfg.ack_len = 16'd100;
+    jump_tq = 0;
+    for (int i = 0; i < 4; i++) check_state(llid_t'(i), '0, "after reset");
+    // 1G with FEC at the reset values: 32 + 54 + 102 = 188 TQ
+    register_rate(0, 8'd0, 1'b1, bits);
+    send_rate(MSG_REG_ACK, 8'd0, 1'b0, onu_mac(0), ACK_FLAG_ACK, 16'd0, 1'b1);
+    repeat (6) @(posedge clk);
+    check_state(8'd0, bits | 32'd2, "once REGISTERED");
+    // 1G without FEC, ACK_LEN the larger
+    cfg.fec_1g = 1'b0;
+    cfg.ack_len = 16'd300;
+    register_rate(1, 8'd1, 1'b1, bits);
+    send_rate(MSG_REG_ACK, 8'd1, 1'b0, onu_mac(1), ACK_FLAG_ACK, 16'd1, 1'b1);
+    repeat (6) @(posedge clk);
+    check_state(8'd1, bits | 32'd2, "once REGISTERED");
+    // 10G while FEC_1G is set, its own floor the larger
+    cfg.fec_1g = 1'b1;
+    cfg.ack_len = 16'd100;
+    cfg.laser_on = 16'd200;
+    cfg.sync_time = 16'd100;
+    register_rate(2, 8'd2, 1'b0, bits);
+    send_rate(MSG_REG_ACK, 8'd2, 1'b0, onu_mac(2), ACK_FLAG_ACK, 16'd2, 1'b0);
+    repeat (6) @(posedge clk);
+    check_state(8'd2, 32'd2, "once REGISTERED");
+    // 1G with FEC at the largest overheads
+    cfg.laser_on_1g = 16'd16_383;
+    cfg.sync_time_1g = 16'd16_383;
+    register_rate(3, 8'd3, 1'b1, bits);
+    send_rate(MSG_REG_ACK, 8'd3, 1'b0, onu_mac(3), ACK_FLAG_ACK, 16'd3, 1'b1);
+    repeat (6) @(posedge clk);
+    check_state(8'd3, bits | 32'd2, "once REGISTERED");
+    for (int i = 0; i < 4; i++) begin
+      send(MSG_REPORT, llid_t'(i), 1'b0, onu_mac(i), '0, '0, 16'(200 + i));
+    end
+
+    // MISSING REGISTER_ACK AT EACH RATE
+    // The deadline unit is (end + 3,000) / 4096 for a 1G LLID and (end +
+    // 1,000) / 4096 at 10G, and the LLID goes at the first sweep in a later unit.
+    $display("tb_disc: missing REGISTER_ACK at each rate");
+    cfg.laser_on = 16'd32;
+    cfg.sync_time = 16'd50;
+    cfg.laser_on_1g = 16'd32;
+    cfg.sync_time_1g = 16'd54;
+    for (int n = 0; n < 2; n++) begin
+      logic rate_1g;
+      llid_t llid;
+      rate_1g = n == 0;
+      llid = llid_t'(4 + n);
+      margin = rate_1g ? 3000 : 1000;
+      register_rate(10 + n, llid, rate_1g, bits);
+      repeat (20) @(posedge clk);
+      host_read(llid, 2'd2, data);
+      if (data != 32'(((place_stop64[llid] + margin) / UNIT_TQ) % 65536))
+        fail($sformatf("LAST_SEEN[%0d] %0d after the ACK window, rule gives %0d", llid, data,
+                       ((place_stop64[llid] + margin) / UNIT_TQ) % 65536));
+      jump_tq = 5;
+      t0 = ((place_stop64[llid] + margin) / UNIT_TQ + 1) * UNIT_TQ;
+      wait_inactive(llid, 3 * TIMEOUT_TQ, t1);
+      jump_tq = 0;
+      if (t1 < t0 || t1 > t0 + PASS_CYCLES * 6 + 20)
+        fail($sformatf("missing ACK of LLID %0d deregistered at %0d TQ, rule gives %0d", llid, t1,
+                       t0));
+      if (t1 <= place_stop64[llid] + margin)
+        fail($sformatf("missing ACK of LLID %0d deregistered %0d TQ after the window end", llid,
+                       t1 - place_stop64[llid]));
+      expect_reg_rate(REG_FLAG_DEREGISTER, llid, onu_mac(10 + n), rate_1g, rate_1g);
+      check_state(llid, bits | 32'd3, "in QUARANTINE");
+      for (int i = 0; i < 4; i++) begin
+        send(MSG_REPORT, llid_t'(i), 1'b0, onu_mac(i), '0, '0, 16'(200 + i));
+      end
+    end
+
+    // HOST DEREGISTRATION KEEPS THE BITS, RELEASE CLEARS THEM
+    $display("tb_disc: release clears the rate and FEC bits");
+    host_dereg(8'd0);
+    expect_reg_rate(REG_FLAG_DEREGISTER, 8'd0, onu_mac(0), 1'b1, 1'b1);
+    check_state(8'd0, STATE_1G | STATE_FEC | 32'd3, "in QUARANTINE");
+    jump_tq = 20;
+    t0 = now64;
+    do begin
+      repeat (40) @(posedge clk);
+      for (int i = 1; i < 4; i++) send(MSG_REPORT, llid_t'(i), 1'b0, onu_mac(i), '0, '0, 16'd200);
+      host_read(8'd0, 2'd3, data);
+      drop_disc_reqs();
+    end while (data != 0 && now64 - t0 < 4 * TIMEOUT_TQ);
+    for (int i = 0; i < 6; i++) begin
+      if (i != 1 && i != 2 && i != 3) check_state(llid_t'(i), '0, "after release");
+    end
+    check_state(8'd1, STATE_1G | 32'd2, "REGISTERED while others were released");
+    check_state(8'd3, STATE_1G | STATE_FEC | 32'd2, "REGISTERED while others were released");
+    jump_tq = 0;
+    reg_seen.delete();
+    req_seen.delete();
+
+    // A DENY TAKES THE RATE OF ITS REQUEST
+    $display("tb_disc: deny at each rate");
+    place_ahead = 30_000;
+    free_left = 0;
+    for (int i = 0; i < LLID_N; i++) begin
+      host_read(llid_t'(i), 2'd3, data);
+      if (data == 0) free_left++;
+    end
+    for (int i = 0; i < free_left; i++) begin
+      send(MSG_REG_REQ, '0, 1'b1, onu_mac(100 + i), REQ_FLAG_REGISTER, '0, 16'd10);
+      if (i % 16 == 15) begin
+        repeat (60) @(posedge clk);
+        reg_seen.delete();
+        req_seen.delete();
+      end
+    end
+    wait_quiet();
+    reg_seen.delete();
+    req_seen.delete();
+    if (llid_active != '1) fail("free LLIDs were not all handed out");
+    send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(98), REQ_FLAG_REGISTER, '0, 1'b1);
+    expect_reg_rate(REG_FLAG_DENY, '0, onu_mac(98), 1'b1, 1'b0);
+    send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(99), REQ_FLAG_REGISTER, '0, 1'b0);
+    expect_reg_rate(REG_FLAG_DENY, '0, onu_mac(99), 1'b0, 1'b0);
+  endtask
+
+  // FEC is asked only of 1G LLIDs
+  always @(posedge clk) begin
+    if (rst_n && (llid_fec & ~llid_rate_1g) != '0) fail("FEC output set for a 10G LLID");
+  end
+
   // TEST
   initial begin
     longint seed;
@@ -860,6 +1200,7 @@ module tb_disc;
     case (test_name)
       "smoke": run_smoke();
       "quar_release": run_quar_release();
+      "rate_1g": run_rate_1g();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += owner_errors;
