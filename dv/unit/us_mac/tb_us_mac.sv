@@ -31,7 +31,20 @@ module tb_us_mac;
     bit err;
     longint first_cycle;
     longint end_cycle;
+    bit from1g;
   } got_frame_t;
+
+  // The 1G path is stood in for by this bench: its frames start with a
+  // marker in DA, which a 10G frame carries with chance 2^-32
+  localparam logic [31:0] MARK_1G = 32'h4731_4731;
+
+  typedef struct {
+    int    lo;
+    int    hi;
+    mib_e  cnt;
+    llid_t link;
+    int    inc;
+  } exp_lane_t;
 
   typedef struct {
     byte unsigned data[$];
@@ -278,7 +291,8 @@ module tb_us_mac;
     return t.tq + tq_t'(bits >= 83 ? 1 : 0);
   endfunction
 
-  function automatic void add_burst(int frames, int fault_permille, bit cut_last, bit client_only);
+  function automatic void add_burst(int frames, int fault_permille, bit cut_last, bit client_only,
+                                    bit mpcp_only = 1'b0);
     burst_tag_t tag;
     line_blk_t blks[$];
     logic [57:0] state;
@@ -299,6 +313,7 @@ module tb_us_mac;
       kind = r < 70 ? F_CLIENT : r < 80 ? F_REPORT : r < 87 ? F_REG_REQ : r < 94 ? F_REG_ACK
           : F_MPCP_OTHER;
       if (client_only) kind = F_CLIENT;
+      if (mpcp_only) kind = fkind_e'(rand_range(int'(F_REPORT), int'(F_REG_ACK)));
       len = kind == F_CLIENT ? (rand_range(0, 3) == 0 ? FRAME_MIN + rand_range(0, 20) :
                                 rand_range(FRAME_MIN, FRAME_MAX)) : FRAME_MIN;
       fault = E_NONE;
@@ -392,9 +407,242 @@ module tb_us_mac;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
+  longint cycle;
+
+  // 1G SOURCE
+  // Committed frames of bat_us1g_mac's FIFO, offered beat by beat. The frame
+  // flag stays high up to the cycle in which the last beat is taken.
+  exp_frame_t q1g[$];
+  exp_frame_t exp1g[$];
+  int beat1g_index;
+  int seq1g;
+
+  function automatic void beat_of(exp_frame_t f, int index, ref us1g_beat_t b);
+    int n;
+    n = f.data.size() - 16 * index;
+    b = '0;
+    for (int i = 0; i < AXIS_KEEP_W && i < n; i++) begin
+      b.data[8*i+:8] = f.data[16*index+i];
+      b.keep[i] = 1'b1;
+    end
+    b.last = n <= AXIS_KEEP_W;
+    b.link = llid_t'(f.link);
+    b.err = b.last && f.err;
+  endfunction
+
+  function automatic void queue_1g(int len);
+    exp_frame_t f;
+    f.data.delete();
+    for (int i = 0; i < 4; i++) f.data.push_back(MARK_1G[8*i+:8]);
+    f.data.push_back(8'(seq1g >> 8));
+    f.data.push_back(8'(seq1g));
+    seq1g++;
+    while (f.data.size() < len) f.data.push_back(8'(rand64()));
+    f.link = rand_range(0, 255);
+    f.err  = rand_range(0, 3) == 0;
+    q1g.push_back(f);
+    exp1g.push_back(f);
+  endfunction
+
+  always @(posedge clk) begin
+    us1g_beat_t b;
+    if (!rst_n) begin
+      q1g.delete();
+      beat1g_index = 0;
+    end else if (beat1g_valid && beat1g_ready) begin
+      if (beat1g.last) begin
+        void'(q1g.pop_front());
+        beat1g_index = 0;
+      end else begin
+        beat1g_index++;
+      end
+    end
+    frame1g <= q1g.size() > 0;
+    beat1g_valid <= q1g.size() > 0;
+    if (q1g.size() > 0) beat_of(q1g[0], beat1g_index, b);
+    else b = us1g_beat_t'({$urandom, $urandom, $urandom, $urandom, $urandom});
+    beat1g <= b;
+  end
+
+  // 1G MESSAGES
+  mpcp_msg_t exp_msgs1g[$];
+  longint msg1g_pushed[$];  // cycle of each push not yet offered
+  int msg1g_index;
+  int msgs1g_taken;
+  int msgs1g_refused;
+  int msgs10g_seen;
+
+  function automatic void check_msg1g();
+    if (msg1g_index >= exp_msgs1g.size()) begin
+      $error("unexpected 1G MPCP message %p", msg);
+      errors++;
+      return;
+    end
+    if (msg != exp_msgs1g[msg1g_index]) begin
+      $error("1G MPCP message %0d: %p, expected %p", msg1g_index, msg, exp_msgs1g[msg1g_index]);
+      errors++;
+    end
+    if (rpt_valid != (msg.kind == MSG_REPORT) || (rpt_valid && (rpt.llid != msg.llid || rpt.bytes != msg.report)))
+    begin
+      $error("report write does not follow 1G message %0d", msg1g_index);
+      errors++;
+    end
+    msg1g_index++;
+    void'(msg1g_pushed.pop_front());
+    if (msg_ready && (!rpt_valid || rpt_ready)) begin
+      msgs1g_taken++;
+      if (!msg.disc) expect_lane(msg.kind == MSG_REPORT ? MIB_MPCP_REPORT : msg.kind == MSG_REG_REQ ?
+                                 MIB_MPCP_REG_REQ : MIB_MPCP_REG_ACK, msg.llid, 16);
+    end else begin
+      msgs1g_refused++;
+      if (!msg.disc) expect_lane(MIB_MPCP_DROP, msg.llid, 16);
+    end
+  endfunction
+
+  // A waiting 1G message leaves in the first cycle with no 10G message
+  int waits_for_10g;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (msg_valid && !msg.rate_1g) msgs10g_seen++;
+      if (msg1g_pushed.size() > 0 && msg1g_pushed[0] + 2 <= cycle && msg_valid && !msg.rate_1g) waits_for_10g++;
+      if (msg1g_pushed.size() > 0 && msg1g_pushed[0] + 2 <= cycle && !msg_valid) begin
+        $error("1G message pushed in cycle %0d still waits in cycle %0d with no message offered",
+               msg1g_pushed[0], cycle);
+        errors++;
+      end
+    end
+  end
+
+  // LANE 3 AND 1G PORT EVENTS
+  exp_lane_t exp_lane[$];
+
+  function automatic void expect_lane(mib_e cnt, llid_t link, int wait_max);
+    exp_lane.push_back('{lo: int'(cycle) + 1, hi: int'(cycle) + 2 + wait_max, cnt: cnt, link: link, inc: 1});
+  endfunction
+  int got_events1g[EV1G_N];
+  int exp_events1g[EV1G_N];
+  longint lane_last;
+  int lane_events;
+  int lane_code_drops;
+
+  always @(posedge clk) begin
+    int k;
+    if (rst_n) begin
+      for (int i = 0; i < EV1G_N; i++) if (evt1g[i]) got_events1g[i]++;
+      if (link_evt[US_LANE_1G].valid) begin
+        lane_events++;
+        if (cycle - lane_last < 8) begin
+          $error("lane 3 events in cycles %0d and %0d", lane_last, cycle);
+          errors++;
+        end
+        lane_last = cycle;
+        k = -1;
+        foreach (exp_lane[i]) begin
+          if (k < 0 && exp_lane[i].lo <= cycle && cycle <= exp_lane[i].hi && exp_lane[i].cnt == link_evt[US_LANE_1G].cnt
+              && exp_lane[i].link == link_evt[US_LANE_1G].link)
+            k = i;
+        end
+        if (k < 0) begin
+          $error("lane 3 event %s link %0d inc %0d matches no expected event", link_evt[US_LANE_1G].cnt.name(),
+                 link_evt[US_LANE_1G].link, link_evt[US_LANE_1G].inc);
+          errors++;
+        end else if (exp_lane[k].cnt == MIB_US_CODE_DROP) begin
+          lane_code_drops += int'(link_evt[US_LANE_1G].inc);
+          exp_lane[k].inc -= int'(link_evt[US_LANE_1G].inc);
+          if (exp_lane[k].inc < 0) begin
+            $error("lane 3 counts more coding drops of link %0d than were made", exp_lane[k].link);
+            errors++;
+          end
+          if (exp_lane[k].inc <= 0) exp_lane.delete(k);
+        end else begin
+          if (link_evt[US_LANE_1G].inc != 3'd1) begin
+            $error("lane 3 outcome with inc %0d", link_evt[US_LANE_1G].inc);
+            errors++;
+          end
+          exp_lane.delete(k);
+        end
+      end
+      foreach (exp_lane[i]) begin
+        if (exp_lane[i].hi < cycle) begin
+          $error("lane 3 event %s link %0d expected by cycle %0d did not come", exp_lane[i].cnt.name(),
+                 exp_lane[i].link, exp_lane[i].hi);
+          errors++;
+          exp_lane[i].hi = 1 << 30;
+        end
+      end
+    end
+  end
+
+  // One 1G outcome, driven for one cycle, with its counts from the reason table
+  task automatic drive_out1g(us1g_reason_e reason, int link, bit disc, bit marked);
+    us1g_out_t o;
+    o = '{valid: 1'b1, reason: reason, llid: llid_t'(link), disc: disc, marked: marked};
+    out1g <= o;
+    case (reason)
+      OUT1G_CRC8: exp_events1g[EV_US_CRC8_DROP-EV1G_BASE]++;
+      OUT1G_LLID: exp_events1g[EV_US_LLID_DROP-EV1G_BASE]++;
+      OUT1G_FCS: exp_events1g[EV_US_FCS_DROP-EV1G_BASE]++;
+      OUT1G_MPCP_DROP: exp_events1g[EV_US_MPCP_DROP-EV1G_BASE]++;
+      OUT1G_OVERFLOW: exp_events1g[EV_US_OVERFLOW_DROP-EV1G_BASE]++;
+      default: ;
+    endcase
+    if (!disc && !(reason inside {OUT1G_CLIENT, OUT1G_MPCP})) begin
+      exp_lane_t e;
+      e.lo = int'(cycle) + 2;
+      e.hi = int'(cycle) + 2 + 8;
+      e.link = llid_t'(link);
+      e.inc = 1;
+      case (reason)
+        OUT1G_CRC8: e.cnt = MIB_US_CRC8_DROP;
+        OUT1G_LLID: e.cnt = MIB_US_LLID_DROP;
+        OUT1G_FCS: e.cnt = MIB_US_FCS_DROP;
+        OUT1G_MPCP_DROP: e.cnt = marked ? MIB_US_FEC_MARKED : MIB_MPCP_DROP;
+        default: e.cnt = MIB_US_OVERFLOW_DROP;
+      endcase
+      exp_lane.push_back(e);
+    end
+    @(posedge clk);
+    out1g <= '0;
+  endtask
+
+  task automatic drive_code1g(int link, bit disc);
+    code1g <= '{valid: 1'b1, llid: llid_t'(link), disc: disc};
+    exp_events1g[EV_US_CODE_DROP-EV1G_BASE]++;
+    if (!disc) begin
+      if (exp_lane.size() > 0 && exp_lane[$].cnt == MIB_US_CODE_DROP && exp_lane[$].link == llid_t'(link)) begin
+        exp_lane[$].inc++;
+        exp_lane[$].hi = int'(cycle) + 2 + 16;
+      end else begin
+        exp_lane.push_back('{lo: int'(cycle) + 2, hi: int'(cycle) + 2 + 16, cnt: MIB_US_CODE_DROP,
+                             link: llid_t'(link), inc: 1});
+      end
+    end
+    @(posedge clk);
+    code1g <= '0;
+  endtask
+
+  task automatic push_msg1g(mpcp_kind_e kind, bit disc);
+    mpcp_msg_t m;
+    m = '0;
+    m.kind = kind;
+    m.llid = llid_t'(rand_range(0, 255));
+    m.disc = disc;
+    m.mac = {16'h02AA, 32'(rand64())};
+    m.rtt = 16'(rand64());
+    m.report = kind == MSG_REPORT ? 32'(rand64()) : '0;
+    m.flags = kind == MSG_REPORT ? 8'h00 : 8'h02;
+    m.rate_1g = 1'b1;
+    msg1g <= m;
+    msg1g_valid <= 1'b1;
+    exp_msgs1g.push_back(m);
+    msg1g_pushed.push_back(cycle);
+    @(posedge clk);
+    msg1g_valid <= 1'b0;
+  endtask
+
   // DRIVER
   // Zero to two blocks a cycle, a new burst only in slot 0 or behind an empty slot 0
-  longint cycle;
   longint last_in_cycle;
   int gap;
 
@@ -463,6 +711,7 @@ module tb_us_mac;
         if (!got_open) begin
           fresh.link = int'(tuser[7:0]);
           fresh.first_cycle = cycle;
+          fresh.from1g = tdata[31:0] == MARK_1G;
           got.push_back(fresh);
           got_open = 1'b1;
         end
@@ -478,7 +727,9 @@ module tb_us_mac;
           got_open = 1'b0;
         end
       end
-      if (msg_valid) begin
+      if (msg_valid && msg.rate_1g) begin
+        check_msg1g();
+      end else if (msg_valid) begin
         if (msg_index >= exp_msgs.size()) begin
           $error("unexpected MPCP message %p", msg);
           errors++;
@@ -521,6 +772,161 @@ module tb_us_mac;
   task automatic run_until_drained();
     while (feed.size() != 0) @(posedge clk);
     repeat (400) @(posedge clk);
+  endtask
+
+  // Frames of both paths delivered after index first, in the source order
+  // given, or with order empty in any order of the sources
+  function automatic void check_merge(int first, string order, string name, bit may_drop = 1'b0);
+    int k10;
+    int k1g;
+    int dropped;
+    for (int i = first; i < got.size(); i++) begin
+      if (order.len() > 0 && i - first < order.len() && got[i].from1g != (order[i-first] == "1")) begin
+        $error("%s: frame %0d came from the %s path", name, i - first, got[i].from1g ? "1G" : "10G");
+        errors++;
+      end
+      if (got[i].from1g) begin
+        if (k1g >= exp1g.size() || !frame_matches(got[i], exp1g[k1g])) begin
+          $error("%s: 1G frame %0d is not the next 1G frame", name, k1g);
+          errors++;
+        end
+        k1g++;
+      end else begin
+        while (may_drop && k10 < exp_frames.size() && !frame_matches(got[i], exp_frames[k10])) begin
+          k10++;
+          dropped++;
+        end
+        if (k10 >= exp_frames.size() || !frame_matches(got[i], exp_frames[k10])) begin
+          $error("%s: 10G frame %0d is not the next 10G frame", name, k10);
+          errors++;
+        end
+        k10++;
+      end
+    end
+    if (order.len() > 0 && got.size() - first != order.len()) begin
+      $error("%s: %0d frames delivered, expected %0d", name, got.size() - first, order.len());
+      errors++;
+    end
+    if (may_drop) k10 += exp_frames.size() - k10;
+    if (k1g != exp1g.size() || k10 != exp_frames.size()) begin
+      $error("%s: %0d of %0d 1G and %0d of %0d 10G frames delivered", name, k1g, exp1g.size(), k10,
+             exp_frames.size());
+      errors++;
+    end
+  endfunction
+
+  task automatic run_second_source();
+    int first;
+
+    // Both output orders. The last frame so far came from the 10G path, so
+    // with frames waiting in both FIFOs the 1G path goes first.
+    ready_permille = 0;
+    repeat (4) @(posedge clk);
+    exp_frames.delete();
+    first = got.size();
+    // Two 10G frames of up to 125 beats each fit the 256-beat FIFO
+    for (int i = 0; i < 3; i++) queue_1g(rand_range(FRAME_MIN - 4, 300));
+    add_burst(2, 0, 1'b0, 1'b1);
+    run_until_drained();
+    ready_permille = 1000;
+    repeat (400) @(posedge clk);
+    check_merge(first, "1G1G1", "1G first");
+
+    // It ended on a 1G frame, so now the 10G path goes first
+    ready_permille = 0;
+    repeat (4) @(posedge clk);
+    exp_frames.delete();
+    exp1g.delete();
+    first = got.size();
+    add_burst(2, 0, 1'b0, 1'b1);
+    run_until_drained();
+    queue_1g(rand_range(FRAME_MIN - 4, 300));
+    ready_permille = 1000;
+    repeat (400) @(posedge clk);
+    check_merge(first, "G1G", "10G first");
+
+    // Both paths under client backpressure, in any order of the paths
+    ready_permille = 700;
+    exp_frames.delete();
+    exp1g.delete();
+    first = got.size();
+    for (int b = 0; b < 12; b++) begin
+      add_burst(rand_range(1, 4), 0, 1'b0, 1'b1);
+      queue_1g(rand_range(FRAME_MIN - 4, FRAME_MAX - 4));
+      repeat (rand_range(20, 120)) @(posedge clk);
+    end
+    run_until_drained();
+    ready_permille = 1000;
+    repeat (1000) @(posedge clk);
+    check_merge(first, "", "mixed under backpressure", 1'b1);
+
+    // The same with the client keeping up, so that nothing is dropped
+    exp_frames.delete();
+    exp1g.delete();
+    first = got.size();
+    for (int b = 0; b < 12; b++) begin
+      int len;
+      len = rand_range(FRAME_MIN - 4, FRAME_MAX - 4);
+      add_burst(rand_range(1, 4), 0, 1'b0, 1'b1);
+      queue_1g(len);
+      // The 1G path brings at most two bytes a cycle
+      repeat (len / 2 + rand_range(0, 100)) @(posedge clk);
+    end
+    run_until_drained();
+    repeat (1000) @(posedge clk);
+    check_merge(first, "", "mixed");
+
+    // 1G messages while 10G messages come. Back-to-back MPCP frames bring a
+    // 10G message every few cycles, and the 1G messages come three at a time
+    // so that they wait for each other as well.
+    msg_ready_permille = 900;
+    for (int b = 0; b < 30; b++) add_burst(rand_range(4, 12), 0, 1'b0, 1'b0, 1'b1);
+    while (feed.size() != 0) begin
+      for (int m = 0; m < 3; m++) push_msg1g(mpcp_kind_e'(rand_range(0, 2)), rand_range(0, 4) == 0);
+      repeat (rand_range(30, 50)) @(posedge clk);
+    end
+    run_until_drained();
+    msg_ready_permille = 1000;
+    if (waits_for_10g == 0) begin
+      $error("no 1G message had to wait for a 10G message");
+      errors++;
+    end
+
+    // Lane 3: outcomes of every reason and runs of coding drops of one link
+    for (int n = 0; n < 24; n++) begin
+      int link;
+      link = rand_range(0, 255);
+      drive_out1g(us1g_reason_e'(n % 7), link, rand_range(0, 5) == 0, rand_range(0, 1) == 1);
+      repeat (rand_range(3, 12)) @(posedge clk);
+      for (int d = 0; d < rand_range(0, 5); d++) begin
+        drive_code1g(link, 1'b0);
+        repeat (3) @(posedge clk);
+      end
+      if (n % 5 == 0) drive_code1g(rand_range(0, 255), 1'b1);
+      repeat (rand_range(36, 60)) @(posedge clk);
+    end
+    repeat (100) @(posedge clk);
+
+    // Verdicts of the second source
+    if (msg1g_index != exp_msgs1g.size()) begin
+      $error("%0d 1G MPCP messages offered, expected %0d", msg1g_index, exp_msgs1g.size());
+      errors++;
+    end
+    exp_events1g[EV_US_MPCP-EV1G_BASE] += msgs1g_taken;
+    exp_events1g[EV_US_MPCP_DROP-EV1G_BASE] += msgs1g_refused;
+    foreach (exp_events1g[i]) begin
+      if (got_events1g[i] != exp_events1g[i]) begin
+        $error("1G port event %0d pulsed %0d times, expected %0d", i + EV1G_BASE, got_events1g[i],
+               exp_events1g[i]);
+        errors++;
+      end
+    end
+    if (exp_lane.size() != 0) begin
+      $error("%0d lane 3 events never came", exp_lane.size());
+      errors++;
+    end
+    $display("tb_us_mac: second source: %0d 1G frames merged, %0d 1G messages (%0d refused, %0d cycles waiting for a 10G message) among %0d 10G, %0d lane 3 events with %0d coding drops",
+             seq1g, msg1g_index, msgs1g_refused, waits_for_10g, msgs10g_seen, lane_events, lane_code_drops);
   endtask
 
   initial begin
@@ -644,6 +1050,8 @@ module tb_us_mac;
         errors++;
       end
     end
+
+    run_second_source();
 
     $display("tb_us_mac: events 19..27 %0d %0d %0d %0d %0d %0d %0d %0d %0d", got_events[19],
              got_events[20], got_events[21], got_events[22], got_events[23], got_events[24],
