@@ -9,9 +9,9 @@ JOBS ?= $(shell nproc)
 # sets the top's parameters from PARAMS_<file list name>.
 TOP = bat_olt
 BUILDS = rtl/bat_olt_min.f rtl/bat_olt_dba.f rtl/bat_olt.f
-PARAMS_bat_olt_min = DBA_EN=0 STATS_EN=0
-PARAMS_bat_olt_dba = DBA_EN=1 STATS_EN=0
-PARAMS_bat_olt = DBA_EN=1 STATS_EN=1
+PARAMS_bat_olt_min = DBA_EN=0 STATS_EN=0 US1G_EN=0
+PARAMS_bat_olt_dba = DBA_EN=1 STATS_EN=0 US1G_EN=1
+PARAMS_bat_olt = DBA_EN=1 STATS_EN=1 US1G_EN=1
 params = $(addprefix -G,$(PARAMS_$(basename $(notdir $(1)))))
 
 .PHONY: builds lint format elab test test-verilator coverage mutants model formal synth pnr venv

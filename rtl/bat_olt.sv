@@ -1,9 +1,12 @@
 // Batna-OLT top: downstream, upstream and control plane in one clock domain.
 module bat_olt
   import bat_pkg::*;
+  import bat_us1g_pkg::*;
 #(
     parameter bit DBA_EN   = 1'b1,
-    parameter bit STATS_EN = 1'b1
+    parameter bit STATS_EN = 1'b1,
+    // Off unless asked for, so that a build without the 1G units elaborates
+    parameter bit US1G_EN  = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -31,6 +34,8 @@ module bat_olt
     input  logic [PMA_W-1:0] i_pma_rx_data,
     input  logic             i_pma_rx_sd,
     output logic             o_pma_rx_reset,
+    input  logic [     15:0] i_pma_rx1g_data,
+    output logic             o_pma_rx_rate,
 
     // APB4
     input  logic        i_psel,
@@ -66,6 +71,7 @@ module bat_olt
   logic cnt_clear;
   logic [EV_N-1:0][31:0] counts;
   logic [31:0] sym_count;
+  logic [4:0][31:0] counts_1g;
   logic fec_fatal;
 
   // PER-LINK EVENTS AND STATISTICS HOST
@@ -85,6 +91,8 @@ module bat_olt
   // LLID STATE
   logic [LLID_N-1:0] llid_registered;
   logic [LLID_N-1:0] llid_active;
+  logic [LLID_N-1:0] llid_rate_1g;
+  logic [LLID_N-1:0] llid_fec;
   llid_t last_reg;
   llid_t last_dereg;
   logic disc_hold;
@@ -134,6 +142,23 @@ module bat_olt
   burst_tag_t sync_tag;
   fec_slot_t [SLOTS-1:0] fec_slot;
   burst_tag_t fec_tag;
+
+  // 1G PATH
+  logic rx_sd;
+  us1g_arm_t [1:0] arm1g;
+  us1g_pcs_evt_t pcs1g_evt;
+  logic [1:0] code_err1g;
+  us1g_drop_t code_drop1g;
+  us1g_fec_evt_t fec1g_evt;
+  logic [3:0] sym1g;
+  us1g_out_t out1g;
+  logic msg1g_valid;
+  mpcp_msg_t msg1g;
+  us1g_beat_t beat1g;
+  logic beat1g_valid;
+  logic beat1g_ready;
+  logic frame1g;
+  evt1g_vec_t evt1g;
 
   // MPCP MESSAGES AND REPORTS
   logic msg_valid;
@@ -218,7 +243,9 @@ module bat_olt
   );
 
   // UPSTREAM
-  bat_us_sync u_us_sync (
+  bat_us_sync #(
+      .US1G_EN(US1G_EN)
+  ) u_us_sync (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_cfg         (cfg),
@@ -227,6 +254,8 @@ module bat_olt
       .i_pma_data    (i_pma_rx_data),
       .i_pma_sd      (i_pma_rx_sd),
       .o_pma_rx_reset(o_pma_rx_reset),
+      .o_pma_rx_rate (o_pma_rx_rate),
+      .o_sd          (rx_sd),
       .i_llid_active (llid_active),
       .i_win_valid   (win_valid),
       .i_win         (win),
@@ -234,6 +263,8 @@ module bat_olt
       .o_win_open    (win_open),
       .o_slot        (sync_slot),
       .o_tag         (sync_tag),
+      .o_arm1g       (arm1g),
+      .i_evt1g       (pcs1g_evt),
       .o_evt         (evt_us_sync),
       .o_link_evt    (link_sync)
   );
@@ -249,27 +280,103 @@ module bat_olt
       .o_evt     (evt_us_fec)
   );
 
-  bat_us_mac u_us_mac (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_sweep_busy(sweep_busy),
-      .i_slot      (fec_slot),
-      .i_tag       (fec_tag),
-      .o_tdata     (o_us_tdata),
-      .o_tkeep     (o_us_tkeep),
-      .o_tlast     (o_us_tlast),
-      .o_tuser     (o_us_tuser),
-      .o_tvalid    (o_us_tvalid),
-      .i_tready    (i_us_tready),
-      .o_msg_valid (msg_valid),
-      .o_msg       (msg),
-      .i_msg_ready (msg_ready),
-      .o_rpt_valid (rpt_valid),
-      .o_rpt       (rpt),
-      .i_rpt_ready (rpt_ready),
-      .o_evt       (evt_us_mac),
-      .o_link_evt  (link_us)
+  bat_us_mac #(
+      .US1G_EN(US1G_EN)
+  ) u_us_mac (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_sweep_busy     (sweep_busy),
+      .i_slot           (fec_slot),
+      .i_tag            (fec_tag),
+      .o_tdata          (o_us_tdata),
+      .o_tkeep          (o_us_tkeep),
+      .o_tlast          (o_us_tlast),
+      .o_tuser          (o_us_tuser),
+      .o_tvalid         (o_us_tvalid),
+      .i_tready         (i_us_tready),
+      .o_msg_valid      (msg_valid),
+      .o_msg            (msg),
+      .i_msg_ready      (msg_ready),
+      .o_rpt_valid      (rpt_valid),
+      .o_rpt            (rpt),
+      .i_rpt_ready      (rpt_ready),
+      .i_us1g_beat      (beat1g),
+      .i_us1g_beat_valid(beat1g_valid),
+      .o_us1g_beat_ready(beat1g_ready),
+      .i_us1g_frame     (frame1g),
+      .i_msg1g_valid    (msg1g_valid),
+      .i_msg1g          (msg1g),
+      .i_out1g          (out1g),
+      .i_code1g         (code_drop1g),
+      .o_evt            (evt_us_mac),
+      .o_evt1g          (evt1g),
+      .o_link_evt       (link_us)
   );
+
+  // UPSTREAM AT 1.25 GB/S
+  if (US1G_EN) begin : g_us1g
+    us1g_byte_t [1:0] pcs1g_byte;
+    us1g_ctx_t pcs1g_ctx;
+    us1g_fec_byte_t [1:0] fec1g_byte;
+    us1g_ctx_t fec1g_ctx;
+
+    bat_us1g_pcs u_us1g_pcs (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_now          (now),
+        .i_pma_rx1g_data(i_pma_rx1g_data),
+        .i_rate1g       (o_pma_rx_rate),
+        .i_rx_reset     (o_pma_rx_reset),
+        .i_sd           (rx_sd),
+        .i_arm1g        (arm1g),
+        .o_evt1g        (pcs1g_evt),
+        .o_byte         (pcs1g_byte),
+        .o_ctx          (pcs1g_ctx),
+        .o_code_err     (code_err1g)
+    );
+
+    bat_us1g_fec u_us1g_fec (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_byte     (pcs1g_byte),
+        .i_ctx      (pcs1g_ctx),
+        .o_byte     (fec1g_byte),
+        .o_ctx      (fec1g_ctx),
+        .o_code_drop(code_drop1g),
+        .o_evt      (fec1g_evt),
+        .o_sym1g    (sym1g)
+    );
+
+    bat_us1g_mac u_us1g_mac (
+        .i_clk            (i_clk),
+        .i_rst_n          (i_rst_n),
+        .i_byte           (fec1g_byte),
+        .i_ctx            (fec1g_ctx),
+        .o_out1g          (out1g),
+        .o_msg1g_valid    (msg1g_valid),
+        .o_msg1g          (msg1g),
+        .o_us1g_beat      (beat1g),
+        .o_us1g_beat_valid(beat1g_valid),
+        .i_us1g_beat_ready(beat1g_ready),
+        .o_us1g_frame     (frame1g)
+    );
+  end else begin : g_no_us1g
+    assign pcs1g_evt    = '0;
+    assign code_err1g   = '0;
+    assign code_drop1g  = '0;
+    assign fec1g_evt    = '0;
+    assign sym1g        = '0;
+    assign out1g        = '0;
+    assign msg1g_valid  = 1'b0;
+    assign msg1g        = '0;
+    assign beat1g       = '0;
+    assign beat1g_valid = 1'b0;
+    assign frame1g      = 1'b0;
+
+    // The reduced build reads neither the 1G receiver word nor the 1G links
+    logic unused_1g;
+    assign unused_1g = ^{i_pma_rx1g_data, rx_sd, arm1g, beat1g_ready};
+  end
 
   // CONTROL PLANE
   bat_disc u_disc (
@@ -297,6 +404,8 @@ module bat_olt
       .i_reg_sent       (reg_sent),
       .o_llid_registered(llid_registered),
       .o_llid_active    (llid_active),
+      .o_llid_rate_1g   (llid_rate_1g),
+      .o_llid_fec       (llid_fec),
       .o_last_reg       (last_reg),
       .o_last_dereg     (last_dereg),
       .o_disc_hold      (disc_hold),
@@ -389,7 +498,8 @@ module bat_olt
   assign rpt_ready = regs_rpt_ready && dba_rpt_ready;
 
   bat_regs #(
-      .STATS_EN(STATS_EN)
+      .STATS_EN(STATS_EN),
+      .US1G_EN (US1G_EN)
   ) u_regs (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -444,6 +554,7 @@ module bat_olt
       .o_cnt_clear       (cnt_clear),
       .i_counts          (counts),
       .i_sym_count       (sym_count),
+      .i_counts_1g       (counts_1g),
       .o_stats_cmd_valid (stats_cmd_valid),
       .o_stats_cmd       (stats_cmd),
       .i_stats_status    (stats_status),
@@ -460,7 +571,9 @@ module bat_olt
       | evt_grant | evt_regs;
 
   if (STATS_EN) begin : g_stats
-    bat_stats u_stats (
+    bat_stats #(
+        .US1G_EN(US1G_EN)
+    ) u_stats (
         .i_clk       (i_clk),
         .i_rst_n     (i_rst_n),
         .i_sweep_busy(sweep_busy),
@@ -470,6 +583,11 @@ module bat_olt
         .i_cnt_clear (cnt_clear),
         .o_counts    (counts),
         .o_sym_count (sym_count),
+        .i_evt1g     (evt1g),
+        .i_code_err  (code_err1g),
+        .i_fec1g_evt (fec1g_evt),
+        .i_sym1g     (sym1g),
+        .o_counts_1g (counts_1g),
         .i_ds_link   (link_ds),
         .i_us_link   (link_us),
         .i_sync_link (link_sync),
@@ -484,14 +602,21 @@ module bat_olt
         .o_host_rdata(stats_host_rdata)
     );
   end else begin : g_stats_port
-    bat_stats_port u_stats_port (
+    bat_stats_port #(
+        .US1G_EN(US1G_EN)
+    ) u_stats_port (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
         .i_evt      (evt_all),
         .i_sym_corr (fec_sym_corr),
         .i_clear    (cnt_clear),
         .o_counts   (counts),
-        .o_sym_count(sym_count)
+        .o_sym_count(sym_count),
+        .i_evt1g    (evt1g),
+        .i_code_err (code_err1g),
+        .i_fec1g_evt(fec1g_evt),
+        .i_sym1g    (sym1g),
+        .o_counts_1g(counts_1g)
     );
 
     // The per-link events have no counter and the statistics host reads zero

@@ -1,4 +1,6 @@
 rtl/bat_pkg.sv
+rtl/bat_us1g_pkg.sv
+rtl/bat_us1g_fec_pkg.sv
 rtl/bat_ds_mac_pkg.sv
 rtl/bat_us_mac_pkg.sv
 rtl/bat_dba_pkg.sv
@@ -19,6 +21,7 @@ rtl/bat_ds_pcs.sv
 rtl/bat_us_sync_search.sv
 rtl/bat_us_sync_win.sv
 rtl/bat_us_sync_align.sv
+rtl/bat_us_sync_arm.sv
 rtl/bat_us_sync.sv
 rtl/bat_us_fec_syn.sv
 rtl/bat_us_fec_ribm.sv
@@ -29,7 +32,22 @@ rtl/bat_us_fec.sv
 rtl/bat_us_mac_rx.sv
 rtl/bat_us_mac_frame.sv
 rtl/bat_us_mac_buf.sv
+rtl/bat_us_mac_merge.sv
 rtl/bat_us_mac.sv
+rtl/bat_us1g_pcs_align.sv
+rtl/bat_us1g_pcs_dec.sv
+rtl/bat_us1g_pcs_frame.sv
+rtl/bat_us1g_pcs.sv
+rtl/bat_us1g_fec_syn.sv
+rtl/bat_us1g_fec_kes.sv
+rtl/bat_us1g_fec_chien.sv
+rtl/bat_us1g_fec_dec.sv
+rtl/bat_us1g_fec_enc.sv
+rtl/bat_us1g_fec_store.sv
+rtl/bat_us1g_fec.sv
+rtl/bat_us1g_mac_frame.sv
+rtl/bat_us1g_mac_buf.sv
+rtl/bat_us1g_mac.sv
 rtl/bat_disc_req.sv
 rtl/bat_disc_quar.sv
 rtl/bat_disc.sv

@@ -1,4 +1,5 @@
 rtl/bat_pkg.sv
+rtl/bat_us1g_pkg.sv
 rtl/bat_ds_mac_pkg.sv
 rtl/bat_us_mac_pkg.sv
 rtl/bat_ram_1p.sv
@@ -18,6 +19,7 @@ rtl/bat_ds_pcs.sv
 rtl/bat_us_sync_search.sv
 rtl/bat_us_sync_win.sv
 rtl/bat_us_sync_align.sv
+rtl/bat_us_sync_arm.sv
 rtl/bat_us_sync.sv
 rtl/bat_us_fec_syn.sv
 rtl/bat_us_fec_ribm.sv
@@ -28,6 +30,7 @@ rtl/bat_us_fec.sv
 rtl/bat_us_mac_rx.sv
 rtl/bat_us_mac_frame.sv
 rtl/bat_us_mac_buf.sv
+rtl/bat_us_mac_merge.sv
 rtl/bat_us_mac.sv
 rtl/bat_disc_req.sv
 rtl/bat_disc_quar.sv
