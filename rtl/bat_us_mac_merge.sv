@@ -72,27 +72,21 @@ module bat_us_mac_merge
   assign o_rpt = '{llid: o_msg.llid, bytes: o_msg.report};
 
   // PORT EVENTS
+  // Every 1G port event pulses in the cycle of its cause, none waits
   function automatic int ev1g(input evt_e e);
     return int'(e) - EV1G_BASE;
   endfunction
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_evt1g <= '0;
-    end else begin
-      o_evt1g <= '0;
-      o_evt1g[ev1g(EV_US_CODE_DROP)] <= i_code1g.valid;
-      o_evt1g[ev1g(EV_US_MPCP)] <= offer1g && taken1g;
-      o_evt1g[ev1g(
-          EV_US_MPCP_DROP
-      )] <= (offer1g && !taken1g) || (i_out1g.valid && i_out1g.reason == OUT1G_MPCP_DROP);
-      if (i_out1g.valid) begin
-        o_evt1g[ev1g(EV_US_CRC8_DROP)] <= i_out1g.reason == OUT1G_CRC8;
-        o_evt1g[ev1g(EV_US_LLID_DROP)] <= i_out1g.reason == OUT1G_LLID;
-        o_evt1g[ev1g(EV_US_FCS_DROP)] <= i_out1g.reason == OUT1G_FCS;
-        o_evt1g[ev1g(EV_US_OVERFLOW_DROP)] <= i_out1g.reason == OUT1G_OVERFLOW;
-      end
-    end
+  always_comb begin
+    o_evt1g = '0;
+    o_evt1g[ev1g(EV_US_CODE_DROP)] = i_code1g.valid;
+    o_evt1g[ev1g(EV_US_MPCP)] = offer1g && taken1g;
+    o_evt1g[ev1g(EV_US_MPCP_DROP)] = (offer1g && !taken1g) ||
+        (i_out1g.valid && i_out1g.reason == OUT1G_MPCP_DROP);
+    o_evt1g[ev1g(EV_US_CRC8_DROP)] = i_out1g.valid && i_out1g.reason == OUT1G_CRC8;
+    o_evt1g[ev1g(EV_US_LLID_DROP)] = i_out1g.valid && i_out1g.reason == OUT1G_LLID;
+    o_evt1g[ev1g(EV_US_FCS_DROP)] = i_out1g.valid && i_out1g.reason == OUT1G_FCS;
+    o_evt1g[ev1g(EV_US_OVERFLOW_DROP)] = i_out1g.valid && i_out1g.reason == OUT1G_OVERFLOW;
   end
 
   // OUTCOME QUEUE
@@ -211,7 +205,8 @@ module bat_us_mac_merge
   else $error("bat_us_mac_merge: 1G message offered to a full queue");
 
   a_one_outcome :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(drop_push && offer_push))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(offer1g && i_out1g.valid && i_out1g.reason != OUT1G_CLIENT && i_out1g.reason != OUT1G_MPCP))
   else $error("bat_us_mac_merge: frame outcome and message count in one cycle");
 
   a_outcome_room :
