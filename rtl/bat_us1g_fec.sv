@@ -458,6 +458,8 @@ module bat_us1g_fec
   end
 
   // ASSERTIONS
+  // Checks on the inputs take i_rst_n as sampled, because the reset drops
+  // in the cycle after the last one whose inputs it masks.
 `ifndef SYNTHESIS
   a_buffer_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_r - read_ptr_r <= PTR_W'(BUF_WORDS))
@@ -473,15 +475,15 @@ module bat_us1g_fec
   else $error("bat_us1g_fec: frame read from word %0d, stored from %0d", read_ptr_r, head.start);
 
   a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(word_write && tail_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !(word_write && tail_r))
   else $error("bat_us1g_fec: two buffer writes in one cycle");
 
   a_first_in_slot0 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_byte[1].valid && i_byte[1].first))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n |-> !(i_byte[1].valid && i_byte[1].first))
   else $error("bat_us1g_fec: first byte in slot 1");
 
   a_packed_in :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_byte[1].valid |-> i_byte[0].valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_byte[1].valid |-> i_byte[0].valid)
   else $error("bat_us1g_fec: slot 1 without slot 0");
 
   a_codeword_queue :
@@ -489,7 +491,7 @@ module bat_us1g_fec
   else $error("bat_us1g_fec: codeword queue at %0d", codeword_level);
 
   a_length_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> count_nxt != '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && commit |-> count_nxt != '0)
   else $error("bat_us1g_fec: frame without a byte committed");
 `endif
 

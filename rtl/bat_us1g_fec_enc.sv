@@ -262,17 +262,17 @@ module bat_us1g_fec_enc
 `ifndef SYNTHESIS
   a_align_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(level_r) - 32'(pops) + 32'(pushes) <= ALIGN_DEPTH)
+      i_rst_n |-> 32'(level_r) - 32'(pops) + 32'(pushes) <= ALIGN_DEPTH)
   else $error("bat_us1g_fec_enc: realignment overflows");
 
   a_blocks_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      closing[0] || closing[1] |-> 32'(block_at[closing[0] ? 0 : 1]) < US1G_BLOCKS_MAX)
+      i_rst_n && (closing[0] || closing[1]) |-> 32'(block_at[closing[0] ? 0 : 1]) < US1G_BLOCKS_MAX)
   else $error("bat_us1g_fec_enc: frame of more than %0d blocks", US1G_BLOCKS_MAX);
 
   a_parity_after_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_byte[0].valid && i_byte[0].parity && !opening && frame_fec_r |-> data_done_r)
+      i_rst_n && i_byte[0].valid && i_byte[0].parity && !opening && frame_fec_r |-> data_done_r)
   else $error("bat_us1g_fec_enc: parity before the end of the data");
 `endif
 

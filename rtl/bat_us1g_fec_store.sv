@@ -166,12 +166,12 @@ module bat_us1g_fec_store
 
   // The rolled-back frame's records are the newest
   a_removed_at_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rollback && removed != '0 |-> store_r[write_r-1'b1].tag[US1G_TAG_W-1:FRAME_LSB] == i_rollback_frame)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rst_n && i_rollback && removed != '0 |-> store_r[write_r-1'b1].tag[US1G_TAG_W-1:FRAME_LSB] == i_rollback_frame)
   else $error("bat_us1g_fec_store: rolled-back records not at the write end");
 
   a_free_not_removed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      32'(i_free) + 32'(removed) <= 32'(level_r))
+      i_rst_n |-> 32'(i_free) + 32'(removed) <= 32'(level_r))
   else $error("bat_us1g_fec_store: a freed record is also removed");
 `endif
 
