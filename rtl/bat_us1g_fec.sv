@@ -298,6 +298,7 @@ module bat_us1g_fec
       .i_corr          (record),
       .i_tag           (record_tag),
       .o_ready         (record_ready),
+      .i_open          (opening && i_ctx.fec),
       .i_rollback      (frame_end && !commit && frame_fec),
       .i_rollback_frame(frame_no),
       .o_head          (store_head),

@@ -21,7 +21,8 @@ module bat_us1g_fec_store
     input  logic       [US1G_TAG_W-1:0] i_tag,
     output logic                        o_ready,
 
-    // A rolled-back FEC frame
+    // FEC frames arriving
+    input logic                       i_open,           // the first byte of one
     input logic                       i_rollback,
     input logic [US1G_FRAME_NO_W-1:0] i_rollback_frame,
 
@@ -102,7 +103,9 @@ module bat_us1g_fec_store
   assign write   = i_valid && !record_discard;
 
   // Records of the newest frame in the store. Only a frame still arriving
-  // can be rolled back, and its records are then exactly these.
+  // can be rolled back, and its records are then exactly these. The count
+  // restarts with each FEC frame, because frame numbers repeat every 128
+  // frames and a short frame brings no record to restart it.
   logic [US1G_FRAME_NO_W-1:0] recent_frame_r;
   logic [LEVEL_W-1:0] recent_r;
 
@@ -115,7 +118,7 @@ module bat_us1g_fec_store
     end else if (write) begin
       recent_frame_r <= i_tag[US1G_TAG_W-1:FRAME_LSB];
       recent_r <= i_tag[US1G_TAG_W-1:FRAME_LSB] == recent_frame_r ? recent_r + 1'b1 : LEVEL_W'(1);
-    end else if (removed != '0) begin
+    end else if (removed != '0 || i_open) begin
       recent_r <= '0;
     end
   end
