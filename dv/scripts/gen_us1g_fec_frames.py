@@ -110,7 +110,14 @@ class Frame:
         self.last_cycle = 0
         self.ident = 0
         wire_llid = BROADCAST if disc else llid
-        self.protected = [] if orphan else preamble(wire_llid) + ethernet(rng, length, mpcp)
+        if orphan:
+            self.protected = []
+        elif length < MIN_FRAME:
+            # the PCS marks a frame under 64 bytes bad, so its content does not matter
+            self.protected = preamble(wire_llid) + [rng.getrandbits(8) for _ in range(length)]
+        else:
+            self.protected = preamble(wire_llid) + ethernet(rng, length, mpcp)
+        self.loose = False  # on a line that breaks the gap
         self.blocks = []
         if fec and not orphan:
             for first in range(0, len(self.protected), K):
@@ -240,8 +247,10 @@ class Line:
         assert len(slot) < 2, "more than two bytes in one cycle"
         slot.append((index, flags, frame))
 
-    def frame(self, frame, idle=0):
-        """The frame from its start, its gap and idle more ordered sets."""
+    def frame(self, frame, idle=0, tight=False):
+        """The frame from its start, its gap and idle more ordered sets. A tight frame breaks the
+        gap: the next start is at the first even position after its last parity byte or /T/."""
+        frame.loose = tight
         frame.start = self.arrival()
         frame.segment = self.segment
         frame.ident = self.count
@@ -266,6 +275,10 @@ class Line:
         frame.last_cycle = last
         if frame.orphan:
             length = 2 * (GAP // 2 + 1)
+        elif tight:
+            data = len(frame.protected)
+            length = data + 3 + PARITY * len(frame.blocks) if frame.fec else data + 2
+            length += length % 2
         elif frame.fec:
             length = 22 + frame.length + PARITY * len(frame.blocks) + frame.length % 2
         else:
@@ -386,6 +399,23 @@ def plan_budget(rng, line, args):
                 line.frame(plain_frame(rng, MIN_FRAME, llid), 0)
             else:
                 line.frame(fec_frame(rng, MIN_FRAME, llid, errors=all_errors), 0)
+    # the fullest correction store, behind a plain maximum frame
+    for _ in range(2):
+        line.burst_gap()
+        line.frame(plain_frame(rng, MAX_FRAME, llid), 0)
+        for _ in range(40):
+            line.frame(fec_frame(rng, MIN_FRAME, llid, errors=all_errors), 0)
+    # back-to-back FEC frames under 64 bytes, bad and never decoded
+    line.burst_gap()
+    for number in range(200):
+        line.frame(fec_frame(rng, 1 + number % (MIN_FRAME - 1), llid, errors=0, bad=True), 0, tight=number % 2 == 1)
+    # lines that break the gap behind maximum frames of both kinds, against the queue bound only
+    for kind in range(2):
+        line.burst_gap()
+        leader = fec_frame(rng, MAX_FRAME, llid, errors=all_errors) if kind else plain_frame(rng, MAX_FRAME, llid)
+        line.frame(leader, 0, tight=True)
+        for _ in range(40):
+            line.frame(fec_frame(rng, MIN_FRAME, llid, errors=all_errors), 0, tight=True)
     # maximum frames of both kinds back to back
     line.burst_gap()
     for number in range(6):
@@ -432,6 +462,24 @@ def plan_mixed(rng, line, args):
             line.frame(frame, rng.choice([0, 0, 1, 4]))
         # the next burst at the least gap, and now and then one more ordered set
         line.burst_gap(BURST_GAP_TQ + rng.choice([0, 0, 1]))
+    llid = random_llid(rng)
+    # FEC frames under 64 bytes cut in their parity: no run is open, none is decoded
+    for length in (1, 30, 56, 63):
+        line.frame(fec_frame(rng, length, llid, errors=0, cut=length + 7 + rng.randrange(1, PARITY)), 0)
+    line.burst_gap()
+    # one block whose 15th parity byte is the last within the limit, and cuts at every 16th
+    # parity byte, with errors in the blocks that are complete
+    line.frame(fec_frame(rng, MIN_FRAME + rng.randrange(100), llid, errors=0, cut=None), 0)
+    line.frames[-1].cut = len(line.frames[-1].protected) + PARITY - 1
+    line.frames[-1].bad = True
+    for blocks in range(1, 10):
+        length = K * blocks - 7 - rng.randrange(min(K - 1, 100))
+        length = max(MIN_FRAME, min(MAX_FRAME, length))
+        frame = fec_frame(rng, length, llid, errors=all_errors)
+        whole = len(frame.blocks)
+        frame.cut = len(frame.protected) + PARITY * rng.randrange(1, whole + 1)
+        frame.bad = True
+        line.frame(frame, 0)
 
 
 def plan_reset(rng, line, args):
@@ -493,11 +541,13 @@ def write(folder, line, mode):
         for frame in line.frames:
             # codewords of a frame that a reset cut may still show before the reset
             for index, (block, complete) in enumerate(zip(frame.blocks, frame.complete)):
-                if frame.bad and block.errors:
-                    sys.exit("a frame that ends bad must carry no symbol errors")
+                if frame.bad and block.errors and len(frame.protected) < 71:
+                    sys.exit("a frame under 64 bytes must carry no symbol errors")
+                if len(frame.protected) < 71:
+                    continue
                 read = min(K * (index + 1), len(frame.protected)) - 1
                 out.write(f"E {frame.ident} {index} {block.verdict} {max(block.count, 0)} {complete} {read} "
-                          f"{frame.segment} {len(block.errors)}\n")
+                          f"{frame.segment} {len(block.errors)} {int(frame.loose)} {int(frame.bad)}\n")
                 if getattr(frame, "lost", False):
                     continue
                 totals["codewords"] += 1

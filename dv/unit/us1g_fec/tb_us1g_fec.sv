@@ -56,6 +56,8 @@ module tb_us1g_fec;
     int read_end;
     int segment;
     int errors;
+    bit loose;  // on a line that breaks the gap, where stage 2 may wait for the store
+    bit dropped;  // of a frame that is rolled back, so never read
     int stage2;  // latest start of stage 2
     int verdict;  // latest verdict, or the verdict seen
   endclass
@@ -181,6 +183,8 @@ module tb_us1g_fec;
     int complete;
     int read_end;
     int errors_in;
+    int loose;
+    int dropped;
     exp_frame f;
     exp_drop d;
     exp_codeword c;
@@ -214,8 +218,10 @@ module tb_us1g_fec;
           drops.push_back(d);
         end
         "E": begin
-          void'($sscanf(line, "E %d %d %d %d %d %d %d %d", ident, index, kind, symbols, complete, read_end, seg,
-                        errors_in));
+          loose = 0;
+          dropped = 0;
+          void'($sscanf(line, "E %d %d %d %d %d %d %d %d %d %d", ident, index, kind, symbols, complete, read_end, seg,
+                        errors_in, loose, dropped));
           c = new();
           c.ident = ident;
           c.index = index;
@@ -225,6 +231,8 @@ module tb_us1g_fec;
           c.read_end = read_end;
           c.segment = seg;
           c.errors = errors_in;
+          c.loose = loose[0];
+          c.dropped = dropped[0];
           codewords.push_back(c);
           if (c.kind != CW_NONE) verdicts.push_back(c);
         end
@@ -451,7 +459,8 @@ module tb_us1g_fec;
       else heavy_failed++;
     end
     // a block read out in the cycle of its verdict or before it holds no entry
-    if (c.ident > read_ident || (c.ident == read_ident && c.read_end >= read_index)) unread.push_back(c);
+    if (!c.dropped && (c.ident > read_ident || (c.ident == read_ident && c.read_end >= read_index)))
+      unread.push_back(c);
     if (unread.size() > store_high) store_high = unread.size();
     if (unread.size() > STORE_ENTRIES)
       fail($sformatf("%0d codewords decided and not read, the store holds %0d", unread.size(), STORE_ENTRIES));
@@ -465,6 +474,10 @@ module tb_us1g_fec;
   // has finished the one before.
   function automatic void check_stage_bound(exp_codeword c);
     int late = cycle - c.verdict;
+    if (c.loose) begin
+      c.verdict = cycle;
+      return;
+    end
     if (late > verdict_late_max) verdict_late_max = late;
     if (late > VERDICT_SLACK)
       fail($sformatf("frame %0d block %0d decided in cycle %0d, later than %0d with %0d-cycle stages", c.ident,
