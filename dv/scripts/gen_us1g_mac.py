@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import copy
 import os
 import random
 import zlib
@@ -16,7 +17,7 @@ MIN_FRAME, MAX_FRAME = 64, 2000
 FCS_BYTES = 4
 BEAT_BYTES = 16
 FIFO_BEATS = 256
-READ_STAGE = 8  # beats the read side may hold outside the FIFO's 256
+READ_STAGE = 4  # beats the read stage holds beside the 256 of the RAM
 OUTCOME_DELAY = 4  # outcome after the cycle of the last byte
 FIRST_BEAT_DELAY = 2  # first beat offered after the commit
 UI_PER_FIFTH, UI_PER_TQ = 4, 20
@@ -335,11 +336,12 @@ class Plan:
         else:
             # The lazy client leaves the most beats in the FIFO at the frame's
             # first byte, and the eager one the fewest at its decision. Ready
-            # not yet drawn counts as high for the eager one.
-            self.eager.advance(decision, self.ready + [1] * (decision - len(self.ready)))
+            # not yet drawn counts as high for the eager one, on a copy.
+            ahead = copy.deepcopy(self.eager)
+            ahead.advance(decision, self.ready + [1] * (decision - len(self.ready)))
             beats = frame.beats()
             high = self.lazy_level
-            low = self.eager.level
+            low = ahead.level
             if high + beats <= FIFO_BEATS:
                 frame.outcomes = [CLIENT]
             elif low + beats > FIFO_BEATS + READ_STAGE:
@@ -352,6 +354,12 @@ class Plan:
                 self.eager.add(commit, beats)
         if frame.outcomes == [MPCP]:
             frame.message = frame.parse()
+
+    def near_limit(self, beats):
+        self.lazy.advance(self.cycle, self.ready)
+        self.eager.advance(self.cycle, self.ready)
+        level = self.lazy.level
+        return level == self.eager.level and FIFO_BEATS < level + beats <= FIFO_BEATS + READ_STAGE
 
     def frame_out(self, frame, gaps=0.1, singles=0.1):
         self.lazy.advance(self.cycle, self.ready)
@@ -409,7 +417,15 @@ def run_overflow(plan, count):
         target = rng.randrange(FIFO_BEATS + 40, FIFO_BEATS + 400)
         sent = 0
         while sent < target:
-            frame = plan.mpcp() if rng.random() < 0.15 else plan.client()
+            if rng.random() < 0.15:
+                frame = plan.mpcp()
+            else:
+                # Lengths whose outcome the FIFO size decides alone, while the level is known
+                frame = plan.client()
+                for _ in range(20):
+                    if not plan.near_limit(frame.beats()):
+                        break
+                    frame = plan.client()
             plan.spoil(frame, rates)
             plan.frame_out(frame, gaps=0.05, singles=0.05)
             sent += frame.beats()
