@@ -12,6 +12,9 @@ module bat_grant
     input logic  i_sweep_busy,
     input llid_t i_sweep_addr,
 
+    // Upstream rate of each LLID, all 10G when left open
+    input logic [LLID_N-1:0] i_llid_rate_1g = '0,
+
     // Grant requests, discovery first, then the allocator, then the host
     input  logic       i_disc_valid,
     input  grant_req_t i_disc_req,
@@ -118,6 +121,14 @@ module bat_grant
   logic [OVH_W-1:0] gap_tol_decode;
   logic [OVH_W-1:0] gap_r;
   logic [OVH_W-1:0] bd_off_r;
+  logic [OVH_W-1:0] cfg_off_guard_1g_r;
+  logic [OVH_W-1:0] cfg_bd_off_1g_r;
+  logic [OVH_W-1:0] gap_off_reset_1g;
+  logic [OVH_W-1:0] gap_1g_r;
+  logic [OVH_W-1:0] bd_off_1g_r;
+  logic req_rate_1g;
+  logic [OVH_W-1:0] s1_gap;
+  logic [OVH_W-1:0] s1_bd_off;
 
   // PIPELINE
   logic s1_valid_r;
@@ -126,6 +137,7 @@ module bat_grant
   logic s1_join_r;
   src_e s1_src_r;
   logic s1_disc_r;
+  logic s1_rate_1g_r;
   llid_t s1_llid_r;
   logic [15:0] s1_len_r;
   logic [15:0] ram_rtt;
@@ -137,6 +149,7 @@ module bat_grant
   logic s2_close_r;
   src_e s2_src_r;
   logic s2_disc_r;
+  logic s2_rate_1g_r;
   llid_t s2_llid_r;
   logic [15:0] s2_len_r;
   tq_t s2_rtt_r;
@@ -160,6 +173,7 @@ module bat_grant
   logic s3_close_r;
   src_e s3_src_r;
   logic s3_disc_r;
+  logic s3_rate_1g_r;
   llid_t s3_llid_r;
   logic [15:0] s3_len_r;
   tq_t s3_start_r;
@@ -315,12 +329,17 @@ module bat_grant
     end
   end
 
+  // A discovery window has the rate it was opened for, and any other window
+  // the rate of its LLID as the request is taken.
+  assign req_rate_1g = req.disc ? req.rate_1g : i_llid_rate_1g[req.llid];
+
   always_ff @(posedge i_clk) begin
     if (accept) begin
-      s1_src_r  <= req_src;
-      s1_disc_r <= req.disc;
-      s1_llid_r <= req.llid;
-      s1_len_r  <= req.len;
+      s1_src_r     <= req_src;
+      s1_disc_r    <= req.disc;
+      s1_rate_1g_r <= req_rate_1g;
+      s1_llid_r    <= req.llid;
+      s1_len_r     <= req.len;
     end
   end
 
@@ -334,6 +353,8 @@ module bat_grant
     cfg_need_r <= TOL_W'(i_cfg.win_tol) + TOL_W'(WIN_TOL_MARGIN);
     cfg_tol_pair_r <= {i_cfg.win_tol, 1'b0};
     cfg_reset_clear_r <= OVH_W'(i_cfg.rx_reset_lead) + OVH_W'(i_cfg.win_tol) + OVH_W'(RESET_TAIL_TQ);
+    cfg_off_guard_1g_r <= OVH_W'(i_cfg.laser_off_1g) + OVH_W'(i_cfg.guard);
+    cfg_bd_off_1g_r <= OVH_W'(i_cfg.laser_on_1g) + OVH_W'(i_cfg.sync_time_1g);
   end
 
   // A burst can end up to 4/5 TQ past its window end plus WIN_TOL and holds
@@ -345,20 +366,33 @@ module bat_grant
   assign gap_off_reset = (cfg_reset_clear_r > cfg_off_guard_r) ? cfg_reset_clear_r : cfg_off_guard_r;
   assign gap_tol_decode = (shortfall > OVH_W'(cfg_tol_pair_r)) ? shortfall : OVH_W'(cfg_tol_pair_r);
 
+  // The 1G gap has no decoder term, because the 1G path does not use the
+  // RS(255,223) decoder and a 10G burst after a 1G window is further from the
+  // last 10G burst than G alone would put it.
+  assign gap_off_reset_1g = (cfg_reset_clear_r > cfg_off_guard_1g_r) ? cfg_reset_clear_r
+      : cfg_off_guard_1g_r;
+
   always_ff @(posedge i_clk) begin
-    gap_r    <= (gap_tol_decode > gap_off_reset) ? gap_tol_decode : gap_off_reset;
+    gap_r <= (gap_tol_decode > gap_off_reset) ? gap_tol_decode : gap_off_reset;
     bd_off_r <= cfg_bd_off_r;
+    gap_1g_r    <= (OVH_W'(cfg_tol_pair_r) > gap_off_reset_1g) ? OVH_W'(cfg_tol_pair_r)
+        : gap_off_reset_1g;
+    bd_off_1g_r <= cfg_bd_off_1g_r;
   end
 
   // EARLIEST ARRIVAL AND SPANS
   // Every grant of a group is placed with the RTT of its first one. The
   // second term leaves the burst receiver time to show the window before
-  // its receiver reset pulse comes due, whatever GATE_LEAD is.
+  // its receiver reset pulse comes due, whatever GATE_LEAD is. The rate
+  // picks the gap and first-arrival offset here, a stage ahead of the
+  // placement compare.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) group_rtt_r <= '0;
     else if (s1_valid_r && !s1_flush_r && !s1_join_r) group_rtt_r <= s1_disc_r ? '0 : ram_rtt;
   end
 
+  assign s1_gap = s1_rate_1g_r ? gap_1g_r : gap_r;
+  assign s1_bd_off = s1_rate_1g_r ? bd_off_1g_r : bd_off_r;
   assign s1_rtt_read = s1_join_r ? group_rtt_r : ram_rtt;
   assign s1_rtt = s1_disc_r ? '0 : tq_t'(s1_rtt_read);
   assign lead_path = EARLY_W'(i_cfg.gate_lead) + EARLY_W'(s1_rtt[15:0]) + EARLY_W'(DRAIN_TQ);
@@ -380,14 +414,15 @@ module bat_grant
     if (s1_valid_r && !s1_flush_r) begin
       s2_src_r <= s1_src_r;
       s2_disc_r <= s1_disc_r;
+      s2_rate_1g_r <= s1_rate_1g_r;
       s2_llid_r <= s1_llid_r;
       s2_len_r <= s1_len_r;
       s2_rtt_r <= s1_rtt;
       s2_earliest_r <= (lead_path > pulse_path) ? i_now.tq + tq_t'(lead_path)
           : i_now.tq + tq_t'(pulse_path);
       s2_span_stop_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0);
-      s2_span_free_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0) + tq_t'(gap_r);
-      s2_bd_off_r <= tq_t'(bd_off_r);
+      s2_span_free_r <= tq_t'(s1_len_r) + (s1_disc_r ? DISC_SPAN_TQ : '0) + tq_t'(s1_gap);
+      s2_bd_off_r <= tq_t'(s1_bd_off);
     end
   end
 
@@ -441,6 +476,7 @@ module bat_grant
     if (s2_place) begin
       s3_src_r       <= s2_src_r;
       s3_disc_r      <= s2_disc_r;
+      s3_rate_1g_r   <= s2_rate_1g_r;
       s3_llid_r      <= s2_llid_r;
       s3_len_r       <= s2_len_r;
       s3_start_r     <= arrival;
@@ -463,6 +499,7 @@ module bat_grant
     s3_entry.llid      = s3_llid_r;
     s3_entry.disc      = s3_disc_r;
     s3_entry.cancelled = 1'b0;
+    s3_entry.rate_1g   = s3_rate_1g_r;
   end
 
   bat_grant_list u_list (
@@ -503,6 +540,7 @@ module bat_grant
       gate_nxt.disc    = s3_disc_r;
       gate_nxt.llid    = s3_llid_r;
       gate_nxt.win_idx = tail_idx;
+      gate_nxt.rate_1g = s3_disc_r && s3_rate_1g_r;
     end
     gate_nxt.grants[gate_nxt.count[1:0]].start = s3_disc_r ? s3_start_r : s3_onu_start_r;
     gate_nxt.grants[gate_nxt.count[1:0]].len = s3_len_r;

@@ -27,7 +27,24 @@ module bat_grant_list
     input  logic i_win_pop
 );
 
-  localparam int ENTRY_W = $bits(win_t) - 1;
+  // RAM word: the entry without its cancelled mark
+  typedef struct packed {
+    tq_t   start;
+    tq_t   bd;
+    tq_t   stop;
+    llid_t llid;
+    logic  disc;
+    logic  rate_1g;
+  } stored_t;
+
+  localparam int ENTRY_W = $bits(stored_t);
+
+  if ($bits(stored_t) != $bits(win_t) - 1) begin : g_entry_width
+    $error("bat_grant_list: RAM word is not the list entry less its cancelled mark");
+  end
+
+  stored_t wr_word;
+  stored_t rd_word;
 
   logic [IDX_W-1:0] tail_r;
   logic [IDX_W-1:0] head_r;
@@ -37,7 +54,6 @@ module bat_grant_list
   logic rd_issue;
   logic rd_pending_r;
   logic out_valid_r;
-  logic [ENTRY_W-1:0] out_entry_r;
   logic [ENTRY_W-1:0] ram_rd_data;
   logic pop;
   logic [WIN_LIST_DEPTH-1:0] cancel_r;
@@ -46,6 +62,15 @@ module bat_grant_list
   assign pop = i_win_pop && out_valid_r;
 
   // ENTRY RAM
+  always_comb begin
+    wr_word.start   = i_entry.start;
+    wr_word.bd      = i_entry.bd;
+    wr_word.stop    = i_entry.stop;
+    wr_word.llid    = i_entry.llid;
+    wr_word.disc    = i_entry.disc;
+    wr_word.rate_1g = i_entry.rate_1g;
+  end
+
   assign rd_issue = i_rst_n && unread_r != '0 && !rd_pending_r && !out_valid_r;
 
   bat_ram_2p #(
@@ -55,7 +80,7 @@ module bat_grant_list
       .i_clk    (i_clk),
       .i_wr_en  (i_append && i_rst_n),
       .i_wr_addr(tail_r),
-      .i_wr_data(i_entry[ENTRY_W:1]),
+      .i_wr_data(wr_word),
       .i_rd_en  (rd_issue),
       .i_rd_addr(rd_ptr_r),
       .o_rd_data(ram_rd_data)
@@ -86,7 +111,7 @@ module bat_grant_list
   end
 
   always_ff @(posedge i_clk) begin
-    if (rd_pending_r) out_entry_r <= ram_rd_data;
+    if (rd_pending_r) rd_word <= ram_rd_data;
   end
 
   // CANCELLED MARKS
@@ -120,7 +145,16 @@ module bat_grant_list
 
   // HEAD
   assign o_win_valid = out_valid_r;
-  assign o_win = {out_entry_r, cancel_r[head_r]};
+  always_comb begin
+    o_win.start     = rd_word.start;
+    o_win.bd        = rd_word.bd;
+    o_win.stop      = rd_word.stop;
+    o_win.llid      = rd_word.llid;
+    o_win.disc      = rd_word.disc;
+    o_win.cancelled = cancel_r[head_r];
+    o_win.rate_1g   = rd_word.rate_1g;
+  end
+
   assign o_tail_idx = tail_r;
   assign o_count = count_r;
 
