@@ -15,6 +15,9 @@ module bat_dba
     input llid_t i_sweep_addr,
 
     input logic [LLID_N-1:0] i_llid_registered,
+    // Upstream rate and 1G FEC of each LLID, all 10G when left open
+    input logic [LLID_N-1:0] i_llid_rate_1g = '0,
+    input logic [LLID_N-1:0] i_llid_fec = '0,
 
     input logic         i_cfg_wr_valid,
     input llid_cfg_wr_t i_cfg_wr,
@@ -46,6 +49,8 @@ module bat_dba
   localparam int TIMEOUT_SHIFT = 13;
   localparam int TIMEOUT_UNITS_MAX = 16382;  // (2^27 - 2^14) >> 13
   localparam int SETUP_CYCLES = 4;
+  localparam int T0_1G_TQ = (REPORT_LINE_1G + 1) / 2;  // REPORT-only 1G grant past its overheads
+  localparam int T0_1G_FEC_TQ = (REPORT_LINE_1G_FEC + 1) / 2;
 
   // BOUNDARY
   // A boundary waits for the running pass to finish. The pass length bound
@@ -106,6 +111,12 @@ module bat_dba
   logic [15:0] sync_time_r;
   logic [15:0] laser_off_r;
   logic [15:0] guard_r;
+  logic [15:0] laser_on_1g_r;
+  logic [15:0] sync_time_1g_r;
+  logic [15:0] laser_off_1g_r;
+  logic [CAP_W-1:0] lost_1g_r;
+  logic [FOOT_W-1:0] foot_empty_1g_r;
+  logic [FOOT_W-1:0] foot_empty_1g_fec_r;
   logic [15:0] gate_lead_r;
   logic [15:0] lead_r;
   tq_t horizon_r;
@@ -137,6 +148,9 @@ module bat_dba
       sync_time_r <= i_cfg.sync_time;
       laser_off_r <= i_cfg.laser_off;
       guard_r <= i_cfg.guard;
+      laser_on_1g_r <= i_cfg.laser_on_1g;
+      sync_time_1g_r <= i_cfg.sync_time_1g;
+      laser_off_1g_r <= i_cfg.laser_off_1g;
       gate_lead_r <= i_cfg.gate_lead;
       lead_r <= i_cfg.rx_reset_lead;
       horizon_r <= i_horizon;
@@ -150,21 +164,28 @@ module bat_dba
           ? POLL_W'(poll_units_r) : timeout_units_r;
       lost_r <= CAP_W'(laser_on_r) + CAP_W'(sync_time_r);
       param_r.og <= CAP_W'(laser_off_r) + CAP_W'(guard_r);
+      lost_1g_r <= CAP_W'(laser_on_1g_r) + CAP_W'(sync_time_1g_r);
+      param_r.og_1g <= CAP_W'(laser_off_1g_r) + CAP_W'(guard_r);
       earliest_r <= (CAP_W + 1)'(PASS_TQ) + ((CAP_W + 1)'(gate_lead_r) + (CAP_W + 1)'(ARRIVAL_TQ)
           > (CAP_W + 1)'(lead_r) + (CAP_W + 1)'(LEAD_TAIL_TQ)
           ? (CAP_W + 1)'(gate_lead_r) + (CAP_W + 1)'(ARRIVAL_TQ)
           : (CAP_W + 1)'(lead_r) + (CAP_W + 1)'(LEAD_TAIL_TQ));
     end
     if (setup_r[1]) begin
-      excess_r       <= horizon_over < 0 ? '0 : horizon_over[31:0];
-      param_r.lostog <= SUM_W'(lost_r) + SUM_W'(param_r.og);
+      excess_r          <= horizon_over < 0 ? '0 : horizon_over[31:0];
+      param_r.lostog    <= SUM_W'(lost_r) + SUM_W'(param_r.og);
+      param_r.lostog_1g <= SUM_W'(lost_1g_r) + SUM_W'(param_r.og_1g);
     end
     if (setup_r[2]) begin
-      param_r.cap  <= cap_rest < 0 ? '0 : cap_rest[CAP_W-1:0];
+      param_r.cap <= cap_rest < 0 ? '0 : cap_rest[CAP_W-1:0];
       foot_empty_r <= FOOT_W'(param_r.lostog) + FOOT_W'(T0_BLOCKS_TQ);
+      foot_empty_1g_r <= FOOT_W'(param_r.lostog_1g) + FOOT_W'(T0_1G_TQ);
+      foot_empty_1g_fec_r <= FOOT_W'(param_r.lostog_1g) + FOOT_W'(T0_1G_FEC_TQ);
     end
     if (setup_r[3]) begin
       param_r.cap_fits_f0 <= FOOT_W'(param_r.cap) >= foot_empty_r;
+      param_r.cap_fits_f0_1g[0] <= FOOT_W'(param_r.cap) >= foot_empty_1g_r;
+      param_r.cap_fits_f0_1g[1] <= FOOT_W'(param_r.cap) >= foot_empty_1g_fec_r;
     end
   end
 
@@ -207,6 +228,8 @@ module bat_dba
       .i_start          (boundary),
       .i_first          (first_llid_r),
       .i_llid_registered(i_llid_registered),
+      .i_llid_rate_1g   (i_llid_rate_1g),
+      .i_llid_fec       (i_llid_fec),
       .i_param          (param_r),
       .o_rpt_rd         (rpt_rd),
       .o_rpt_llid       (rpt_rd_llid),
@@ -224,23 +247,26 @@ module bat_dba
   // EXCESS AND GRANTS
   logic grant_valid;
   dba_grant_t grant;
+  logic grant_rate_1g;
   logic [GRANT_LEVEL_W-1:0] grant_level;
 
   bat_dba_excess #(
       .GRANT_DEPTH(GRANT_DEPTH)
   ) u_excess (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_pass_start (boundary),
-      .i_add_valid  (add_valid),
-      .i_add        (add),
-      .i_start      (scan_done),
-      .i_result     (scan_result),
-      .i_og         (param_r.og),
-      .o_grant_valid(grant_valid),
-      .o_grant      (grant),
-      .i_grant_level(grant_level),
-      .o_done       (excess_done)
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_pass_start   (boundary),
+      .i_add_valid    (add_valid),
+      .i_add          (add),
+      .i_start        (scan_done),
+      .i_result       (scan_result),
+      .i_og           (param_r.og),
+      .i_og_1g        (param_r.og_1g),
+      .o_grant_valid  (grant_valid),
+      .o_grant        (grant),
+      .o_grant_rate_1g(grant_rate_1g),
+      .i_grant_level  (grant_level),
+      .o_done         (excess_done)
   );
 
   bat_dba_issue #(
@@ -250,8 +276,10 @@ module bat_dba
       .i_rst_n          (i_rst_n),
       .i_grant_valid    (grant_valid),
       .i_grant          (grant),
+      .i_grant_rate_1g  (grant_rate_1g),
       .o_level          (grant_level),
       .i_og             (param_r.og),
+      .i_og_1g          (param_r.og_1g),
       .i_llid_registered(i_llid_registered),
       .o_req_valid      (o_req_valid),
       .o_req            (o_req),
@@ -303,7 +331,8 @@ module bat_dba
       served_in_pass <= '0;
     end else begin
       if (busy_r && !(o_req_valid && !i_req_ready)) pass_cycles <= pass_cycles + 1;
-      if (grant_valid) cap_used <= cap_used + int'(grant.len) + int'(param_r.og);
+      if (grant_valid)
+        cap_used <= cap_used + int'(grant.len) + (grant_rate_1g ? int'(param_r.og_1g) : int'(param_r.og));
       if (add_valid) served_in_pass[add.llid] <= 1'b1;
     end
   end

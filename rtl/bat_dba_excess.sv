@@ -16,10 +16,12 @@ module bat_dba_excess
     input logic                     i_start,
     input scan_result_t             i_result,
     input logic         [CAP_W-1:0] i_og,
+    input logic         [CAP_W-1:0] i_og_1g,
 
     // Final grants in rotation order
     output logic                                   o_grant_valid,
     output dba_grant_t                             o_grant,
+    output logic                                   o_grant_rate_1g,
     input  logic       [$clog2(GRANT_DEPTH+1)-1:0] i_grant_level,
 
     output logic o_done
@@ -242,10 +244,13 @@ module bat_dba_excess
   // GREEDY PIPELINE
   // In rotation order each LLID takes up to its unmet excess of what is left.
   llid_t g1_llid_r;
+  logic g1_rate_1g_r;
+  logic [CAP_W-1:0] g1_og;
   logic [CAP_W-1:0] g1_foot_r;
   logic [FOOT_W-1:0] g1_unmet_r;
   logic signed [FOOT_W:0] g1_rest;
   llid_t g2_llid_r;
+  logic g2_rate_1g_r;
   logic [CAP_W-1:0] g2_give_r;
   logic [CAP_W-1:0] g2_base_r;
 
@@ -262,22 +267,26 @@ module bat_dba_excess
   end
 
   always_ff @(posedge i_clk) begin
-    g1_llid_r  <= rd_entry.llid;
-    g1_foot_r  <= rd_entry.foot;
+    g1_llid_r    <= rd_entry.llid;
+    g1_rate_1g_r <= rd_entry.rate_1g;
+    g1_foot_r    <= rd_entry.foot;
     g1_unmet_r <= rd_entry.unmet;
   end
 
   assign g1_rest = (FOOT_W + 1)'(left_r) - (FOOT_W + 1)'(g1_unmet_r);
+  assign g1_og   = g1_rate_1g_r ? i_og_1g : i_og;
 
   always_ff @(posedge i_clk) begin
-    g2_llid_r <= g1_llid_r;
-    g2_give_r <= g1_rest < 0 ? left_r : g1_unmet_r[CAP_W-1:0];
-    g2_base_r <= g1_foot_r - i_og;
+    g2_llid_r    <= g1_llid_r;
+    g2_rate_1g_r <= g1_rate_1g_r;
+    g2_give_r    <= g1_rest < 0 ? left_r : g1_unmet_r[CAP_W-1:0];
+    g2_base_r    <= g1_foot_r - g1_og;
   end
 
   assign o_grant_valid = g2_valid_r;
-  assign o_grant.llid  = g2_llid_r;
-  assign o_grant.len   = g2_base_r + g2_give_r;
+  assign o_grant.llid = g2_llid_r;
+  assign o_grant.len = g2_base_r + g2_give_r;
+  assign o_grant_rate_1g = g2_rate_1g_r;
 
   // CAPACITY LEFT
   always_ff @(posedge i_clk) begin
@@ -326,8 +335,8 @@ module bat_dba_excess
   else $error("bat_dba_excess: grant offered to a full queue");
 
   a_foot_above_og :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) g1_valid_r |-> g1_foot_r > i_og)
-  else $error("bat_dba_excess: footprint not above LASER_OFF + GUARD");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) g1_valid_r |-> g1_foot_r > g1_og)
+  else $error("bat_dba_excess: footprint not above the laser-off time plus GUARD of its rate");
 `endif
 
 endmodule

@@ -11,8 +11,10 @@ module bat_dba_issue
 
     input  logic                     i_grant_valid,
     input  dba_grant_t               i_grant,
+    input  logic                     i_grant_rate_1g = 1'b0,
     output logic       [LEVEL_W-1:0] o_level,
     input  logic       [  CAP_W-1:0] i_og,
+    input  logic       [  CAP_W-1:0] i_og_1g = '0,
 
     input logic [LLID_N-1:0] i_llid_registered,
 
@@ -24,25 +26,39 @@ module bat_dba_issue
 );
 
   // QUEUE
+  // The rate rides beside the grant, so a 1G grant is split with OG1
+  typedef struct packed {
+    dba_grant_t grant;
+    logic       rate_1g;
+  } queued_t;
+
+  queued_t fifo_in;
+  queued_t fifo_out;
   logic fifo_valid;
   dba_grant_t head;
+  logic head_rate_1g;
   // The excess phase never offers a grant without room for it
   /* verilator lint_off UNUSEDSIGNAL */
   logic fifo_ready_unused;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pop;
 
+  assign fifo_in.grant = i_grant;
+  assign fifo_in.rate_1g = i_grant_rate_1g;
+  assign head = fifo_out.grant;
+  assign head_rate_1g = fifo_out.rate_1g;
+
   bat_fifo #(
-      .WIDTH($bits(dba_grant_t)),
+      .WIDTH($bits(queued_t)),
       .DEPTH(DEPTH)
   ) u_fifo (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(i_grant_valid),
-      .i_data (i_grant),
+      .i_data (fifo_in),
       .o_ready(fifo_ready_unused),
       .o_valid(fifo_valid),
-      .o_data (head),
+      .o_data (fifo_out),
       .i_ready(pop),
       .o_level(o_level)
   );
@@ -55,6 +71,7 @@ module bat_dba_issue
   logic out_split_r;
   logic [CAP_W-1:0] out_len_r;
   logic [CAP_W-1:0] out_half_r;
+  logic [CAP_W-1:0] head_og;
   logic second_r;
   logic registered;
   logic taken;
@@ -91,12 +108,14 @@ module bat_dba_issue
     end
   end
 
+  assign head_og = head_rate_1g ? i_og_1g : i_og;
+
   always_ff @(posedge i_clk) begin
     if (pop) begin
       out_llid_r  <= head.llid;
       out_split_r <= head.len > CAP_W'(GRANT_MAX);
       out_len_r   <= head.len;
-      out_half_r  <= head.len - i_og;
+      out_half_r  <= head.len - head_og;
     end
   end
 
@@ -104,6 +123,12 @@ module bat_dba_issue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  logic [CAP_W-1:0] out_og_r;
+
+  always_ff @(posedge i_clk) begin
+    if (pop) out_og_r <= head_og;
+  end
+
   a_registered_when_offered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_req_valid |-> i_llid_registered[o_req.llid])
@@ -120,7 +145,7 @@ module bat_dba_issue
 
   a_split_above_og :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid_r && out_split_r |-> out_len_r > i_og)
+      out_valid_r && out_split_r |-> out_len_r > out_og_r)
   else $error("bat_dba_issue: split grant shorter than LASER_OFF + GUARD");
 `endif
 

@@ -22,6 +22,11 @@ package bat_dba_pkg;
   localparam int TQ_DIV = 5;
   localparam int T0_BLOCKS_TQ = 7;  // ceil(2 (11 + 4 + 2) / 5) of a REPORT-only grant
 
+  // 1G sizing: ceil((b + R1) / 2) with R1 the REPORT's own line bytes
+  localparam int REPORT_LINE_1G = 84;
+  localparam int REPORT_LINE_1G_FEC = 102;
+  localparam int FOOT_1G_MAX = 2 ** FOOT_W - 1;  // F1 is held here
+
   // LLID_CFG word as the allocator keeps it, with the pass's eligibility
   typedef struct packed {
     logic              admin_en;
@@ -38,6 +43,7 @@ package bat_dba_pkg;
   // Served LLID of a pass, in rotation order
   typedef struct packed {
     llid_t             llid;
+    logic              rate_1g;
     logic [CAP_W-1:0]  foot;
     logic [FOOT_W-1:0] unmet;
   } served_t;
@@ -52,10 +58,13 @@ package bat_dba_pkg;
   typedef struct packed {
     logic [STAMP_W-1:0] now_unit;
     logic [POLL_W-1:0]  poll_units;
-    logic [SUM_W-1:0]   lostog;       // LASER_ON + SYNC_TIME + LASER_OFF + GUARD
-    logic [CAP_W-1:0]   og;           // LASER_OFF + GUARD
-    logic [CAP_W-1:0]   cap;          // K
-    logic               cap_fits_f0;  // K >= F(0)
+    logic [SUM_W-1:0]   lostog;          // LASER_ON + SYNC_TIME + LASER_OFF + GUARD
+    logic [CAP_W-1:0]   og;              // LASER_OFF + GUARD
+    logic [SUM_W-1:0]   lostog_1g;       // the same four of the 1G overheads
+    logic [CAP_W-1:0]   og_1g;           // LASER_OFF_1G + GUARD
+    logic [CAP_W-1:0]   cap;             // K
+    logic               cap_fits_f0;     // K >= F(0)
+    logic [1:0]         cap_fits_f0_1g;  // K >= F1(0), by the LLID's fec bit
   } pass_param_t;
 
   // Served LLIDs with unmet excess and the capacity left, from the scan

@@ -15,6 +15,8 @@ module bat_dba_scan
     input logic                     i_start,
     input llid_t                    i_first,
     input logic        [LLID_N-1:0] i_llid_registered,
+    input logic        [LLID_N-1:0] i_llid_rate_1g,
+    input logic        [LLID_N-1:0] i_llid_fec,
     // LASER_OFF + GUARD alone is left to the excess phase
     /* verilator lint_off UNUSEDSIGNAL */
     input pass_param_t              i_param,
@@ -157,6 +159,8 @@ module bat_dba_scan
   llid_t s1_llid_r;
   logic s1_pending_r;
   logic s1_registered_r;
+  logic s1_rate_1g_r;
+  logic s1_fec_r;
 
   cfg_entry_t s1_cfg;
   logic [RATE_W-1:0] s1_guar_min;
@@ -178,6 +182,8 @@ module bat_dba_scan
     s1_llid_r       <= rd_llid_r;
     s1_pending_r    <= pending_r[!epoch_r][rd_llid_r];
     s1_registered_r <= registered_r[rd_llid_r];
+    s1_rate_1g_r    <= i_llid_rate_1g[rd_llid_r];
+    s1_fec_r        <= i_llid_fec[rd_llid_r];
   end
 
   always_comb begin
@@ -197,6 +203,8 @@ module bat_dba_scan
   logic s2_valid_r;
   logic s2_last_r;
   llid_t s2_llid_r;
+  logic s2_rate_1g_r;
+  logic s2_fec_r;
   cfg_entry_t s2_cfg_r;
   logic s2_was_elig_r;
   logic [BYTES_W-1:0] s2_guar_bytes_r;
@@ -220,6 +228,8 @@ module bat_dba_scan
   always_ff @(posedge i_clk) begin
     s2_last_r       <= s1_last_r;
     s2_llid_r       <= s1_llid_r;
+    s2_rate_1g_r    <= s1_rate_1g_r;
+    s2_fec_r        <= s1_fec_r;
     s2_cfg_r        <= s1_cfg;
     s2_was_elig_r   <= cfg_rd_entry.elig;
     s2_guar_bytes_r <= {s1_guar_min, RATE_SHIFT'(0)};
@@ -249,6 +259,8 @@ module bat_dba_scan
   logic s3_valid_r;
   logic s3_last_r;
   llid_t s3_llid_r;
+  logic s3_rate_1g_r;
+  logic s3_fec_r;
   logic s3_wants_r;
   logic [BYTES_W-1:0] s3_wanted_r;
   logic [CREDIT_W-1:0] s3_entitled_r;
@@ -266,6 +278,8 @@ module bat_dba_scan
   always_ff @(posedge i_clk) begin
     s3_last_r       <= s2_last_r;
     s3_llid_r       <= s2_llid_r;
+    s3_rate_1g_r    <= s2_rate_1g_r;
+    s3_fec_r        <= s2_fec_r;
     s3_wants_r      <= s2_cfg_r.elig && (s2_wanted_r != '0 || s2_poll);
     s3_wanted_r     <= s2_wanted_r;
     s3_entitled_r   <= s2_entitled;
@@ -277,8 +291,10 @@ module bat_dba_scan
   typedef struct packed {
     logic                last;
     llid_t               llid;
+    logic                rate_1g;
+    logic                fec;
     logic                wants;
-    logic [CREDIT_W-1:0] keep;   // credit if left out
+    logic [CREDIT_W-1:0] keep;     // credit if left out
     logic [STAMP_W-1:0]  stamp;
   } side_t;
 
@@ -298,6 +314,8 @@ module bat_dba_scan
   always_ff @(posedge i_clk) begin
     s4_side_r.last <= s3_last_r;
     s4_side_r.llid <= s3_llid_r;
+    s4_side_r.rate_1g <= s3_rate_1g_r;
+    s4_side_r.fec <= s3_fec_r;
     s4_side_r.wants <= s3_wants_r;
     s4_side_r.keep <= s3_entitled_r < s3_credit_cap_r ? s3_entitled_r : s3_credit_cap_r;
     s4_side_r.stamp <= s3_stamp_r;
@@ -311,23 +329,29 @@ module bat_dba_scan
   logic [FOOT_W-1:0] foot_wanted;
 
   bat_dba_size u_size_guar (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (s4_valid_r),
-      .i_bytes (s4_guar_r),
-      .i_lostog(i_param.lostog),
-      .o_valid (foot_guar_valid),
-      .o_foot  (foot_guar)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (s4_valid_r),
+      .i_bytes    (s4_guar_r),
+      .i_rate_1g  (s4_side_r.rate_1g),
+      .i_fec      (s4_side_r.fec),
+      .i_lostog   (i_param.lostog),
+      .i_lostog_1g(i_param.lostog_1g),
+      .o_valid    (foot_guar_valid),
+      .o_foot     (foot_guar)
   );
 
   bat_dba_size u_size_wanted (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_valid (s4_valid_r),
-      .i_bytes (s4_wanted_r),
-      .i_lostog(i_param.lostog),
-      .o_valid (foot_wanted_valid),
-      .o_foot  (foot_wanted)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    (s4_valid_r),
+      .i_bytes    (s4_wanted_r),
+      .i_rate_1g  (s4_side_r.rate_1g),
+      .i_fec      (s4_side_r.fec),
+      .i_lostog   (i_param.lostog),
+      .i_lostog_1g(i_param.lostog_1g),
+      .o_valid    (foot_wanted_valid),
+      .o_foot     (foot_wanted)
   );
 
   side_t side_dly_r[SIZE_LATENCY];
@@ -348,6 +372,7 @@ module bat_dba_scan
   logic [CAP_W-1:0] left_now;
   logic signed [FOOT_W+1:0] left_after;
   logic fits;
+  logic first_fits;
   logic served;
   logic trimmed;
   logic left_out;
@@ -360,8 +385,14 @@ module bat_dba_scan
   assign left_now = want_seen_r ? left_r : i_param.cap;
   assign left_after = (FOOT_W + 2)'(left_now) - (FOOT_W + 2)'(foot_guar);
   assign fits = left_after >= 0;
-  assign served = dec_valid && dec.wants && (fits || (!want_seen_r && i_param.cap_fits_f0));
-  assign trimmed = served && !fits;
+  // A 1G LLID's REPORT-only footprint is F1(0)
+  always_comb begin
+    if (!dec.rate_1g) first_fits = i_param.cap_fits_f0;
+    else first_fits = i_param.cap_fits_f0_1g[dec.fec];
+  end
+
+  assign served   = dec_valid && dec.wants && (fits || (!want_seen_r && first_fits));
+  assign trimmed  = served && !fits;
   assign left_out = dec_valid && dec.wants && !served;
 
   always_ff @(posedge i_clk) begin
@@ -404,6 +435,7 @@ module bat_dba_scan
   logic s6_served_r;
   logic s6_last_r;
   llid_t s6_llid_r;
+  logic s6_rate_1g_r;
   logic [CAP_W-1:0] s6_foot_r;
   logic [FOOT_W-1:0] s6_foot_wanted_r;
   logic [FOOT_W-1:0] s6_unmet;
@@ -424,6 +456,7 @@ module bat_dba_scan
   always_ff @(posedge i_clk) begin
     s6_last_r        <= dec.last;
     s6_llid_r        <= dec.llid;
+    s6_rate_1g_r     <= dec.rate_1g;
     s6_foot_r        <= fits ? foot_guar[CAP_W-1:0] : left_now;
     s6_foot_wanted_r <= foot_wanted;
   end
@@ -432,6 +465,7 @@ module bat_dba_scan
 
   assign o_add_valid = s6_served_r;
   assign o_add.llid = s6_llid_r;
+  assign o_add.rate_1g = s6_rate_1g_r;
   assign o_add.foot = s6_foot_r;
   assign o_add.unmet = s6_unmet;
 

@@ -1,4 +1,4 @@
-// Footprint F(b) of a byte count: data blocks, codewords, TQ and the burst overheads.
+// Footprint F(b) or F1(b) of a byte count: data blocks, codewords, TQ and the burst overheads.
 module bat_dba_size
   import bat_pkg::*;
   import bat_dba_pkg::*;
@@ -8,7 +8,10 @@ module bat_dba_size
 
     input logic               i_valid,
     input logic [BYTES_W-1:0] i_bytes,
-    input logic [  SUM_W-1:0] i_lostog, // read at the output stage
+    input logic               i_rate_1g,
+    input logic               i_fec,       // REPORT with 1G FEC, R1 102 in place of 84
+    input logic [  SUM_W-1:0] i_lostog,    // read at the output stage
+    input logic [  SUM_W-1:0] i_lostog_1g, // read in the second stage
 
     output logic              o_valid,
     output logic [FOOT_W-1:0] o_foot
@@ -18,6 +21,9 @@ module bat_dba_size
   localparam int BLOCKS_W = BYTES_W - 2;  // (b + 299) / 8 of a 22-bit b
   localparam int DIV5_REM_W = $clog2(TQ_DIV);
   localparam int DIV27_REM_W = $clog2(CW_DIV);
+  localparam int LATENCY = 11;
+  localparam int HALF_W = BYTES_W;  // (b + R1 + 1) >> 1 of a 22-bit b
+  localparam int FOOT_1G_SUM_W = HALF_W + 1;
 
   // D and D + 26 from one shift each, because adding 8 x 26 before the shift
   // commutes with the floor.
@@ -121,8 +127,35 @@ module bat_dba_size
     end
   end
 
+  // 1G FOOTPRINT
+  // Two line bytes make a TQ, so F1 is a shift and an add. It is held at
+  // 2^19 - 1, which is more than any capacity, share or remainder can give,
+  // and then delayed to the latency of F.
+  // The low bit is the odd line byte that the ceiling rounds up
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HALF_W:0] half_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [HALF_W-1:0] half_r;
+  logic [FOOT_1G_SUM_W-1:0] foot_1g_sum;
+  logic [FOOT_W-1:0] foot_1g_dly_r[LATENCY-2];
+  logic [LATENCY-2:0] rate_1g_dly_r;
+
+  assign half_sum = (HALF_W + 1)'(i_bytes)
+      + (HALF_W + 1)'(i_fec ? REPORT_LINE_1G_FEC + 1 : REPORT_LINE_1G + 1);
+  assign foot_1g_sum = FOOT_1G_SUM_W'(half_r) + FOOT_1G_SUM_W'(i_lostog_1g);
+
   always_ff @(posedge i_clk) begin
-    o_foot <= FOOT_W'(line_tq) + FOOT_W'(i_lostog);
+    half_r <= half_sum[HALF_W:1];
+    foot_1g_dly_r[0] <= foot_1g_sum > FOOT_1G_SUM_W'(FOOT_1G_MAX) ? FOOT_W'(FOOT_1G_MAX)
+        : foot_1g_sum[FOOT_W-1:0];
+    for (int i = 1; i < LATENCY - 2; i++) foot_1g_dly_r[i] <= foot_1g_dly_r[i-1];
+    rate_1g_dly_r <= {rate_1g_dly_r[LATENCY-3:0], i_rate_1g};
+  end
+
+  // OUTPUT
+  always_ff @(posedge i_clk) begin
+    o_foot <= rate_1g_dly_r[LATENCY-2] ? foot_1g_dly_r[LATENCY-3]
+        : FOOT_W'(line_tq) + FOOT_W'(i_lostog);
   end
 
   // ASSERTIONS
@@ -134,8 +167,36 @@ module bat_dba_size
 
   a_no_wrap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      tq_valid |-> 32'(line_tq) + 32'(i_lostog) < 2 ** FOOT_W)
+      tq_valid && !rate_1g_dly_r[LATENCY-2] |-> 32'(line_tq) + 32'(i_lostog) < 2 ** FOOT_W)
   else $error("bat_dba_size: footprint past its width");
+
+  // F1 once more, from the ceiling of a division
+  int bytes_q[LATENCY];
+  logic fec_q[LATENCY];
+  logic rate_1g_q[LATENCY];
+  int foot_1g_expect;
+
+  always_ff @(posedge i_clk) begin
+    bytes_q[0] <= int'(i_bytes);
+    fec_q[0] <= i_fec;
+    rate_1g_q[0] <= i_rate_1g;
+    for (int i = 1; i < LATENCY; i++) begin
+      bytes_q[i] <= bytes_q[i-1];
+      fec_q[i] <= fec_q[i-1];
+      rate_1g_q[i] <= rate_1g_q[i-1];
+    end
+  end
+
+  always_comb begin
+    foot_1g_expect = int'(i_lostog_1g)
+        + (bytes_q[LATENCY-1] + (fec_q[LATENCY-1] ? REPORT_LINE_1G_FEC : REPORT_LINE_1G) + 1) / 2;
+    if (foot_1g_expect > FOOT_1G_MAX) foot_1g_expect = FOOT_1G_MAX;
+  end
+
+  a_foot_1g :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && rate_1g_q[LATENCY-1] |-> int'(o_foot) == foot_1g_expect)
+  else $error("bat_dba_size: F1 is %0d, not %0d", $sampled(o_foot), $sampled(foot_1g_expect));
 `endif
 
 endmodule
