@@ -2,35 +2,36 @@
 module bat_fv_grant
   import bat_pkg::*;
 (
-    input logic       i_clk,
-    input logic       i_rst_n,
-    input logic       i_sweep_busy,
-    input llid_t      i_sweep_addr,
-    input cfg_t       i_cfg,
-    input logic       i_step,             // localTime advances one TQ
-    input logic       i_disc_valid,
-    input grant_req_t i_disc_req,
-    input logic       i_dba_valid,
-    input grant_req_t i_dba_req,
-    input logic       i_host_valid,
-    input grant_req_t i_host_req,
-    input logic       i_rtt_wr_valid,
-    input rtt_wr_t    i_rtt_wr,
-    input logic       i_gate_ready,
-    input logic       i_gate_done_valid,
-    input gate_done_t i_gate_done,
-    input logic       i_win_pop,
-    input logic       i_hwin_valid,
-    input host_req_t  i_hwin
+    input logic                    i_clk,
+    input logic                    i_rst_n,
+    input logic                    i_sweep_busy,
+    input llid_t                   i_sweep_addr,
+    input cfg_t                    i_cfg,
+    input logic       [LLID_N-1:0] i_llid_rate_1g,     // free in every cycle
+    input logic                    i_step,             // localTime advances one TQ
+    input logic                    i_disc_valid,
+    input grant_req_t              i_disc_req,
+    input logic                    i_dba_valid,
+    input grant_req_t              i_dba_req,
+    input logic                    i_host_valid,
+    input grant_req_t              i_host_req,
+    input logic                    i_rtt_wr_valid,
+    input rtt_wr_t                 i_rtt_wr,
+    input logic                    i_gate_ready,
+    input logic                    i_gate_done_valid,
+    input gate_done_t              i_gate_done,
+    input logic                    i_win_pop,
+    input logic                    i_hwin_valid,
+    input host_req_t               i_hwin
 );
 
   // Farthest ahead of localTime that the schedule may run when a request is
   // offered: 512 listed windows of at most 209,117 TQ each stay below it.
   localparam tq_t HORIZON_MAX = 32'h0800_0000;
 
-  // The list RAM is read ahead of the rest at 512 x 105, without its
+  // The list RAM is read ahead of the rest at 512 x 106, without its
   // assertions, so the proof stops here if the list entry changes width.
-  localparam int LIST_RAM_WIDTH = 105;
+  localparam int LIST_RAM_WIDTH = 106;
 
   if ($bits(win_t) - 1 != LIST_RAM_WIDTH) begin : g_list_width
     $error(
@@ -73,6 +74,7 @@ module bat_fv_grant
       .i_now            (now_r),
       .i_sweep_busy     (i_sweep_busy),
       .i_sweep_addr     (i_sweep_addr),
+      .i_llid_rate_1g   (i_llid_rate_1g),
       .i_disc_valid     (i_disc_valid),
       .i_disc_req       (i_disc_req),
       .o_disc_ready     (disc_ready),
@@ -183,6 +185,9 @@ bind bat_grant bat_fv_grant_chk #(
     .i_rst_n          (i_rst_n),
     .i_cfg            (i_cfg),
     .i_now            (i_now),
+    .accept           (accept),
+    .req              (req),
+    .i_llid_rate_1g   (i_llid_rate_1g),
     .s1_valid_r       (s1_valid_r),
     .s1_flush_r       (s1_flush_r),
     .s1_close_r       (s1_close_r),

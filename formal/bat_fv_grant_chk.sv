@@ -13,6 +13,11 @@ module bat_fv_grant_chk
     input cfg_t  i_cfg,
     input time_t i_now,
 
+    // Requests as taken, and the LLID rates
+    input logic                    accept,
+    input grant_req_t              req,
+    input logic       [LLID_N-1:0] i_llid_rate_1g,
+
     // Grant state
     input logic                 s1_valid_r,
     input logic                 s1_flush_r,
@@ -39,16 +44,18 @@ module bat_fv_grant_chk
 );
 
   // GAP
-  // The gap after a window, max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 -
-  // LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7), from the configuration
-  // of the cycle before its request was taken. That is three cycles before
-  // stage 2 and four before the append.
+  // The gap after a 10G window, max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4
+  // - LASER_ON - SYNC_TIME, RX_RESET_LEAD + WIN_TOL + 7), and after a 1G
+  // window, max(LASER_OFF_1G + GUARD, 2 WIN_TOL, RX_RESET_LEAD + WIN_TOL + 7),
+  // from the configuration of the cycle before its request was taken. That is
+  // three cycles before stage 2 and four before the append.
   cfg_t cfg_q1;
   cfg_t cfg_q2;
   cfg_t cfg_q3;
   cfg_t cfg_q4;
   tq_t  gap_s2;
   tq_t  gap;
+  tq_t  first_arrival;
 
   function automatic tq_t rule_gap(input cfg_t cfg);
     tq_t gap;
@@ -67,6 +74,37 @@ module bat_fv_grant_chk
     return gap;
   endfunction
 
+  function automatic tq_t rule_gap_1g(input cfg_t cfg);
+    tq_t gap;
+    tq_t tol_pair;
+    tq_t reset_clear;
+    gap         = tq_t'(cfg.laser_off_1g) + tq_t'(cfg.guard);
+    tol_pair    = 2 * tq_t'(cfg.win_tol);
+    reset_clear = tq_t'(cfg.rx_reset_lead) + tq_t'(cfg.win_tol) + 32'd7;
+    if (tol_pair > gap) gap = tol_pair;
+    if (reset_clear > gap) gap = reset_clear;
+    return gap;
+  endfunction
+
+  // Expected delimiter of a 10G window, expected first /S/ of a 1G window
+  function automatic tq_t rule_first_arrival(input cfg_t cfg, input logic rate_1g);
+    if (rate_1g) return tq_t'(cfg.laser_on_1g) + tq_t'(cfg.sync_time_1g);
+    return tq_t'(cfg.laser_on) + tq_t'(cfg.sync_time);
+  endfunction
+
+  // RATE
+  // A discovery request brings its rate and any other request takes its
+  // LLID's rate in the cycle it is taken. Stage 1 follows that cycle.
+  logic rate_s1_r;
+  logic rate_s2_r;
+  logic rate_s3_r;
+
+  always_ff @(posedge i_clk) begin
+    if (accept) rate_s1_r <= req.disc ? req.rate_1g : i_llid_rate_1g[req.llid];
+    rate_s2_r <= rate_s1_r;
+    rate_s3_r <= rate_s2_r;
+  end
+
   always_ff @(posedge i_clk) begin
     cfg_q1 <= i_cfg;
     cfg_q2 <= cfg_q1;
@@ -74,14 +112,20 @@ module bat_fv_grant_chk
     cfg_q4 <= cfg_q3;
   end
 
-  assign gap_s2 = rule_gap(cfg_q3);
-  assign gap = rule_gap(cfg_q4);
+  assign gap_s2 = rate_s2_r ? rule_gap_1g(cfg_q3) : rule_gap(cfg_q3);
+  assign gap = rate_s3_r ? rule_gap_1g(cfg_q4) : rule_gap(cfg_q4);
+  assign first_arrival = rule_first_arrival(cfg_q4, rate_s3_r);
 
   // LAST WINDOW
   // The latest appended window, forgotten once now has passed its end plus
-  // gap, because nothing can then be placed against it.
+  // gap, because nothing can then be placed against it. Its end and rate
+  // are kept for the arrival check.
   tq_t  prev_free_r;
+  tq_t  prev_stop_r;
+  logic prev_rate_1g_r;
   logic prev_valid_r;
+  tq_t  prev_gap;
+  tq_t  prev_off_guard;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -94,6 +138,17 @@ module bat_fv_grant_chk
       prev_valid_r <= 1'b0;
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (s3_append) begin
+      prev_stop_r    <= s3_entry.stop;
+      prev_rate_1g_r <= rate_s3_r;
+    end
+  end
+
+  assign prev_gap = prev_rate_1g_r ? rule_gap_1g(cfg_q4) : rule_gap(cfg_q4);
+  assign prev_off_guard = prev_rate_1g_r ? tq_t'(cfg_q4.laser_off_1g) + tq_t'(cfg_q4.guard)
+      : tq_t'(cfg_q4.laser_off) + tq_t'(cfg_q4.guard);
 
   // PLACEMENT STATE
   // What the placement rule keeps between requests: next_free is the end plus
@@ -113,6 +168,7 @@ module bat_fv_grant_chk
   logic free_after_append;
   logic earliest_range;
   logic span_range;
+  logic prev_end;
   logic unit_reference;
 
   always_ff @(posedge i_clk) begin
@@ -131,12 +187,16 @@ module bat_fv_grant_chk
     span_range = !s2_place || (s2_span_stop_r <= SPAN_MAX
         && s2_span_free_r == s2_span_stop_r + gap_s2);
     unit_reference = !unit_prev_valid_r || unit_prev_end_r == next_free_r;
+    prev_end = !prev_valid_r || prev_free_r == prev_stop_r + prev_gap;
   end
 
   // PROPERTIES
   logic [CNT_W:0] list_inflight;
   logic [GCREDIT_W:0] gate_inflight;
   logic after_prev;
+  logic arrivals_apart;
+  logic entry_rate;
+  logic entry_first_arrival;
   logic not_in_past;
   logic list_credit;
   logic gate_credit;
@@ -148,6 +208,14 @@ module bat_fv_grant_chk
     gate_inflight = (GCREDIT_W + 1)'(s1_valid_r && s1_close_r)
         + (GCREDIT_W + 1)'(s2_valid_r && s2_close_r) + (GCREDIT_W + 1)'(gate_push);
     after_prev = !s3_append || !prev_valid_r || !tq_before(s3_entry.start, prev_free_r);
+    // The previous burst's last arrival (its end plus WIN_TOL) and laser-off
+    // time are over before the next one's earliest arrival (its start less
+    // WIN_TOL), whatever the two rates.
+    arrivals_apart = !s3_append || !prev_valid_r ||
+        (!tq_before(s3_entry.start, prev_stop_r + 2 * tq_t'(cfg_q4.win_tol)) &&
+         !tq_before(s3_entry.start, prev_stop_r + prev_off_guard));
+    entry_rate = !s3_append || s3_entry.rate_1g == rate_s3_r;
+    entry_first_arrival = !s3_append || s3_entry.bd == s3_entry.start + first_arrival;
     not_in_past = !s3_append || !run_q || !tq_before(s3_entry.start, now_q);
     list_credit = (CNT_W + 1)'(list_credit_r) + list_inflight + (CNT_W + 1)'(list_count)
         == (CNT_W + 1)'(WIN_LIST_DEPTH);
@@ -166,6 +234,9 @@ module bat_fv_grant_chk
   always_ff @(posedge i_clk) begin
     if (i_rst_n) begin
       a_no_overlap : assert (after_prev);
+      a_arrivals_apart : assert (arrivals_apart);
+      a_entry_rate : assert (entry_rate);
+      a_entry_first_arrival : assert (entry_first_arrival);
       a_not_in_past : assert (not_in_past);
       a_list_credit : assert (list_credit);
       a_gate_credit : assert (gate_credit);
@@ -176,10 +247,18 @@ module bat_fv_grant_chk
       a_earliest_range : assert (earliest_range);
       a_span_range : assert (span_range);
       a_unit_reference : assert (unit_reference);
+      a_prev_end : assert (prev_end);
 
       c_back_to_back : cover (s3_append && prev_valid_r && s3_entry.start == prev_free_r);
       c_discovery : cover (s3_append && s3_entry.disc && prev_valid_r);
       c_credit_low : cover (list_credit_r < CNT_W'(WIN_LIST_DEPTH - 2) && gate_credit_r == '0);
+      c_1g_after_10g :
+      cover (s3_append && prev_valid_r && !prev_rate_1g_r && s3_entry.rate_1g
+          && s3_entry.start == prev_free_r);
+      c_10g_after_1g :
+      cover (s3_append && prev_valid_r && prev_rate_1g_r && !s3_entry.rate_1g
+          && s3_entry.start == prev_free_r);
+      c_1g_discovery : cover (s3_append && s3_entry.disc && s3_entry.rate_1g && prev_valid_r);
     end
   end
 `else
@@ -190,6 +269,28 @@ module bat_fv_grant_chk
         "grant check: window at %0d before the previous end plus gap %0d",
         s3_entry.start,
         prev_free_r
+    );
+
+  a_arrivals_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) arrivals_apart)
+  else
+    $error(
+        "grant check: window at %0d inside the arrival zone or laser-off time of the one ending at %0d",
+        s3_entry.start,
+        prev_stop_r
+    );
+
+  a_entry_rate :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_rate)
+  else $error("grant check: window listed with rate %0d, not %0d", s3_entry.rate_1g, rate_s3_r);
+
+  a_entry_first_arrival :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) entry_first_arrival)
+  else
+    $error(
+        "grant check: expected first arrival %0d of the window at %0d is off",
+        s3_entry.bd,
+        s3_entry.start
     );
 
   a_not_in_past :
@@ -227,6 +328,10 @@ module bat_fv_grant_chk
   a_span_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) span_range)
   else $error("grant check: window span out of range");
+
+  a_prev_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) prev_end)
+  else $error("grant check: kept end %0d and gap disagree with %0d", prev_stop_r, prev_free_r);
 
   a_unit_reference :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_reference)
