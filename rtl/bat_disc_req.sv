@@ -8,7 +8,7 @@ module bat_disc_req
 ) (
     input logic  i_clk,
     input logic  i_rst_n,
-    // Only the discovery and timeout fields are read, and now in whole TQ
+    // Only the discovery, timeout and overhead fields are read, and now in whole TQ
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t  i_cfg,
     input time_t i_now,
@@ -307,11 +307,15 @@ module bat_disc_req
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_push |-> ack_room)
   else $error("bat_disc_req: ACK request queue overflow");
 
-  a_len_1g_fits :
+  a_disc_len_1g_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (load_disc && disc_rate_1g |-> disc_floor_1g <= LEN_MAX)
-      and (load_ack && ack_rate_1g |-> ack_floor_1g <= LEN_MAX))
-  else $error("bat_disc_req: 1G grant floor past 16 bits, overheads not clamped");
+      load_disc && disc_rate_1g |-> disc_floor_1g <= LEN_MAX)
+  else $error("bat_disc_req: 1G discovery floor past 16 bits, overheads not clamped");
+
+  a_ack_len_1g_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_ack && ack_rate_1g |-> ack_floor_1g <= LEN_MAX)
+  else $error("bat_disc_req: 1G ACK floor past 16 bits, overheads not clamped");
 
   a_disc_rate_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_disc |-> i_cfg.disc_rate != 2'd3)
