@@ -199,8 +199,28 @@ int bm_dpi_onu_add(long long mac, int links, int laser_on, int laser_off, int sy
   cfg.disc_permille = disc_permille;
   cfg.pending_max = pending_max;
   cfg.seed = (uint64_t)seed;
+  cfg.rate_1g = 0;
+  cfg.fec_capable = 0;
   return bm_onu_add((uint64_t)mac, links, &cfg);
 }
+
+int bm_dpi_onu_add_1g(long long mac, int links, int laser_on, int laser_off, int sync_time,
+                      int timeout, int disc_permille, int pending_max, int fec_capable) {
+  bm_onu_cfg_t cfg;
+  cfg.laser_on = laser_on;
+  cfg.laser_off = laser_off;
+  cfg.sync_time = sync_time;
+  cfg.timeout = (uint32_t)timeout;
+  cfg.disc_permille = disc_permille;
+  cfg.pending_max = pending_max;
+  cfg.seed = 0;
+  cfg.rate_1g = 1;
+  cfg.fec_capable = fec_capable;
+  return bm_onu_add((uint64_t)mac, links, &cfg);
+}
+
+int bm_dpi_onu_rate_1g(int onu) { return bm_onu_rate_1g(onu); }
+int bm_dpi_onu_link_fec(int onu, int link) { return bm_onu_link_fec(onu, link); }
 
 void bm_dpi_onu_timing(int onu, int laser_on, int laser_off, int sync_time, int timeout,
                        int disc_permille, int pending_max, long long seed) {
@@ -212,6 +232,8 @@ void bm_dpi_onu_timing(int onu, int laser_on, int laser_off, int sync_time, int 
   cfg.disc_permille = disc_permille;
   cfg.pending_max = pending_max;
   cfg.seed = (uint64_t)seed;
+  cfg.rate_1g = 0;
+  cfg.fec_capable = 0;
   bm_onu_set_cfg(onu, &cfg);
 }
 
@@ -273,11 +295,17 @@ int bm_dpi_burst_info(int id, int what) {
     case 10: return b->nmpcp ? b->mpcp_kind[0] : 0;
     case 11: return b->report_bytes > 0x7FFFFFFF ? 0x7FFFFFFF : (int)b->report_bytes;
     case 12: return b->nmpcp > 1 ? b->mpcp_kind[1] : 0;
+    case 13: return b->rate_1g;
+    case 14: return b->fec;
+    case 15: return b->nframes_1g;
+    case 16: return b->line_bytes;
+    case 17: return b->nmpcp > 2 ? b->mpcp_kind[2] : 0;
     default: return -1;
   }
 }
 
-/* what: 0 ONU start bit, 1 delimiter offset, 2 length in bits, 3 OLT start bit */
+/* what: 0 ONU start bit, 1 delimiter offset, 2 length in bits, 3 OLT start bit,
+   4 length in UI at 1.25 Gb/s */
 long long bm_dpi_burst_long(int id, int what) {
   const bm_burst_t *b = bm_burst(id);
   if (!b) return -1;
@@ -286,6 +314,7 @@ long long bm_dpi_burst_long(int id, int what) {
     case 1: return b->bd_offset;
     case 2: return b->bits;
     case 3: return b->olt_start;
+    case 4: return b->ui;
     default: return -1;
   }
 }
@@ -305,6 +334,30 @@ int bm_dpi_burst_frame_wrong_llid(int id, int index) {
 
 void bm_dpi_burst_corrupt(int id, long long bit) { bm_burst_corrupt(id, bit); }
 
+/* Frame index of a 1G burst, MPCP frames first. what: 0 start code-group from
+   laser on, 1 length with FCS, 2 FEC, 3 timestamp of an MPCP frame */
+int bm_dpi_burst1g_frame(int id, int index, int what) {
+  const bm_burst_t *b = bm_burst(id);
+  if (!b || index < 0 || index >= b->nframes_1g) return -1;
+  switch (what) {
+    case 0: return b->frame_start[index];
+    case 1: return b->frame_len[index];
+    case 2: return b->frame_fec[index];
+    case 3: return (int)b->frame_ts[index];
+    default: return -1;
+  }
+}
+
+int bm_dpi_burst1g_fault(int id, int pos, int kind, int value) { return bm_burst1g_fault(id, pos, kind, value); }
+
+int bm_dpi_burst1g_symbol(int id, int pos) { return bm_burst1g_symbol(id, pos); }
+
+int bm_dpi_burst1g_bit_errors(int id, int from, double ratio, long long seed) {
+  return bm_burst1g_bit_errors(id, from, ratio, (uint64_t)seed);
+}
+
+int bm_dpi_line1g_groups(int len, int fec) { return bm_line1g_groups(len, fec); }
+
 void bm_dpi_burst_drop_ebd(int id) { bm_burst_drop_ebd(id); }
 
 /* UPSTREAM LINE */
@@ -320,6 +373,16 @@ void bm_dpi_us_word(long long cycle, svBitVecVal *word, svBit *sd) {
 }
 
 void bm_dpi_us_retire(long long cycle) { bm_us_retire(cycle); }
+
+void bm_dpi_us1g_word(long long cycle, svBitVecVal *word, svBit *sd) {
+  uint16_t bits;
+  int detect;
+  bm_us1g_word(cycle, &bits, &detect);
+  word[0] = bits;
+  *sd = (svBit)detect;
+}
+
+long long bm_dpi_us1g_slot(int id, long long n) { return bm_us1g_slot(id, n); }
 
 /* ARITHMETIC */
 

@@ -26,6 +26,12 @@ extern "C" {
 #define BM_MAX_ONUS 129
 #define BM_MAX_LINKS 2
 #define BM_ONU_LOOKAHEAD (4 * BM_BITS_PER_CYCLE)
+#define BM_UI_PER_TQ 20
+#define BM_UI_PER_CYCLE 16
+#define BM_QUARTERS_PER_UI 33 /* a line bit is 4 quarters, a UI 8.25 line bits */
+#define BM_R1 84              /* line bytes of a 64-byte MPCP frame at 1.25 Gb/s */
+#define BM_R1_FEC 102
+#define BM_FRAMES_1G 72
 
 #define BM_OPC_GATE 0x0002
 #define BM_OPC_REPORT 0x0003
@@ -155,6 +161,8 @@ typedef struct {
   int disc_permille;     /* chance to answer a discovery GATE */
   int pending_max;       /* grants the ONU queues */
   uint64_t seed;         /* upstream scrambler seed */
+  int rate_1g;           /* sends at 1.25 Gb/s and answers only 1G discovery */
+  int fec_capable;       /* a 1G ONU's REGISTER_REQ goes out as an FEC frame */
 } bm_onu_cfg_t;
 
 enum { BM_LINK_UNREG = 0, BM_LINK_REGISTERING = 1, BM_LINK_REGISTERED = 2 };
@@ -184,6 +192,8 @@ void bm_onu_overrun(int onu, int tq);
    testbench can move them earlier on the line */
 void bm_onu_fire_early(int onu, int64_t bits);
 int bm_report_burst_tq(int onu);
+int bm_onu_rate_1g(int onu);
+int bm_onu_link_fec(int onu, int link);
 
 enum {
   BM_ONU_CNT_DISC_SENT = 0,
@@ -222,6 +232,17 @@ typedef struct {
   uint8_t *line;          /* packed line bits, bit 0 first */
   int64_t olt_start;      /* set when placed */
   int placed;
+  /* 1.25 Gb/s: line holds UI, bits and bd_offset stay in 10G line bits */
+  int rate_1g;
+  int fec;                /* client frames and REPORT sent as FEC frames */
+  int64_t ui;             /* laser on to laser off */
+  int line_bytes;         /* code-groups from the first start to the end */
+  int nframes_1g;         /* MPCP frames first, then client frames */
+  int frame_start[BM_FRAMES_1G]; /* code-group of each start from laser on */
+  int frame_len[BM_FRAMES_1G];   /* DA to FCS */
+  uint8_t frame_fec[BM_FRAMES_1G];
+  uint32_t frame_ts[BM_FRAMES_1G]; /* timestamps of the MPCP frames */
+  void *frames_1g;        /* bytes and faults, for rebuilding the line */
 } bm_burst_t;
 
 const bm_burst_t *bm_burst(int id);
@@ -229,11 +250,39 @@ void bm_burst_corrupt(int id, int64_t bit);
 /* Before it is placed, the burst loses its end delimiter */
 void bm_burst_drop_ebd(int id);
 
+/* 1.25 GB/S BURSTS */
+/* Code-groups of a frame of len bytes with FCS, with the shortest gap */
+int bm_line1g_groups(int len, int fec);
+/* Code-group faults, applied as the line is rebuilt. An invalid code-group
+   leaves the running disparity where the receiver's rule puts it, so the
+   code-groups after it are sent in the receiver's column. */
+enum {
+  BM_G1_NONE = 0,
+  BM_G1_VIOLATION, /* a code-group in neither column */
+  BM_G1_DISPARITY, /* the right code-group from the other column */
+  BM_G1_SPECIAL,   /* value is sent as that special code-group */
+  BM_G1_BYTE,      /* value replaces the byte; FEC parity is computed over it */
+  BM_G1_LINE       /* value is sent as a data code-group, after FEC parity */
+};
+/* pos counts code-groups from laser on; returns 0 when it holds nothing */
+int bm_burst1g_fault(int id, int pos, int kind, int value);
+/* Code-group at pos from laser on: [7:0] value, [8] special, -1 past the end */
+int bm_burst1g_symbol(int id, int pos);
+/* Flips each UI with probability ratio from position from on, from the
+   model's own generator; returns the number flipped */
+int bm_burst1g_bit_errors(int id, int from, double ratio, uint64_t seed);
+
 /* UPSTREAM LINE */
 void bm_us_reset(void);
 /* Places a burst at OLT line bit t; returns the number of bursts it overlaps */
 int bm_us_place(int id, int64_t t);
 void bm_us_word(int64_t cycle, uint64_t word[3], int *sd);
+/* 16 UI of the 1.25 Gb/s output, bit 0 first. Every burst is seen at both
+   rates, sampled at the middle of each UI or line bit. */
+void bm_us1g_word(int64_t cycle, uint16_t *word, int *sd);
+/* First UI slot, counted from cycle 0, whose sample holds UI n of a placed
+   1G burst */
+int64_t bm_us1g_slot(int id, int64_t n);
 void bm_us_retire(int64_t cycle);
 
 #ifdef __cplusplus

@@ -25,6 +25,7 @@ typedef struct {
   int head, tail;
   int dereg_request;
   int wrong_llid; /* client frames still to send with another LLID */
+  int fec;        /* a 1G link registered with FEC */
 } link_t;
 
 typedef struct {
@@ -61,6 +62,7 @@ void bm_burst_release(int id) {
   if (id < 0 || id >= burst_count) return;
   free(bursts[id].line);
   bursts[id].line = NULL;
+  bm_burst1g_release(&bursts[id]);
 }
 
 /* The burst goes out without its end delimiter, so the laser goes off after
@@ -73,7 +75,7 @@ void bm_burst_drop_ebd(int id) {
 
 void bm_burst_corrupt(int id, int64_t bit) {
   bm_burst_t *b = bm_burst_mut(id);
-  if (!b || !b->line || bit < 0 || bit >= b->bits) return;
+  if (!b || !b->line || bit < 0 || bit >= (b->rate_1g ? b->ui : b->bits)) return;
   b->line[bit / 8] ^= (uint8_t)(1u << (bit % 8));
 }
 
@@ -113,7 +115,10 @@ int bm_onu_clock(int onu, int64_t t, uint32_t *tq, int *bits) {
 /* SET-UP */
 
 void bm_onu_reset(uint64_t seed) {
-  for (int i = 0; i < burst_count; i++) free(bursts[i].line);
+  for (int i = 0; i < burst_count; i++) {
+    free(bursts[i].line);
+    bm_burst1g_release(&bursts[i]);
+  }
   burst_count = 0;
   onu_count = 0;
   model_rng = seed;
@@ -122,6 +127,8 @@ void bm_onu_reset(uint64_t seed) {
 
 static void apply_cfg(onu_t *o, const bm_onu_cfg_t *cfg) {
   o->cfg = *cfg;
+  o->cfg.rate_1g = cfg->rate_1g != 0;
+  o->cfg.fec_capable = cfg->fec_capable != 0;
   if (o->cfg.pending_max <= 0 || o->cfg.pending_max > PENDING_MAX) o->cfg.pending_max = PENDING_MAX;
   o->laser_on = cfg->laser_on;
   o->laser_off = cfg->laser_off;
@@ -142,8 +149,20 @@ int bm_onu_add(uint64_t mac0, int links, const bm_onu_cfg_t *cfg) {
   return onu_count++;
 }
 
+/* The rate and the FEC ability belong to the ONU and stay */
 void bm_onu_set_cfg(int onu, const bm_onu_cfg_t *cfg) {
-  if (onu >= 0 && onu < onu_count) apply_cfg(&onus[onu], cfg);
+  if (onu < 0 || onu >= onu_count) return;
+  bm_onu_cfg_t kept = *cfg;
+  kept.rate_1g = onus[onu].cfg.rate_1g;
+  kept.fec_capable = onus[onu].cfg.fec_capable;
+  apply_cfg(&onus[onu], &kept);
+}
+
+int bm_onu_rate_1g(int onu) { return onu >= 0 && onu < onu_count ? onus[onu].cfg.rate_1g : 0; }
+
+int bm_onu_link_fec(int onu, int link) {
+  if (onu < 0 || onu >= onu_count || link < 0 || link >= onus[onu].nlinks) return 0;
+  return onus[onu].link[link].fec;
 }
 
 /* PENDING GRANTS */
@@ -178,6 +197,7 @@ static void pending_insert(onu_t *o, pending_t p) {
 static void link_drop(onu_t *o, int l) {
   o->link[l].state = BM_LINK_UNREG;
   o->link[l].llid = -1;
+  o->link[l].fec = 0;
   o->link[l].dereg_request = 0;
   pending_drop_link(o, l);
 }
@@ -197,6 +217,7 @@ static uint64_t mac_of(const uint8_t *p) {
 }
 
 static int report_burst_tq(const onu_t *o) {
+  if (o->cfg.rate_1g) return o->laser_on + o->sync_time + bm_line1g_groups(64, o->link[0].fec) / 2;
   return bm_grant_tq(bm_report_blocks(0), o->laser_on, o->sync_time);
 }
 
@@ -219,10 +240,13 @@ static void rx_gate(onu_t *o, int64_t t, uint16_t llid, const uint8_t *f) {
     for (int l = 0; l < o->nlinks && link < 0; l++)
       if (o->link[l].state == BM_LINK_UNREG) link = l;
     if (link < 0) return;
+    /* Only discovery windows of its own rate */
+    if (((flags >> 4) & 1) != o->cfg.rate_1g) return;
     for (int i = 0; i < o->npending; i++)
       if (o->pending[i].kind == GRANT_DISCOVERY) return;
     if ((int)bm_rand_range(&o->rng, 0, 999) >= o->cfg.disc_permille) return;
-    int need = bm_grant_tq(bm_report_blocks(0), o->laser_on, sync_time);
+    int need = o->cfg.rate_1g ? o->laser_on + sync_time + bm_line1g_groups(64, o->cfg.fec_capable) / 2
+                              : bm_grant_tq(bm_report_blocks(0), o->laser_on, sync_time);
     if (need > len) return;
     pending_t p;
     p.start = start + bm_rand_range(&o->rng, 0, (uint32_t)(len - need));
@@ -284,6 +308,7 @@ static void rx_register(onu_t *o, int64_t t, const uint8_t *f) {
     o->sync_time = be16(f + 23);
     o->laser_on = be16(f + 26);
     o->laser_off = be16(f + 28);
+    k->fec = o->cfg.rate_1g && (f[30] & 0x01);
   }
 }
 
@@ -346,7 +371,117 @@ static uint32_t queued_bytes(const link_t *k) {
   return bytes;
 }
 
+/* Line bytes of the waiting frames at 1.25 Gb/s */
+static uint32_t queued_line_bytes(const link_t *k) {
+  uint32_t bytes = 0;
+  for (int i = k->head; i != k->tail; i = (i + 1) % QUEUE_MAX)
+    bytes += (uint32_t)bm_line1g_groups(bm_frame_len(k->queue[i]) + 4, k->fec);
+  return bytes;
+}
+
+static int build_burst_1g(onu_t *o, const pending_t *p, int64_t start_bits) {
+  link_t *k = &o->link[p->link];
+  int id;
+  bm_burst_t *b = burst_new(&id);
+  b->onu = (int)(o - onus);
+  b->link = p->link;
+  b->disc = p->kind == GRANT_DISCOVERY;
+  b->grant_tq = p->len;
+  b->grant_start = p->start;
+  b->onu_start = start_bits;
+  b->ts = p->start + (uint32_t)(o->laser_on + o->sync_time);
+  b->llid = b->disc ? BM_LLID_BCAST : (uint16_t)k->llid;
+  b->report_bytes = -1;
+  b->fec = b->disc ? o->cfg.fec_capable : k->fec;
+
+  int sized_tq = p->len + (b->disc ? 0 : o->overrun_tq);
+  int max_groups = 2 * (sized_tq - o->laser_on - o->sync_time);
+  int mpcp_groups = bm_line1g_groups(64, b->fec);
+  int used = 0;
+  int kinds[3];
+  int nmpcp = 0;
+
+  /* MPCP frames first, then the REPORT */
+  if (b->disc || k->dereg_request) {
+    kinds[nmpcp++] = BM_OPC_REG_REQ;
+    used += mpcp_groups;
+  } else if (k->state == BM_LINK_REGISTERING) {
+    kinds[nmpcp++] = BM_OPC_REG_ACK;
+    used += mpcp_groups;
+  }
+  int registered_after = !b->disc && !k->dereg_request &&
+                         (k->state == BM_LINK_REGISTERED || k->state == BM_LINK_REGISTERING);
+  int with_report = registered_after && used + mpcp_groups <= max_groups;
+  if (with_report) {
+    kinds[nmpcp++] = BM_OPC_REPORT;
+    used += mpcp_groups;
+  }
+  if (used > max_groups || used == 0) {
+    burst_count--;
+    o->count[BM_ONU_CNT_GRANT_LATE]++;
+    return -1;
+  }
+
+  /* Client frames that fit, in queue order */
+  if (with_report) {
+    while (k->head != k->tail && b->nframes < 64) {
+      int groups = bm_line1g_groups(bm_frame_len(k->queue[k->head]) + 4, b->fec);
+      if (used + groups > max_groups) break;
+      used += groups;
+      if (k->wrong_llid > 0) {
+        k->wrong_llid--;
+        b->frame_wrong_llid[b->nframes] = 1;
+      }
+      b->frame_ids[b->nframes++] = k->queue[k->head];
+      k->head = (k->head + 1) % QUEUE_MAX;
+    }
+  }
+
+  /* Every MPCPDU carries the ONU time at its own start */
+  bm_burst1g_begin(b, o->laser_on, o->sync_time);
+  uint8_t fields[8], frame[60];
+  for (int i = 0; i < nmpcp; i++) {
+    uint32_t ts = b->ts + (uint32_t)(i * mpcp_groups / 2);
+    int n = 0;
+    if (kinds[i] == BM_OPC_REG_REQ) {
+      fields[n++] = k->dereg_request ? 0x03 : 0x01;
+      fields[n++] = (uint8_t)o->cfg.pending_max;
+      o->count[BM_ONU_CNT_DISC_SENT] += b->disc;
+    } else if (kinds[i] == BM_OPC_REG_ACK) {
+      fields[n++] = 0x01;
+      fields[n++] = (uint8_t)(k->llid >> 8);
+      fields[n++] = (uint8_t)k->llid;
+      fields[n++] = (uint8_t)(o->sync_time >> 8);
+      fields[n++] = (uint8_t)o->sync_time;
+      k->state = BM_LINK_REGISTERED;
+      o->count[BM_ONU_CNT_ACK_SENT]++;
+    } else {
+      uint32_t queued = queued_line_bytes(k);
+      fields[n++] = 1;
+      fields[n++] = 0x01;
+      for (int j = 0; j < 4; j++) fields[n++] = (uint8_t)(queued >> (8 * (3 - j)));
+      b->report_bytes = queued;
+      o->count[BM_ONU_CNT_REPORT_SENT]++;
+    }
+    bm_mpcp_build(frame, k->mac, (uint16_t)kinds[i], ts, fields, n);
+    b->mpcp_kind[i] = kinds[i];
+    b->frame_ts[i] = ts;
+    bm_burst1g_add(b, b->llid, frame, 60, b->fec);
+  }
+  b->nmpcp = nmpcp;
+  if (k->dereg_request && !b->disc) link_drop(o, p->link);
+  for (int i = 0; i < b->nframes; i++) {
+    uint16_t llid = b->frame_wrong_llid[i] ? (uint16_t)((b->llid + 1) & 0xFF) : b->llid;
+    bm_burst1g_add(b, llid, bm_frame_data(b->frame_ids[i]), bm_frame_len(b->frame_ids[i]), b->fec);
+  }
+  bm_burst1g_render(b);
+  b->data_blocks = 0;
+  o->busy_until = start_bits + b->bits + (int64_t)o->laser_off * BM_BITS_PER_TQ;
+  return id;
+}
+
 static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
+  if (o->cfg.rate_1g) return build_burst_1g(o, p, start_bits);
   link_t *k = &o->link[p->link];
   int id;
   bm_burst_t *b = burst_new(&id);

@@ -52,6 +52,8 @@ module bat_tb;
   logic [131:0] pma_rx_data;
   logic pma_rx_sd;
   logic pma_rx_reset;
+  logic [15:0] pma_rx1g_data;
+  logic pma_rx_rate;
   logic psel;
   logic penable;
   logic pwrite;
@@ -95,6 +97,10 @@ module bat_tb;
       .i_pma_rx_data    (pma_rx_data),
       .i_pma_rx_sd      (pma_rx_sd),
       .o_pma_rx_reset   (pma_rx_reset),
+`ifdef BAT_US1G
+      .i_pma_rx1g_data  (pma_rx1g_data),
+      .o_pma_rx_rate    (pma_rx_rate),
+`endif
       .i_psel           (psel),
       .i_penable        (penable),
       .i_pwrite         (pwrite),
@@ -155,8 +161,14 @@ module bat_tb;
       .i_tx_laser_en(pma_tx_laser_en),
       .o_rx_data    (pma_rx_data),
       .o_rx_sd      (pma_rx_sd),
-      .i_rx_reset   (pma_rx_reset)
+      .i_rx_reset   (pma_rx_reset),
+      .o_rx1g_data  (pma_rx1g_data),
+      .i_rx_rate    (pma_rx_rate)
   );
+
+`ifndef BAT_US1G
+  assign pma_rx_rate = 1'b0;
+`endif
 
   // TEST STATE
   longint unsigned seed = 1;
@@ -175,6 +187,15 @@ module bat_tb;
   int     cfg_onu_timeout = 3_125_000;
   int     cfg_disc_period = 1_000_000;
   int     cfg_disc_len = 200;
+  int     cfg_laser_on_1g = 32;
+  int     cfg_laser_off_1g = 32;
+  int     cfg_sync_time_1g = 54;
+  int     cfg_disc_rate = DISC_RATE_10G;
+  bit     cfg_fec_1g;
+
+  // Rate of each LLID as the model registered it, for host grant sizing
+  bit     llid_1g[256];
+  bit     llid_fec[256];
 
   // Host polling of registered LLIDs
   bit     poll_llid[256];
@@ -256,7 +277,25 @@ module bat_tb;
     apb.write(A_DISC_PERIOD, cfg_disc_period);
     apb.write(A_DISC_LEN, cfg_disc_len);
     apb.write(A_ONU_TIMEOUT, cfg_onu_timeout);
+`ifdef BAT_US1G
+    apb.write(A_LASER_ON_1G, cfg_laser_on_1g);
+    apb.write(A_LASER_OFF_1G, cfg_laser_off_1g);
+    apb.write(A_SYNC_TIME_1G, cfg_sync_time_1g);
+`endif
+    pma.olt_laser_on_1g = cfg_laser_on_1g;
+    pma.olt_sync_time_1g = cfg_sync_time_1g;
   endtask
+
+  // CTRL with discovery on or off and the 1G fields of the configuration
+  function automatic logic [31:0] ctrl_value(bit disc_en);
+    return {28'h0, cfg_fec_1g, 2'(cfg_disc_rate), disc_en};
+  endfunction
+
+  // Host grant length for b queued bytes of an LLID, at its own rate
+  function automatic int host_grant_tq(int llid, int bytes);
+    if (!llid_1g[llid]) return bm_dpi_report_grant_tq(bytes, cfg_laser_on, cfg_sync_time);
+    return cfg_laser_on_1g + cfg_sync_time_1g + (bytes + (llid_fec[llid] ? R1_FEC : R1_PLAIN) + 1) / 2;
+  endfunction
 
   task automatic read_counters(output counters_t counts);
     logic [31:0] value;
@@ -374,7 +413,7 @@ module bat_tb;
       // One grant in flight per LLID, unless its burst never came
       if (poll_issued[llid] > pma.llid_burst_cycle[llid] && cycle - poll_issued[llid] < 60_000) continue;
       apb.read(A_LLID_REPORT + 16'(4 * llid), bytes);
-      length = bm_dpi_report_grant_tq(int'(bytes > 32'd100000 ? 32'd100000 : bytes), cfg_laser_on, cfg_sync_time);
+      length = host_grant_tq(llid, int'(bytes > 32'd100000 ? 32'd100000 : bytes));
       if (length > poll_max_tq) length = poll_max_tq;
       host_grant(llid, length);
       poll_issued[llid] = cycle;
@@ -414,6 +453,8 @@ module bat_tb;
           if (bm_dpi_onu_link_state(k, l) == 2) begin
             registered++;
             poll_llid[llid] = 1'b1;
+            llid_1g[llid] = bm_dpi_onu_rate_1g(k) != 0;
+            llid_fec[llid] = bm_dpi_onu_link_fec(k, l) != 0;
           end
         end
       if (registered == pma.onus * links_per_onu) begin
@@ -539,10 +580,47 @@ module bat_tb;
     check(done, $sformatf("%0d link(s) of %0d ONUs not registered after %0d cycles", links, count, limit_cycles));
   endtask
 
+  // Brings up 1G ONUs at the given distances and registers them in 1G
+  // discovery windows
+  task automatic bring_up_1g(int count, int links, int min_m, int max_m, int permille, int limit_cycles,
+                             output bit done, input bit fec_capable = 1'b0);
+    for (int k = 0; k < count; k++) begin
+      int distance = count == 1 ? min_m : min_m + (max_m - min_m) * k / (count - 1);
+      void'(pma.add_onu_1g(distance, links, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout,
+                           permille, fec_capable));
+    end
+    cfg_disc_rate = DISC_RATE_1G;
+    apb.write(A_CTRL, ctrl_value(1'b1));
+    wait_both_registered(links, limit_cycles, done);
+    check(done, $sformatf("%0d link(s) of %0d 1G ONUs not registered after %0d cycles", links, count, limit_cycles));
+  endtask
+
+  // 10G ONUs first, then 1G ONUs, spread over the distances in turn, with
+  // discovery windows of both rates
+  task automatic bring_up_mixed(int count_10g, int count_1g, int links, int min_m, int max_m, int permille,
+                                int limit_cycles, output bit done);
+    int total = count_10g + count_1g;
+    for (int k = 0; k < total; k++) begin
+      int distance = total == 1 ? min_m : min_m + (max_m - min_m) * k / (total - 1);
+      if (k < count_10g)
+        void'(pma.add_onu(distance, links, cfg_laser_on, cfg_laser_off, cfg_sync_time, cfg_onu_timeout, permille));
+      else
+        void'(pma.add_onu_1g(distance, links, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout,
+                             permille));
+    end
+    cfg_disc_rate = count_1g == 0 ? DISC_RATE_10G : count_10g == 0 ? DISC_RATE_1G : DISC_RATE_BOTH;
+    apb.write(A_CTRL, ctrl_value(1'b1));
+    wait_both_registered(links, limit_cycles, done);
+    check(done, $sformatf("%0d link(s) of %0d 10G and %0d 1G ONUs not registered after %0d cycles", links, count_10g,
+                          count_1g, limit_cycles));
+  endtask
+
+  `include "bat_tb_tests_1g_ctrl.svh"
   `include "bat_tb_tests_dba.svh"
   `include "bat_tb_tests_stats.svh"
   `include "bat_tb_tests_window.svh"
   `include "bat_tb_tests.svh"
+  `include "bat_tb_tests_1g.svh"
 
   // MAIN
   initial begin

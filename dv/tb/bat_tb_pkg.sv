@@ -35,8 +35,16 @@ package bat_tb_pkg;
   localparam logic [15:0] A_DBA_RPT_DROP = 16'h0090;
   localparam logic [15:0] A_STATS_CMD = 16'h0094;
   localparam logic [15:0] A_STATS_STATUS = 16'h0098;
+  localparam logic [15:0] A_LASER_ON_1G = 16'h00A0;
+  localparam logic [15:0] A_LASER_OFF_1G = 16'h00A4;
+  localparam logic [15:0] A_SYNC_TIME_1G = 16'h00A8;
   localparam logic [15:0] A_COUNT = 16'h0100;
   localparam logic [15:0] A_FEC_SYMBOLS = 16'h0180;
+  localparam logic [15:0] A_US1G_CODE_ERR = 16'h0184;
+  localparam logic [15:0] A_FEC1G_CW_CORR = 16'h0188;
+  localparam logic [15:0] A_FEC1G_SYMBOLS = 16'h018C;
+  localparam logic [15:0] A_FEC1G_CW_FAIL = 16'h0190;
+  localparam logic [15:0] A_US1G_BUF_DROP = 16'h0194;
   localparam logic [15:0] A_REGISTERED = 16'h0200;
   localparam logic [15:0] A_ACTIVE = 16'h0220;
   localparam logic [15:0] A_LLID_CFG = 16'h1000;
@@ -64,6 +72,15 @@ package bat_tb_pkg;
   localparam int LLID_REGISTERING = 1;
   localparam int LLID_REGISTERED = 2;
   localparam int LLID_QUARANTINE = 3;
+  localparam int LLID_STATE_1G = 2;  // bit of LLID_STATE
+  localparam int LLID_STATE_FEC = 3;
+
+  // CTRL fields
+  localparam int CTRL_DISC_EN = 0;
+  localparam int DISC_RATE_10G = 0;
+  localparam int DISC_RATE_1G = 1;
+  localparam int DISC_RATE_BOTH = 2;
+  localparam int CTRL_FEC_1G = 3;
 
   // PER-LINK COUNTERS
   // Counter k of a link in the MIB window, the octet counts taking two words
@@ -104,6 +121,10 @@ package bat_tb_pkg;
   localparam int DISC_SPAN_TQ = 12512;  // discovery window end past its grant
   localparam int ONU_LOOKAHEAD = 4 * CYCLE_LINE_BITS;
   localparam int LLID_BCAST = 16'h7FFF;
+  localparam int TQ_UI = 20;  // 1.25 Gb/s unit intervals
+  localparam int CYCLE_UI = 16;
+  localparam int R1_PLAIN = 84;  // line bytes of a 64-byte MPCP frame at 1.25 Gb/s
+  localparam int R1_FEC = 102;
   localparam int MAX_ONUS = 129;  // one past the block's 128 for the deny case
   localparam longint ONU_MAC_BASE = 64'h0000_0200_0010_0000;
 
@@ -161,6 +182,8 @@ package bat_tb_pkg;
     int unsigned ts;
     int unsigned start;
     int          len;
+    bit [7:0]    flags;
+    int          sync_time;
   } disc_log_t;
 
   // REFERENCE MODEL
@@ -222,6 +245,19 @@ package bat_tb_pkg;
   import "DPI-C" function int bm_dpi_8b10b_decode(
     input int group, inout int rd, output int control, output int violation, output int disparity_error);
   import "DPI-C" function int bm_dpi_rs1g_encode(input int len, input bit [1911:0] data, output bit [127:0] parity);
+  import "DPI-C" function int bm_dpi_onu_add_1g(
+    input longint mac, input int links, input int laser_on, input int laser_off, input int sync_time,
+    input int timeout, input int disc_permille, input int pending_max, input int fec_capable);
+  import "DPI-C" function int bm_dpi_onu_rate_1g(input int onu);
+  import "DPI-C" function int bm_dpi_onu_link_fec(input int onu, input int link);
+  import "DPI-C" function int bm_dpi_burst1g_frame(input int id, input int index, input int what);
+  import "DPI-C" function int bm_dpi_burst1g_fault(input int id, input int pos, input int kind, input int value);
+  import "DPI-C" function int bm_dpi_burst1g_symbol(input int id, input int pos);
+  import "DPI-C" function int bm_dpi_burst1g_bit_errors(input int id, input int from, input real ratio,
+                                                        input longint seed);
+  import "DPI-C" function int bm_dpi_line1g_groups(input int len, input int fec);
+  import "DPI-C" function void bm_dpi_us1g_word(input longint cycle, output bit [15:0] word, output bit sd);
+  import "DPI-C" function longint bm_dpi_us1g_slot(input int id, input longint n);
   import "DPI-C" function int bm_dpi_rs1g_decode(
     input int len, input bit [2039:0] received, output bit [2039:0] corrected);
 
@@ -247,6 +283,17 @@ package bat_tb_pkg;
   localparam int FAULT_CORRECTABLE = 5;  // up to 16 symbol errors in one codeword
   localparam int FAULT_KINDS = 6;
 
+  // Faults of a 1G burst, each in one client frame unless noted
+  localparam int F1G_NONE = 0;
+  localparam int F1G_VIOLATION = 1;  // a code violation in the frame's data
+  localparam int F1G_DISPARITY = 2;  // a disparity error in the frame's data
+  localparam int F1G_CRC8 = 3;  // the CRC-8 byte sent wrong, FEC parity over it
+  localparam int F1G_FCS = 4;  // a data byte sent wrong, FEC parity over it
+  localparam int F1G_SYMBOLS = 5;  // up to 8 data symbols of an FEC block hit
+  localparam int F1G_FAIL = 6;  // 9 parity symbols of an FEC block hit
+  localparam int F1G_K28_5 = 7;  // a K28.5 at an even position inside a plain frame
+  localparam int F1G_KINDS = 8;
+
   // MPCP opcodes
   localparam int OPC_REPORT = 3;
   localparam int OPC_REG_REQ = 4;
@@ -266,6 +313,23 @@ package bat_tb_pkg;
   localparam int BI_MPCP_FIRST = 10;
   localparam int BI_REPORT = 11;
   localparam int BI_MPCP_SECOND = 12;
+  localparam int BI_RATE_1G = 13;
+  localparam int BI_FEC = 14;
+  localparam int BI_FRAMES_1G = 15;  // MPCP and client frames of a 1G burst
+  localparam int BI_LINE_BYTES = 16;
+  localparam int BI_MPCP_THIRD = 17;
+  localparam int BF_START = 0;  // of bm_dpi_burst1g_frame
+  localparam int BF_LEN = 1;
+  localparam int BF_FEC = 2;
+  localparam int BF_TS = 3;
+  localparam int BL_UI = 4;
+
+  // Code-group faults of the 1G burst builder
+  localparam int G1_VIOLATION = 1;
+  localparam int G1_DISPARITY = 2;
+  localparam int G1_SPECIAL = 3;
+  localparam int G1_BYTE = 4;
+  localparam int G1_LINE = 5;
   localparam int BL_ONU_START = 0;
   localparam int BL_BD_OFFSET = 1;
   localparam int BL_BITS = 2;

@@ -11,7 +11,9 @@ module bat_tb_pma
     input  logic         i_tx_laser_en,
     output logic [131:0] o_rx_data,
     output logic         o_rx_sd,
-    input  logic         i_rx_reset
+    input  logic         i_rx_reset,
+    output logic [ 15:0] o_rx1g_data,
+    input  logic         i_rx_rate
 );
 
   typedef struct {
@@ -30,6 +32,7 @@ module bat_tb_pma
 
   // FIBER
   int        onus;
+  bit        onu_1g[MAX_ONUS];
   longint    ds_delay[MAX_ONUS];  // line bits, OLT to ONU
   longint    us_delay[MAX_ONUS];  // line bits, ONU to OLT
   longint    due[MAX_ONUS];
@@ -133,6 +136,7 @@ module bat_tb_pma
     verbose = $test$plusargs("verbose");
     o_rx_data = '0;
     o_rx_sd = 1'b0;
+    o_rx1g_data = '0;
     for (int i = 0; i < 256; i++) begin
       reg_llid[i] = -1;
       llid_owner[i] = -1;
@@ -154,6 +158,25 @@ module bat_tb_pma
     ds_delay[onu] = one_way + rng.range(0, TQ_LINE_BITS - 1);
     us_delay[onu] = one_way + rng.range(0, TQ_LINE_BITS - 1);
     due[onu] = 64'h7FFF_FFFF_FFFF_FFFF;
+    onus++;
+    return onu;
+  endfunction
+
+  // Adds an ONU that sends at 1.25 Gb/s. With fec_capable its REGISTER_REQ
+  // goes out as an FEC frame; every 1G ONU sends with FEC when its REGISTER
+  // asks for it.
+  function int add_onu_1g(int distance_m, int links, int laser_on, int laser_off, int sync_time,
+                          int timeout, int disc_permille, bit fec_capable = 1'b0);
+    int onu;
+    longint one_way;
+    onu = bm_dpi_onu_add_1g(ONU_MAC_BASE + 2 * onus, links, laser_on, laser_off, sync_time, timeout,
+                            disc_permille, 8, int'(fec_capable));
+    if (onu != onus) $fatal(1, "ONU model refused ONU %0d", onus);
+    one_way = longint'(distance_m) * 165 * 3125 / 10000;
+    ds_delay[onu] = one_way + rng.range(0, TQ_LINE_BITS - 1);
+    us_delay[onu] = one_way + rng.range(0, TQ_LINE_BITS - 1);
+    due[onu] = 64'h7FFF_FFFF_FFFF_FFFF;
+    onu_1g[onu] = 1'b1;
     onus++;
     return onu;
   endfunction
@@ -238,6 +261,8 @@ module bat_tb_pma
       disc.ts = ts;
       disc.start = be32(frame, 21);
       disc.len = be16(frame, 25);
+      disc.flags = frame[8*20+:8];
+      disc.sync_time = be16(frame, 27);
       disc_log.push_back(disc);
       return;
     end
@@ -422,7 +447,7 @@ module bat_tb_pma
     longint at, bd_bit, end_bit;
     int placed_over, llid, frames;
     int unsigned ts;
-    bit disc;
+    bit disc, rate_1g;
     us_burst_t entry;
     at = start + us_delay[onu];
     llid = bm_dpi_burst_info(id, BI_LLID);
@@ -431,10 +456,16 @@ module bat_tb_pma
     bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
     end_bit = at + bm_dpi_burst_long(id, BL_BITS);
     ts = bm_dpi_burst_info(id, BI_TS);
-    if (!disc && llid < 256 && bm_dpi_burst_info(id, BI_MPCP) > 0) measured_rtt[llid] = rtt_of(bd_bit, ts);
+    rate_1g = bm_dpi_burst_info(id, BI_RATE_1G) != 0;
+    if (rate_1g) fault_1g(id, disc ? -1 : llid);
+    if (!rate_1g && !disc && llid < 256 && bm_dpi_burst_info(id, BI_MPCP) > 0) measured_rtt[llid] = rtt_of(bd_bit, ts);
     if (olt_tq(end_bit) < olt_tq(bd_bit)) bursts_across_wrap++;
     if (olt_tq(bd_bit) < ts) rtt_across_wrap++;
     placed_over = bm_dpi_us_place(id, at);
+    if (rate_1g) begin
+      bursts_1g++;
+      if (!disc && llid < 256 && bm_dpi_burst_info(id, BI_MPCP) > 0) measured_rtt[llid] = rtt1g_of(id, ts);
+    end
     if (verbose)
       $display("%0d: burst ONU %0d LLID 0x%04h ts %0d at bit %0d (cycle %0d) blocks %0d", i_cycle, onu,
                bm_dpi_burst_info(id, BI_LLID), bm_dpi_burst_info(id, BI_TS), at, at / CYCLE_LINE_BITS,
@@ -456,7 +487,9 @@ module bat_tb_pma
       if (llid_bursts[llid].size() > 16) void'(llid_bursts[llid].pop_front());
     end
     frames = bm_dpi_burst_info(id, BI_FRAMES);
-    if (mib.enabled) begin
+    if (rate_1g) begin
+      expect_1g(id, llid, disc, entry.bd_cycle, entry.end_cycle);
+    end else if (mib.enabled) begin
       if (!disc) plan_burst(id, llid, entry.bd_cycle, entry.end_cycle);
     end else begin
       for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
@@ -478,6 +511,8 @@ module bat_tb_pma
   int          olt_laser_on = 32;
   int          olt_sync_time = 50;
   int          olt_win_tol = 2;
+  int          olt_laser_on_1g = 32;
+  int          olt_sync_time_1g = 54;
 
   // RTT of a burst's MPCP frames: delimiter arrival less timestamp, rounded
   // down up to 82 line bits past a TQ and up from 83
@@ -495,6 +530,7 @@ module bat_tb_pma
     longint origin, now_tq, start_tq, arrival_tq, earliest;
     int unsigned start;
     int used, codewords;
+    bit rate_1g;
     plan = plans[llid].pop_front();
     origin = i_time_origin * CYCLE_LINE_BITS;
     now_tq = (i_cycle - i_time_origin) * 4 / 5;
@@ -503,13 +539,17 @@ module bat_tb_pma
     arrival_tq = start_tq + olt_rtt[llid];
     used = bm_dpi_burst_info(id, BI_BLOCKS);
     codewords = (used + 26) / 27;
-    if (plan.drop_ebd) bm_dpi_burst_drop_ebd(id);
-    if (plan.errors > 0) corrupt_symbols(id, used, codewords - 1, plan.errors);
-    if (plan.ebd_errors > 0 || plan.header_errors > 0)
-      damage_end(id, used, codewords, plan.ebd_errors, plan.ebd_sync, plan.header_errors);
+    rate_1g = bm_dpi_burst_info(id, BI_RATE_1G) != 0;
+    if (!rate_1g) begin
+      if (plan.drop_ebd) bm_dpi_burst_drop_ebd(id);
+      if (plan.errors > 0) corrupt_symbols(id, used, codewords - 1, plan.errors);
+      if (plan.ebd_errors > 0 || plan.header_errors > 0)
+        damage_end(id, used, codewords, plan.ebd_errors, plan.ebd_sync, plan.header_errors);
+    end
 
     land.llid = llid;
-    land.expected_bd = origin + (arrival_tq + olt_laser_on + olt_sync_time) * TQ_LINE_BITS;
+    if (rate_1g) land.expected_bd = origin + (arrival_tq + olt_laser_on_1g + olt_sync_time_1g) * TQ_LINE_BITS;
+    else land.expected_bd = origin + (arrival_tq + olt_laser_on + olt_sync_time) * TQ_LINE_BITS;
     land.close = origin + (arrival_tq + bm_dpi_burst_info(id, BI_GRANT_TQ) + olt_win_tol) * TQ_LINE_BITS;
     case (plan.anchor)
       LAND_DELIMITER: at = land.expected_bd + plan.offset - bm_dpi_burst_long(id, BL_BD_OFFSET);
@@ -522,7 +562,7 @@ module bat_tb_pma
       $fatal(1, "planned burst of LLID %0d would start %0d line bits before the line can take it", llid,
              earliest - at);
     land.bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
-    land.last_parity = at + parity_bit(id, used, codewords - 1, 3);
+    land.last_parity = rate_1g ? at + bm_dpi_burst_long(id, BL_BITS) : at + parity_bit(id, used, codewords - 1, 3);
     land.end_bit = at + bm_dpi_burst_long(id, BL_BITS);
     landings.push_back(land);
     return at;
@@ -884,15 +924,298 @@ module bat_tb_pma
     drift_total += drift_step;
   endfunction
 
+  // 1.25 GB/S BURSTS
+  int        bursts_1g;
+  longint    rate_1g_cycles;
+  int        fault_1g_plan[256][$];  // faults for the LLID's next 1G bursts that can take them
+  int        fault_1g_permille;
+  int        fault_1g_kinds[$];
+  int        faults_1g_applied[F1G_KINDS];
+  bit        frame_dropped[64];  // fate of the client frames of the latest 1G burst
+  bit        frame_marked[64];
+  int        frame_reason[64];  // per-link counter of a dropped frame
+  int        dropped_1g;  // client frames that the faults drop
+
+  // What the 1G faults must count on the port
+  longint    expect_count[COUNTERS];
+  longint    expect_code_err;
+  longint    expect_cw_corr;
+  longint    expect_symbols;
+  longint    expect_cw_fail;
+
+  function void clear_expect_1g();
+    foreach (expect_count[n]) expect_count[n] = 0;
+    expect_code_err = 0;
+    expect_cw_corr = 0;
+    expect_symbols = 0;
+    expect_cw_fail = 0;
+    dropped_1g = 0;
+  endfunction
+
+  // RTT of a 1G burst's MPCP frames: the UI slot of the first UI of the first
+  // start less the timestamp, 9 UI past a TQ and fewer rounding down
+  function automatic int rtt1g_of(int id, int unsigned ts);
+    longint now_tq, ts_tq, slot, start_ui, difference;
+    now_tq = (i_cycle - i_time_origin) * 4 / 5;
+    ts_tq = now_tq + longint'($signed(ts - now_tq[31:0]));
+    start_ui = bm_dpi_burst_long(id, BL_BD_OFFSET) / TQ_LINE_BITS * TQ_UI;
+    slot = bm_dpi_us1g_slot(id, start_ui);
+    difference = slot - i_time_origin * CYCLE_UI - ts_tq * TQ_UI;
+    return int'((difference + 10) / TQ_UI);
+  endfunction
+
+  // Arrival of the first UI of a 1G burst's first start, in OLT line bits
+  function automatic longint start_bit_1g(int id);
+    longint start_ui = bm_dpi_burst_long(id, BL_BD_OFFSET) / TQ_LINE_BITS * TQ_UI;
+    return bm_dpi_us1g_slot(id, start_ui) * TQ_LINE_BITS / TQ_UI;
+  endfunction
+
+  function automatic bit fits_1g(int fault, bit fec);
+    if (fault == F1G_SYMBOLS || fault == F1G_FAIL) return fec;
+    if (fault == F1G_K28_5) return !fec;
+    return 1'b1;
+  endfunction
+
+  // Code-group position of byte b (preamble byte 1 is byte 0) and of parity
+  // byte q of block j of frame index
+  function automatic int byte_pos(int id, int index, int b);
+    return bm_dpi_burst1g_frame(id, index, BF_START) + 1 + b;
+  endfunction
+
+  function automatic int parity_pos(int id, int index, int j, int q);
+    int m = bm_dpi_burst1g_frame(id, index, BF_LEN) + 7;
+    return bm_dpi_burst1g_frame(id, index, BF_START) + m + 3 + 16 * j + q;
+  endfunction
+
+  // Picks count distinct symbols of block j, data and parity, leaving out
+  // preamble bytes 1 to 4, which the receiver takes as known
+  function automatic void pick_symbols(int id, int index, int j, int count, bit parity_only, output int positions[$]);
+    int m = bm_dpi_burst1g_frame(id, index, BF_LEN) + 7;
+    int k = m - 239 * j < 239 ? m - 239 * j : 239;
+    int pool[$];
+    positions.delete();
+    if (!parity_only)
+      for (int s = (j == 0 ? 4 : 0); s < k; s++) pool.push_back(byte_pos(id, index, 239 * j + s));
+    for (int q = 0; q < 16; q++) pool.push_back(parity_pos(id, index, j, q));
+    for (int n = 0; n < count && pool.size() > 0; n++) begin
+      int pick = rng.range(0, pool.size() - 1);
+      positions.push_back(pool[pick]);
+      pool.delete(pick);
+    end
+  endfunction
+
+  // Whether the reference decoder gives up on block j with the symbols at
+  // positions replaced by values
+  function automatic bit block_fails(int id, int index, int j, int positions[$], int values[$]);
+    bit [2039:0] received, corrected;
+    int m = bm_dpi_burst1g_frame(id, index, BF_LEN) + 7;
+    int k = m - 239 * j < 239 ? m - 239 * j : 239;
+    received = '0;
+    for (int s = 0; s < k; s++) received[8*s+:8] = 8'(bm_dpi_burst1g_symbol(id, byte_pos(id, index, 239 * j + s)));
+    for (int q = 0; q < 16; q++) received[8*(k+q)+:8] = 8'(bm_dpi_burst1g_symbol(id, parity_pos(id, index, j, q)));
+    foreach (positions[n])
+      for (int s = 0; s < k + 16; s++)
+        if ((s < k ? byte_pos(id, index, 239 * j + s) : parity_pos(id, index, j, s - k)) == positions[n])
+          received[8*s+:8] = 8'(values[n]);
+    return bm_dpi_rs1g_decode(k, received, corrected) < 0;
+  endfunction
+
+  // Damages one client frame of a 1G burst as the LLID's plan or the random
+  // rate asks, and notes the fate of each client frame and what the port
+  // counters must count
+  function automatic void fault_1g(int id, int llid);
+    int nmpcp, frames, fault, planned, target, index, len, start, pos, value, j, blocks;
+    int candidates[$], positions[$], values[$];
+    bit fec;
+    foreach (frame_dropped[i]) begin
+      frame_dropped[i] = 1'b0;
+      frame_marked[i]  = 1'b0;
+    end
+    if (llid < 0 || llid > 255) return;
+    nmpcp = bm_dpi_burst_info(id, BI_MPCP);
+    frames = bm_dpi_burst_info(id, BI_FRAMES);
+    fec = bm_dpi_burst_info(id, BI_FEC) != 0;
+    for (int i = 0; i < frames; i++)
+      if (!bm_dpi_burst_frame_wrong_llid(id, i) && bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) >= 60)
+        candidates.push_back(i);
+    if (candidates.size() == 0) return;
+
+    fault = F1G_NONE;
+    planned = -1;
+    for (int p = 0; p < fault_1g_plan[llid].size(); p++)
+      if (planned < 0 && fits_1g(fault_1g_plan[llid][p], fec)) planned = p;
+    if (planned >= 0) begin
+      fault = fault_1g_plan[llid][planned];
+      fault_1g_plan[llid].delete(planned);
+    end
+    if (fault == F1G_NONE && fault_1g_kinds.size() > 0 && rng.chance(fault_1g_permille)) begin
+      fault = fault_1g_kinds[rng.range(0, fault_1g_kinds.size() - 1)];
+      if (!fits_1g(fault, fec)) fault = F1G_NONE;
+    end
+    faults_1g_applied[fault]++;
+    if (fault == F1G_NONE) return;
+
+    target = candidates[rng.range(0, candidates.size() - 1)];
+    index = nmpcp + target;
+    len = bm_dpi_burst1g_frame(id, index, BF_LEN);
+    start = bm_dpi_burst1g_frame(id, index, BF_START);
+    blocks = (len + 7 + 238) / 239;
+    case (fault)
+      F1G_VIOLATION: begin
+        pos = byte_pos(id, index, 7 + rng.range(0, len - 1));
+        value = bm_dpi_burst1g_symbol(id, pos);
+        void'(bm_dpi_burst1g_fault(id, pos, G1_VIOLATION, 0));
+        expect_code_err++;
+        // A code violation stands for 0x00, so in an FEC frame it is a
+        // symbol error unless the byte was 0x00
+        if (fec && value != 0) begin
+          expect_cw_corr++;
+          expect_symbols++;
+        end else if (!fec) begin
+          frame_dropped[target] = 1'b1;
+          frame_reason[target] = LINK_US_CODE_DROP;
+          expect_count[bat_pkg::EV_US_CODE_DROP]++;
+        end
+      end
+      F1G_DISPARITY: begin
+        int tries = 0;
+        do begin
+          pos = byte_pos(id, index, 7 + rng.range(0, len - 1));
+          tries++;
+        end while (!bm_dpi_burst1g_fault(id, pos, G1_DISPARITY, 0) && tries < 100);
+        if (tries < 100) begin
+          expect_code_err++;
+          if (!fec) begin
+            frame_dropped[target] = 1'b1;
+            frame_reason[target] = LINK_US_CODE_DROP;
+            expect_count[bat_pkg::EV_US_CODE_DROP]++;
+          end
+        end
+      end
+      F1G_CRC8: begin
+        pos = byte_pos(id, index, 6);
+        value = bm_dpi_burst1g_symbol(id, pos) ^ (1 << rng.range(0, 7));
+        void'(bm_dpi_burst1g_fault(id, pos, G1_BYTE, value));
+        frame_dropped[target] = 1'b1;
+        frame_reason[target] = LINK_US_CRC8_DROP;
+        expect_count[bat_pkg::EV_US_CRC8_DROP]++;
+      end
+      F1G_FCS: begin
+        // Past the EtherType, so that the frame stays a client frame
+        pos = byte_pos(id, index, 7 + rng.range(14, len - 1));
+        value = bm_dpi_burst1g_symbol(id, pos) ^ (1 << rng.range(0, 7));
+        void'(bm_dpi_burst1g_fault(id, pos, G1_BYTE, value));
+        frame_dropped[target] = 1'b1;
+        frame_reason[target] = LINK_US_FCS_DROP;
+        expect_count[bat_pkg::EV_US_FCS_DROP]++;
+      end
+      F1G_SYMBOLS: begin
+        int count = rng.range(1, 8);
+        j = rng.range(0, blocks - 1);
+        pick_symbols(id, index, j, count, 1'b0, positions);
+        foreach (positions[n])
+          void'(bm_dpi_burst1g_fault(id, positions[n], G1_LINE,
+                                     bm_dpi_burst1g_symbol(id, positions[n]) ^ rng.range(1, 255)));
+        expect_cw_corr++;
+        expect_symbols += positions.size();
+      end
+      F1G_FAIL: begin
+        int tries = 0;
+        bit found = 1'b0;
+        j = rng.range(0, blocks - 1);
+        while (!found && tries < 20) begin
+          pick_symbols(id, index, j, rng.range(9, 12), 1'b1, positions);
+          values.delete();
+          foreach (positions[n]) values.push_back(bm_dpi_burst1g_symbol(id, positions[n]) ^ rng.range(1, 255));
+          found = block_fails(id, index, j, positions, values);
+          tries++;
+        end
+        if (found) begin
+          foreach (positions[n]) void'(bm_dpi_burst1g_fault(id, positions[n], G1_LINE, values[n]));
+          expect_cw_fail++;
+          frame_marked[target] = 1'b1;
+          expect_count[bat_pkg::EV_US_FEC_MARKED]++;
+        end
+      end
+      F1G_K28_5: begin
+        // An even position inside the frame's data ends it early
+        pos = start + 8 + 2 * rng.range(0, (len - 1) / 2);
+        void'(bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, 8'hBC));
+        frame_dropped[target] = 1'b1;
+        frame_reason[target] = LINK_US_CODE_DROP;
+        expect_count[bat_pkg::EV_US_CODE_DROP]++;
+      end
+      default: ;
+    endcase
+    if (frame_dropped[target]) dropped_1g++;
+  endfunction
+
+  // Hands a 1G burst's client frames to the scoreboard, and with the per-link
+  // model on, what its frames count. The 1G path stores whole frames, so their
+  // events come up to 1,100 cycles after the burst's end.
+  function automatic void expect_1g(int id, int llid, bit disc, longint bd_cycle, longint end_cycle);
+    us_entry_t info;
+    us_burst_c burst;
+    int frames = bm_dpi_burst_info(id, BI_FRAMES);
+    int nmpcp = bm_dpi_burst_info(id, BI_MPCP);
+    int matched = -1;
+    if (disc || llid > 255) return;
+    info.bd_cycle = bd_cycle;
+    info.end_cycle = end_cycle + 1100;
+    if (!mib.enabled) begin
+      for (int i = 0; i < frames; i++) begin
+        if (frame_dropped[i]) continue;
+        info.marked = frame_marked[i];
+        sb.us_expect(llid, bm_dpi_burst_frame(id, i), info);
+      end
+      return;
+    end
+    for (int w = 0; w < windows[llid].size(); w++)
+      if (matched < 0 && windows[llid][w].start == bm_dpi_burst_info(id, BI_GRANT_START)) matched = w;
+    if (matched < 0) begin
+      unmatched_bursts++;
+      return;
+    end
+    burst = new();
+    burst.llid = llid;
+    burst.timing = info;
+    burst.window_end = windows[llid][matched].end_cycle;
+    windows[llid].delete(matched);
+    open_windows--;
+    for (int j = 0; j < nmpcp; j++) begin
+      int opcode = bm_dpi_burst_info(id, j == 0 ? BI_MPCP_FIRST : j == 1 ? BI_MPCP_SECOND : BI_MPCP_THIRD);
+      if (opcode == OPC_REPORT) burst.counters.push_back(LINK_MPCP_REPORT);
+      else if (opcode == OPC_REG_REQ) burst.counters.push_back(LINK_MPCP_REG_REQ);
+      else if (opcode == OPC_REG_ACK) burst.counters.push_back(LINK_MPCP_REG_ACK);
+      else burst.counters.push_back(LINK_MPCP_DROP);
+    end
+    for (int i = 0; i < frames; i++) begin
+      int frame = bm_dpi_burst_frame(id, i);
+      if (bm_dpi_burst_frame_wrong_llid(id, i)) burst.counters.push_back(LINK_US_LLID_DROP);
+      else if (frame_dropped[i]) burst.counters.push_back(frame_reason[i]);
+      else if (mib.fake_mpcp.exists(frame)) burst.counters.push_back(frame_marked[i] ? LINK_US_FEC_MARKED : LINK_MPCP_DROP);
+      else begin
+        burst.frame_ids.push_back(frame);
+        burst.frame_marked.push_back(frame_marked[i]);
+      end
+    end
+    pending.push_back(burst);
+  endfunction
+
+  // The dual-rate receiver drives only the output of the rate it is set to
   always @(posedge i_clk) begin
     bit [131:0] word;
-    bit sd;
+    bit [15:0] word_1g;
+    bit sd, sd_1g;
     if (i_tx_on) downstream(i_cycle, i_tx_data);
     drift();
     run_onus((i_cycle + 1) * CYCLE_LINE_BITS);
     bm_dpi_us_word(i_cycle + 1, word, sd);
-    o_rx_data <= word;
+    bm_dpi_us1g_word(i_cycle + 1, word_1g, sd_1g);
+    o_rx_data <= i_rx_rate === 1'b1 ? '0 : word;
+    o_rx1g_data <= i_rx_rate === 1'b1 ? word_1g : '0;
     o_rx_sd <= sd;
+    if (i_rx_rate === 1'b1) rate_1g_cycles++;
     if (sd) sd_cycles++;
     if (i_cycle % 512 == 0) bm_dpi_us_retire(i_cycle - 64);
     if (mib.enabled) begin

@@ -1316,6 +1316,10 @@ task automatic run_test(string name);
       run_test_dba(name, found);
       if (!found) run_test_stats(name, found);
       if (!found) run_test_window(name, found);
+      if (!found) run_test_1g(name, found);
+`ifdef BAT_TB_1G_CTRL
+      if (!found) run_test_1g_ctrl(name, found);
+`endif
       if (!found) $fatal(1, "unknown test %s", name);
     end
   endcase
