@@ -321,14 +321,14 @@ long long bm_dpi_burst_long(int id, int what) {
 
 int bm_dpi_burst_frame(int id, int index) {
   const bm_burst_t *b = bm_burst(id);
-  if (!b || index < 0 || index >= b->nframes) return -1;
+  if (!b || !b->frame_ids || index < 0 || index >= b->nframes) return -1;
   return b->frame_ids[index];
 }
 
 /* 1 when client frame index went out with another link's LLID */
 int bm_dpi_burst_frame_wrong_llid(int id, int index) {
   const bm_burst_t *b = bm_burst(id);
-  if (!b || index < 0 || index >= b->nframes) return 0;
+  if (!b || !b->frame_wrong_llid || index < 0 || index >= b->nframes) return 0;
   return b->frame_wrong_llid[index];
 }
 
@@ -338,12 +338,12 @@ void bm_dpi_burst_corrupt(int id, long long bit) { bm_burst_corrupt(id, bit); }
    laser on, 1 length with FCS, 2 FEC, 3 timestamp of an MPCP frame */
 int bm_dpi_burst1g_frame(int id, int index, int what) {
   const bm_burst_t *b = bm_burst(id);
-  if (!b || index < 0 || index >= b->nframes_1g) return -1;
+  if (!b || !b->frame_start || index < 0 || index >= b->nframes_1g) return -1;
   switch (what) {
     case 0: return b->frame_start[index];
     case 1: return b->frame_len[index];
     case 2: return b->frame_fec[index];
-    case 3: return (int)b->frame_ts[index];
+    case 3: return index < b->nmpcp ? (int)b->frame_ts[index] : -1;
     default: return -1;
   }
 }

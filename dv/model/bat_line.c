@@ -307,7 +307,8 @@ typedef struct {
   int sync_time;
   int groups;
   int nframes;
-  frame1g_t frame[BM_FRAMES_1G];
+  frame1g_t *frame;
+  int cap;
   fault1g_t *faults;
   int nfaults;
   uint16_t *symbols; /* last rendering, for bm_burst1g_symbol */
@@ -334,6 +335,13 @@ void bm_burst1g_begin(bm_burst_t *b, int laser_on, int sync_time) {
 int bm_burst1g_add(bm_burst_t *b, uint16_t llid, const uint8_t *data, int len, int fec) {
   frames1g_t *f = (frames1g_t *)b->frames_1g;
   if (!f || f->nframes == BM_FRAMES_1G) return -1;
+  if (f->nframes == f->cap) {
+    f->cap = f->cap ? 2 * f->cap : 16;
+    f->frame = (frame1g_t *)realloc(f->frame, sizeof(frame1g_t) * (size_t)f->cap);
+    b->frame_start = (int *)realloc(b->frame_start, sizeof(int) * (size_t)f->cap);
+    b->frame_len = (int *)realloc(b->frame_len, sizeof(int) * (size_t)f->cap);
+    b->frame_fec = (uint8_t *)realloc(b->frame_fec, (size_t)f->cap);
+  }
   frame1g_t *fr = &f->frame[f->nframes];
   int total = len + 4;
   fr->start = f->groups;
@@ -357,6 +365,12 @@ static void frames1g_free(bm_burst_t *b) {
   frames1g_t *f = (frames1g_t *)b->frames_1g;
   if (!f) return;
   for (int i = 0; i < f->nframes; i++) free(f->frame[i].bytes);
+  free(f->frame);
+  free(b->frame_start);
+  free(b->frame_len);
+  free(b->frame_fec);
+  b->frame_start = b->frame_len = NULL;
+  b->frame_fec = NULL;
   free(f->faults);
   free(f->symbols);
   free(f);

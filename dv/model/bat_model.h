@@ -31,7 +31,8 @@ extern "C" {
 #define BM_QUARTERS_PER_UI 33 /* a line bit is 4 quarters, a UI 8.25 line bits */
 #define BM_R1 84              /* line bytes of a 64-byte MPCP frame at 1.25 Gb/s */
 #define BM_R1_FEC 102
-#define BM_FRAMES_1G 72
+#define BM_FRAMES_10G 64
+#define BM_FRAMES_1G 2100 /* a 2 ms grant of minimum frames */
 
 #define BM_OPC_GATE 0x0002
 #define BM_OPC_REPORT 0x0003
@@ -222,8 +223,9 @@ typedef struct {
   int64_t bits;           /* laser on to the end of the end delimiter */
   int data_blocks;
   int nframes;
-  int frame_ids[64];      /* client frames carried, in order */
-  uint8_t frame_wrong_llid[64]; /* sent with another LLID in its preamble */
+  int *frame_ids;         /* client frames carried, in order */
+  uint8_t *frame_wrong_llid; /* sent with another LLID in its preamble */
+  int frame_cap;
   int mpcp_kind[4];       /* MPCP frames carried, first is first */
   int nmpcp;
   int64_t report_bytes;   /* queued bytes in its REPORT, -1 without one */
@@ -238,10 +240,10 @@ typedef struct {
   int64_t ui;             /* laser on to laser off */
   int line_bytes;         /* code-groups from the first start to the end */
   int nframes_1g;         /* MPCP frames first, then client frames */
-  int frame_start[BM_FRAMES_1G]; /* code-group of each start from laser on */
-  int frame_len[BM_FRAMES_1G];   /* DA to FCS */
-  uint8_t frame_fec[BM_FRAMES_1G];
-  uint32_t frame_ts[BM_FRAMES_1G]; /* timestamps of the MPCP frames */
+  int *frame_start;       /* code-group of each start from laser on */
+  int *frame_len;         /* DA to FCS */
+  uint8_t *frame_fec;
+  uint32_t frame_ts[4];   /* timestamps of the MPCP frames */
   void *frames_1g;        /* bytes and faults, for rebuilding the line */
 } bm_burst_t;
 

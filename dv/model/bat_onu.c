@@ -58,11 +58,36 @@ const bm_burst_t *bm_burst(int id) { return (id >= 0 && id < burst_count) ? &bur
 
 bm_burst_t *bm_burst_mut(int id) { return (id >= 0 && id < burst_count) ? &bursts[id] : NULL; }
 
+/* Room for count client frames */
+static void burst_reserve(bm_burst_t *b, int count) {
+  if (count <= b->frame_cap) return;
+  b->frame_ids = (int *)realloc(b->frame_ids, sizeof(int) * (size_t)count);
+  b->frame_wrong_llid = (uint8_t *)realloc(b->frame_wrong_llid, (size_t)count);
+  memset(b->frame_wrong_llid + b->frame_cap, 0, (size_t)(count - b->frame_cap));
+  b->frame_cap = count;
+}
+
+static void burst_lists_free(bm_burst_t *b) {
+  free(b->frame_ids);
+  free(b->frame_wrong_llid);
+  b->frame_ids = NULL;
+  b->frame_wrong_llid = NULL;
+  b->frame_cap = 0;
+}
+
+/* The burst just started is given up */
+static void burst_drop_last(void) {
+  burst_lists_free(&bursts[burst_count - 1]);
+  bm_burst1g_release(&bursts[burst_count - 1]);
+  burst_count--;
+}
+
 void bm_burst_release(int id) {
   if (id < 0 || id >= burst_count) return;
   free(bursts[id].line);
   bursts[id].line = NULL;
   bm_burst1g_release(&bursts[id]);
+  burst_lists_free(&bursts[id]);
 }
 
 /* The burst goes out without its end delimiter, so the laser goes off after
@@ -118,6 +143,7 @@ void bm_onu_reset(uint64_t seed) {
   for (int i = 0; i < burst_count; i++) {
     free(bursts[i].line);
     bm_burst1g_release(&bursts[i]);
+    burst_lists_free(&bursts[i]);
   }
   burst_count = 0;
   onu_count = 0;
@@ -417,15 +443,16 @@ static int build_burst_1g(onu_t *o, const pending_t *p, int64_t start_bits) {
     used += mpcp_groups;
   }
   if (used > max_groups || used == 0) {
-    burst_count--;
+    burst_drop_last();
     o->count[BM_ONU_CNT_GRANT_LATE]++;
     return -1;
   }
 
   /* Client frames that fit, in queue order */
   if (with_report) {
-    while (k->head != k->tail && b->nframes < 64) {
+    while (k->head != k->tail && b->nframes < BM_FRAMES_1G - 4) {
       int groups = bm_line1g_groups(bm_frame_len(k->queue[k->head]) + 4, b->fec);
+      if (b->nframes == b->frame_cap) burst_reserve(b, 2 * b->frame_cap + 16);
       if (used + groups > max_groups) break;
       used += groups;
       if (k->wrong_llid > 0) {
@@ -526,14 +553,15 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   int with_report = !b->disc && k->state == BM_LINK_REGISTERED && used + REPORT_BLOCKS <= max_blocks;
   if (with_report) used += REPORT_BLOCKS;
   if (used > max_blocks || used == 0) {
-    burst_count--;
+    burst_drop_last();
     o->count[BM_ONU_CNT_GRANT_LATE]++;
     return -1;
   }
 
   /* Client frames that fit, in queue order */
+  burst_reserve(b, BM_FRAMES_10G);
   if (with_report) {
-    while (k->head != k->tail && b->nframes < 64) {
+    while (k->head != k->tail && b->nframes < BM_FRAMES_10G) {
       int blocks = frame_blocks(bm_frame_len(k->queue[k->head]));
       if (used + blocks > max_blocks) break;
       used += blocks;

@@ -676,7 +676,7 @@ static void gate_frame(uint8_t *f, uint32_t ts, int disc, uint32_t start, int le
 
 static void test_onu(void) {
   bm_onu_reset(5);
-  bm_onu_cfg_t cfg = {32, 32, 50, 100000, 1000, 8, (1ull << 58) - 1};
+  bm_onu_cfg_t cfg = {32, 32, 50, 100000, 1000, 8, (1ull << 58) - 1, 0, 0};
   int onu = bm_onu_add(0x020000000100ull, 1, &cfg);
   uint8_t f[60];
 
@@ -745,6 +745,252 @@ static void test_onu(void) {
   CHECK(bm_onu_link_state(onu, 0) == BM_LINK_UNREG && bm_onu_count(onu, BM_ONU_CNT_TIMEOUT) == 1, "ONU timeout");
 }
 
+/* 1.25 GB/S BURSTS AGAINST AN INDEPENDENT PARSER */
+
+typedef struct {
+  int groups;
+  int invalid;      /* code violations and disparity errors */
+  int violations;
+  int disparity_errors;
+  int first_invalid;
+  int frames;
+  int fec_frames;
+  int bad;          /* frames whose layout, CRC-8, FCS or parity is wrong */
+  int min_gap;      /* code-groups from a last FCS or parity byte to the next start */
+  int ids[256];     /* client frame ids, from the FEC-protected bytes 14 to 17 */
+  uint32_t ts[4];   /* timestamps of the MPCP frames */
+  int ts_pos[4];
+  uint32_t report;
+  int nmpcp;
+} parse1g_t;
+
+/* Code-groups of a frame with the shortest gap, written from the format tables */
+static int groups_1g(int len, int fec) {
+  int odd = len % 2;
+  if (!fec) return 8 + len + 1 + 1 + odd + 10;
+  int m = len + 7;
+  int n = (m + 238) / 239;
+  return 1 + m + 2 + 16 * n + 1 + 1 + odd + 10;
+}
+
+static int group_at(const uint8_t *line, int pos) {
+  int group = 0;
+  for (int i = 0; i < 10; i++) group |= get_bit(line, (int64_t)pos * 10 + i) << i;
+  return group;
+}
+
+static void parse_1g(const bm_burst_t *b, int laser_on, int sync_time, parse1g_t *p) {
+  memset(p, 0, sizeof *p);
+  p->first_invalid = -1;
+  p->min_gap = 1 << 30;
+  int groups = (int)(b->ui / 10);
+  p->groups = groups;
+  int *value = (int *)calloc((size_t)groups, sizeof(int));
+  int *special = (int *)calloc((size_t)groups, sizeof(int));
+  int rd = -1;
+  for (int pos = 2 * laser_on; pos < groups; pos++) {
+    int control, violation, disparity;
+    value[pos] = bm_8b10b_decode(group_at(b->line, pos), &rd, &control, &violation, &disparity);
+    special[pos] = control;
+    if (violation || disparity) {
+      p->invalid++;
+      p->violations += violation;
+      p->disparity_errors += disparity;
+      if (p->first_invalid < 0) p->first_invalid = pos;
+    }
+  }
+  /* Sync time: /I/ only, then the first start */
+  int pos = 2 * laser_on;
+  for (; pos < 2 * (laser_on + sync_time); pos += 2)
+    if (!(special[pos] && value[pos] == 0xBC && !special[pos + 1] &&
+          (value[pos + 1] == 0xC5 || value[pos + 1] == 0x50)))
+      p->bad++;
+  int last_end = -1;
+  while (pos < groups) {
+    if (special[pos] && value[pos] == 0xBC) {
+      pos += 2;
+      continue;
+    }
+    int fec = special[pos] && value[pos] == 0x5C;
+    if (!fec && !(special[pos] && value[pos] == 0xFB)) {
+      p->bad++;
+      break;
+    }
+    if (pos % 2) p->bad++;
+    if (last_end >= 0 && pos - last_end - 1 < p->min_gap) p->min_gap = pos - last_end - 1;
+    int start = pos++;
+    uint8_t bytes[2100];
+    int m = 0;
+    while (pos + 1 < groups && !(special[pos] && value[pos] == 0xFD) && m < 2100) bytes[m++] = (uint8_t)value[pos++];
+    int len = m - 7;
+    if (len < 64 || !special[pos + 1] || value[pos + 1] != 0xF7) {
+      p->bad++;
+      break;
+    }
+    pos += 2;
+    int ok = bytes[0] == 0x55 && bytes[1] == 0xD5 && bytes[2] == 0x55 && bytes[3] == 0x55 &&
+             bm_crc8(bytes + 1, 5) == bytes[6];
+    uint32_t fcs = bm_crc32(bytes + 7, (size_t)len - 4);
+    ok &= memcmp(&fcs, bytes + 7 + len - 4, 4) == 0;
+    if (fec) {
+      for (int j = 0; 239 * j < m; j++) {
+        int k = m - 239 * j < 239 ? m - 239 * j : 239;
+        uint8_t parity[BM_RS1G_PAR], block[BM_RS_N];
+        bm_rs1g_encode(bytes + 239 * j, k, parity);
+        memcpy(block, bytes + 239 * j, (size_t)k);
+        for (int q = 0; q < 16; q++) {
+          ok &= !special[pos] && value[pos] == parity[q];
+          block[k + q] = (uint8_t)value[pos++];
+        }
+        ok &= bm_rs1g_decode(block, k) == 0;
+      }
+      last_end = pos - 1;
+      ok &= special[pos] && value[pos] == 0xFD && special[pos + 1] && value[pos + 1] == 0xF7;
+      pos += 2;
+      p->fec_frames++;
+    } else {
+      last_end = pos - 3;
+    }
+    if (len % 2) {
+      ok &= special[pos] && value[pos] == 0xF7;
+      pos++;
+    }
+    ok &= pos % 2 == 0;
+    if (!ok) p->bad++;
+    /* A frame's own line bytes end after its five /I/ */
+    if (pos + 10 - start != groups_1g(len, fec)) p->bad++;
+    const uint8_t *data = bytes + 7;
+    if (data[12] == 0x88 && data[13] == 0x08 && p->nmpcp < 4) {
+      p->ts_pos[p->nmpcp] = start;
+      p->ts[p->nmpcp] = (uint32_t)data[16] << 24 | (uint32_t)data[17] << 16 | (uint32_t)data[18] << 8 | data[19];
+      if (data[15] == BM_OPC_REPORT)
+        p->report = (uint32_t)data[22] << 24 | (uint32_t)data[23] << 16 | (uint32_t)data[24] << 8 | data[25];
+      p->nmpcp++;
+    } else if (p->frames - p->nmpcp < 256) {
+      p->ids[p->frames - p->nmpcp] =
+          (int)((uint32_t)data[14] << 24 | (uint32_t)data[15] << 16 | (uint32_t)data[16] << 8 | data[17]);
+    }
+    p->frames++;
+  }
+  free(value);
+  free(special);
+}
+
+static void test_onu_1g(void) {
+  bm_onu_reset(9);
+  bm_onu_cfg_t cfg = {32, 32, 54, 100000, 1000, 8, 0, 1, 1};
+  bm_onu_cfg_t cfg_10g = {32, 32, 50, 100000, 1000, 8, 1, 0, 0};
+  int onu = bm_onu_add(0x020000000200ull, 1, &cfg);
+  int other = bm_onu_add(0x020000000300ull, 1, &cfg_10g);
+  uint8_t f[60];
+
+  /* Each ONU answers only discovery GATEs of its own rate */
+  gate_frame(f, 1000, 1, 2000, 200, 54);
+  bm_onu_rx(onu, 165000, BM_LLID_BCAST, f);
+  CHECK(bm_onu_due(onu) == INT64_MAX, "1G ONU answers a 10G discovery GATE");
+  f[20] |= 0x10;
+  uint32_t fcs = bm_crc32(f, 56);
+  memcpy(f + 56, &fcs, 4);
+  bm_onu_rx(other, 165000, BM_LLID_BCAST, f);
+  CHECK(bm_onu_due(other) == INT64_MAX, "10G ONU answers a 1G discovery GATE");
+  bm_onu_rx(onu, 165000, BM_LLID_BCAST, f);
+  int64_t start;
+  int id = bm_onu_fire(onu, bm_onu_due(onu) - 10, &start);
+  CHECK(id >= 0 && bm_burst(id)->rate_1g && bm_burst(id)->disc, "1G discovery burst");
+  parse1g_t p;
+  if (id >= 0) {
+    const bm_burst_t *b = bm_burst(id);
+    parse_1g(b, 32, 54, &p);
+    CHECK(p.invalid == 0 && p.bad == 0 && p.frames == 1 && p.fec_frames == 1 && p.nmpcp == 1,
+          "REGISTER_REQ burst: %d invalid, %d bad, %d frames, %d FEC", p.invalid, p.bad, p.frames, p.fec_frames);
+    CHECK(p.groups == 2 * (32 + 54) + 102, "discovery burst of %d code-groups", p.groups);
+    CHECK(p.ts[0] == b->grant_start + 32 + 54, "REGISTER_REQ timestamp %u", p.ts[0]);
+    CHECK(b->bits * 4 >= b->ui * 33 && b->bits <= (int64_t)b->grant_tq * 165, "discovery burst length");
+  }
+
+  /* REGISTER with the FEC request, then the ACK grant */
+  uint8_t fields[16] = {0, 9, 0x01, 0, 54, 8, 0, 32, 0, 32, 0x01};
+  bm_mpcp_build(f, 0x02BA00000001ull, BM_OPC_REGISTER, 5000, fields, 11);
+  memcpy(f, "\x02\x00\x00\x00\x02\x00", 6);
+  bm_onu_rx(onu, 2000000, BM_LLID_BCAST, f);
+  CHECK(bm_onu_link_state(onu, 0) == BM_LINK_REGISTERING && bm_onu_link_fec(onu, 0), "REGISTERING with FEC");
+  gate_frame(f, 5100, 0, 6000, 32 + 54 + 102, 0);
+  bm_onu_rx(onu, 2000000 + 100 * 165, 9, f);
+  id = bm_onu_fire(onu, bm_onu_due(onu) - 1, &start);
+  CHECK(id >= 0 && bm_onu_link_state(onu, 0) == BM_LINK_REGISTERED, "1G REGISTER_ACK sent in a grant of 188 TQ");
+  if (id >= 0) {
+    parse_1g(bm_burst(id), 32, 54, &p);
+    CHECK(p.invalid == 0 && p.bad == 0 && p.nmpcp == 2 && p.fec_frames == 2, "ACK burst: %d MPCP frames", p.nmpcp);
+    CHECK(p.ts[1] == p.ts[0] + 51 && p.ts[0] == 6000 + 32 + 54, "ACK and REPORT timestamps at their own starts");
+  }
+
+  /* Client frames in a grant sized from the REPORT's line bytes */
+  uint64_t rng = 11;
+  int ids[20];
+  uint32_t bytes = 0;
+  for (int i = 0; i < 20; i++) {
+    ids[i] = bm_frame_new((int)bm_rand_range(&rng, 60, 1996), bm_rand(&rng));
+    bm_onu_enqueue(onu, 0, ids[i]);
+    bytes += (uint32_t)groups_1g(bm_frame_len(ids[i]) + 4, 1);
+  }
+  int grant = 32 + 54 + (int)(bytes + 102 + 1) / 2;
+  gate_frame(f, 9000, 0, 10000, grant, 0);
+  bm_onu_rx(onu, 3000000, 9, f);
+  id = bm_onu_fire(onu, bm_onu_due(onu) - 1, &start);
+  CHECK(id >= 0 && bm_burst(id)->nframes == 20, "all 20 frames fit a grant from their line bytes");
+  if (id >= 0) {
+    const bm_burst_t *b = bm_burst(id);
+    parse_1g(b, 32, 54, &p);
+    int same = p.frames == 21;
+    for (int i = 0; i < 20 && same; i++) {
+      const uint8_t *data = bm_frame_data(ids[i]);
+      same = p.ids[i] == (int)((uint32_t)data[14] << 24 | (uint32_t)data[15] << 16 | (uint32_t)data[16] << 8 | data[17]);
+    }
+    CHECK(same && p.invalid == 0 && p.bad == 0 && p.report == 0, "1G burst: %d frames, %d invalid, %d bad, REPORT %u",
+          p.frames, p.invalid, p.bad, p.report);
+    CHECK(p.min_gap >= 12, "gap of %d code-groups", p.min_gap);
+    CHECK(b->ui <= (int64_t)grant * 20, "1G burst longer than its grant");
+
+    /* A code violation and a disparity error, each alone on the line */
+    int pos = b->frame_start[3] + 20;
+    bm_burst1g_fault(id, pos, BM_G1_VIOLATION, 0);
+    parse_1g(b, 32, 54, &p);
+    CHECK(p.invalid == 1 && p.violations == 1 && p.first_invalid == pos, "one code violation at %d: %d invalid at %d",
+          pos, p.invalid, p.first_invalid);
+    int placed = 0;
+    for (int at = b->frame_start[5] + 30; at < b->frame_start[5] + 60 && !placed; at++)
+      placed = bm_burst1g_fault(id, at, BM_G1_DISPARITY, 0);
+    parse_1g(b, 32, 54, &p);
+    CHECK(placed && p.invalid == 2 && p.disparity_errors == 1, "one disparity error: %d invalid, %d disparity",
+          p.invalid, p.disparity_errors);
+
+    /* The 1G word samples each UI once, whatever the sub-UI offset */
+    bm_us_reset();
+    bm_us_place(id, 1000003);
+    int64_t first = bm_us1g_slot(id, 0);
+    int match = 1;
+    for (int64_t u = 0; u < 4000 && match; u++) {
+      int64_t slot = first + u;
+      uint16_t word;
+      int sd;
+      bm_us1g_word(slot / 16, &word, &sd);
+      match = sd && ((word >> (slot % 16)) & 1) == get_bit(b->line, u);
+    }
+    CHECK(match && bm_us1g_slot(id, 1) == first + 1, "1G word sampling");
+  }
+
+  /* REPORT counts the line bytes of what is left */
+  for (int i = 0; i < 3; i++) bm_onu_enqueue(onu, 0, ids[i]);
+  gate_frame(f, 12000, 0, 14000, 32 + 54 + 51, 0);
+  bm_onu_rx(onu, 4000000, 9, f);
+  id = bm_onu_fire(onu, bm_onu_due(onu) - 1, &start);
+  if (id >= 0) parse_1g(bm_burst(id), 32, 54, &p);
+  uint32_t left = 0;
+  for (int i = 0; i < 3; i++) left += (uint32_t)groups_1g(bm_frame_len(ids[i]) + 4, 1);
+  CHECK(id >= 0 && bm_burst(id)->nframes == 0 && p.report == left, "REPORT-only burst reports %u, expected %u",
+        p.report, left);
+}
+
 /* Runs every check on the committed cases and, when given, on generated ones */
 int bm_selftest(const char *cases_dir, const char *generated_dir) {
   failures = checks = 0;
@@ -761,6 +1007,7 @@ int bm_selftest(const char *cases_dir, const char *generated_dir) {
   test_arithmetic();
   test_ds_receiver();
   test_onu();
+  test_onu_1g();
   printf("model self-test: %d checks passed, %d failed\n", checks - failures, failures);
   return failures;
 }
