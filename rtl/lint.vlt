@@ -20,6 +20,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*stats_host*"
 // Without the allocator nothing takes the LLID_CFG writes.
 lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*cfg_wr*"
 
+// Without the allocator nothing takes the LLIDs' FEC bits, which only size
+// 1G grants.
+lint_off -rule UNUSEDSIGNAL -file "*/bat_olt.sv" -match "*llid_fec*"
+
 // The 1G package states the line code and every link of the 1G path, and
 // each unit reads the part it needs.
 lint_off -rule UNUSEDPARAM -file "*/bat_us1g_pkg.sv"
