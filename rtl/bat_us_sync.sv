@@ -88,8 +88,8 @@ module bat_us_sync
   logic evt_sd_collision;
   llid_t evt_llid;
   logic hold1g;
-  logic seen1g;
-  logic [1:0] seen1g_id;
+  logic [1:0] seen1g;
+  logic [1:0][1:0] seen1g_id;
   logic take1g;
   win_t take_win;
 
@@ -197,7 +197,7 @@ module bat_us_sync
   end else begin : g_no_arm
     assign o_arm1g          = '0;
     assign hold1g           = 1'b0;
-    assign seen1g           = 1'b0;
+    assign seen1g           = '0;
     assign seen1g_id        = '0;
     assign evt1g_ok         = 1'b0;
     assign evt1g_missed     = 1'b0;

@@ -27,9 +27,9 @@ module bat_us_sync_arm
     /* verilator lint_on UNUSEDSIGNAL */
 
     // To the window check
-    output logic       o_hold,    // the pulse must not rise in the next cycle
-    output logic       o_seen,    // a first start leaves its window's pulse out
-    output logic [1:0] o_seen_id,
+    output logic            o_hold,    // the pulse must not rise in the next cycle
+    output logic [1:0]      o_seen,    // first starts that leave their window's pulse out
+    output logic [1:0][1:0] o_seen_id,
 
     output logic      o_evt_ok,
     output logic      o_evt_missed,
@@ -205,7 +205,8 @@ module bat_us_sync_arm
 
   // LEAVE-OUT
   // The dereg report carries no arrival, so it leaves its window's pulse out
-  // at once. An accept does so from the cycle its hold starts.
+  // at once. An accept does so from the cycle its hold starts, which is the
+  // next cycle when it came in the 9th cycle after its first UI.
   logic seen_late_r;
   logic [1:0] seen_late_id_r;
 
@@ -219,22 +220,16 @@ module bat_us_sync_arm
     end
   end
 
-  always_comb begin
-    o_seen    = 1'b0;
-    o_seen_id = i_evt1g.id;
-    if (i_evt1g.dereg || (i_evt1g.accept && report_late)) begin
-      o_seen = 1'b1;
-    end else if (seen_late_r) begin
-      o_seen    = 1'b1;
-      o_seen_id = seen_late_id_r;
-    end
-  end
+  assign o_seen[0]    = i_evt1g.dereg || (i_evt1g.accept && report_late);
+  assign o_seen_id[0] = i_evt1g.id;
+  assign o_seen[1]    = seen_late_r;
+  assign o_seen_id[1] = seen_late_id_r;
 
   // COUNTS
   logic missed;
 
   assign missed = leaving[0] && !entry_r[0].arm.disc && !entry_r[0].arm.cancelled
-      && !entry_r[0].got_accept;
+      && !entry_r[0].got_accept && !accept_hit[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -24,9 +24,9 @@ module bat_us_sync_win
     input logic              i_busy,         // a burst is being aligned
 
     // 1G receiver, seen through the 1G slots
-    input logic       i_hold1g,    // an accepted 1G burst holds the reset off
-    input logic       i_seen1g,    // a first start decided in a 1G window
-    input logic [1:0] i_seen1g_id,
+    input logic            i_hold1g,    // an accepted 1G burst holds the reset off
+    input logic [1:0]      i_seen1g,    // first starts decided in 1G windows
+    input logic [1:0][1:0] i_seen1g_id,
 
     // Expected-arrival list
     input  logic i_win_valid,
@@ -188,7 +188,9 @@ module bat_us_sync_win
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      seen1g[s] = i_seen1g && slot_r[s].valid && slot_r[s].rate_1g && slot_r[s].id1g == i_seen1g_id;
+      seen1g[s] = slot_r[s].valid && slot_r[s].rate_1g
+          && ((i_seen1g[0] && slot_r[s].id1g == i_seen1g_id[0])
+          || (i_seen1g[1] && slot_r[s].id1g == i_seen1g_id[1]));
     end
   end
 
