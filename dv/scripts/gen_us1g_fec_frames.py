@@ -469,9 +469,10 @@ def plan_mixed(rng, line, args):
     line.burst_gap()
     # one block whose 15th parity byte is the last within the limit, and cuts at every 16th
     # parity byte, with errors in the blocks that are complete
-    line.frame(fec_frame(rng, MIN_FRAME + rng.randrange(100), llid, errors=0, cut=None), 0)
-    line.frames[-1].cut = len(line.frames[-1].protected) + PARITY - 1
-    line.frames[-1].bad = True
+    frame = fec_frame(rng, MIN_FRAME + rng.randrange(100), llid, errors=0)
+    frame.cut = len(frame.protected) + PARITY - 1
+    frame.bad = True
+    line.frame(frame, 0)
     for blocks in range(1, 10):
         length = K * blocks - 7 - rng.randrange(min(K - 1, 100))
         length = max(MIN_FRAME, min(MAX_FRAME, length))
