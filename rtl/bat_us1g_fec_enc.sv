@@ -133,8 +133,10 @@ module bat_us1g_fec_enc
     parity_after = parity_at[1] + PARITY_INDEX_W'(parity_in[1]);
     parity_block_after = parity_block_at[1] + BLOCK_INDEX_W'(parity_in[1] && parity_at[1] == '1);
 
+    // Indexes past the last entry come only with parity_in low, and read entry 0
     for (int s = 0; s < 2; s++) begin
-      check[s] = i_byte[s].data ^ stored_r[parity_block_at[s]][US1G_RS_PAR-1-int'(parity_at[s])];
+      check[s] = i_byte[s].data ^ stored_r[32'(parity_block_at[s]) < US1G_BLOCKS_MAX ? parity_block_at[s] : '0]
+          [US1G_RS_PAR-1-int'(parity_at[s])];
       length_at[s] = parity_block_at[s] + 1'b1 == blocks_r ? last_length_r : US1G_LEN_W'(US1G_RS_K);
     end
 
@@ -248,10 +250,14 @@ module bat_us1g_fec_enc
     end
   end
 
+  // Empty entries past the end keep the shift inside the array
+  align_t [ALIGN_DEPTH+2:0] align_padded;
+
+  assign align_padded = {align_t'('0), align_t'('0), align_t'('0), align_r};
+
   always_ff @(posedge i_clk) begin
     for (int e = 0; e < ALIGN_DEPTH; e++) begin
-      if (e + 32'(pops) < ALIGN_DEPTH && e + 32'(pops) < 32'(level_r))
-        align_r[e] <= align_r[e+32'(pops)];
+      if (e + 32'(pops) < 32'(level_r)) align_r[e] <= align_padded[e+32'(pops)];
       for (int n = 0; n < 3; n++) begin
         if (n < 32'(pushes) && e == 32'(level_r) - 32'(pops) + n) align_r[e] <= incoming[n];
       end
