@@ -26,6 +26,7 @@ module bat_us1g_mac
   logic [1:0] pack_count;
   logic [15:0] pack_data;
   logic pack_close;
+  logic pack_mpcp;
   llid_t pack_link;
   logic pack_disc;
   logic decide;
@@ -41,6 +42,7 @@ module bat_us1g_mac
       .o_count      (pack_count),
       .o_data       (pack_data),
       .o_close      (pack_close),
+      .o_mpcp       (pack_mpcp),
       .o_link       (pack_link),
       .o_disc       (pack_disc),
       .o_decide     (decide),
@@ -59,6 +61,7 @@ module bat_us1g_mac
       .i_count          (pack_count),
       .i_data           (pack_data),
       .i_close          (pack_close),
+      .i_mpcp           (pack_mpcp),
       .i_link           (pack_link),
       .i_disc           (pack_disc),
       .i_decide         (decide),

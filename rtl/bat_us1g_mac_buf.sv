@@ -9,6 +9,7 @@ module bat_us1g_mac_buf
     input logic  [ 1:0] i_count,
     input logic  [15:0] i_data,
     input logic         i_close,
+    input logic         i_mpcp,
     input llid_t        i_link,
     input logic         i_disc,
 
@@ -76,6 +77,7 @@ module bat_us1g_mac_buf
   ptr_t base_r;  // first beat of the open frame
   ptr_t commit_ptr_r;  // end of the frames the reader may take
   ptr_t rd_ptr_r;
+  ptr_t taken_ptr_r;  // beats the client has taken
 
   logic [ACC_BYTES-1:0][7:0] acc;
   logic [ACC_W-1:0] fill;
@@ -88,7 +90,9 @@ module bat_us1g_mac_buf
   ram_beat_t wr_beat;
 
   assign two = end_bytes_r > ACC_W'(BEAT_BYTES);
-  assign o_fits = !overflow_r && room(wr_ptr_r, rd_ptr_r) >= ptr_t'(two ? 2 : 1);
+  // Beats in the read stage count against the room, so the unit holds at most
+  // DEPTH beats from the frame being written to the client.
+  assign o_fits = !overflow_r && room(wr_ptr_r, taken_ptr_r) >= ptr_t'(two ? 2 : 1);
 
   always_comb begin
     acc = acc_r;
@@ -110,13 +114,15 @@ module bat_us1g_mac_buf
     fill = fill_r + ACC_W'(i_count);
 
     // One full beat inside a frame
+    // An MPCP frame is neither written nor marked, so a full FIFO never drops
+    // it. Its EtherType is known 7 client bytes before its first full beat.
     if (!i_close && fill >= ACC_W'(HOLD_BYTES)) begin
-      if (!overflow_r && room(wr_ptr_r, rd_ptr_r) != '0) begin
+      if (!i_mpcp && !overflow_r && room(wr_ptr_r, taken_ptr_r) != '0) begin
         wr_en = 1'b1;
         mid_write = 1'b1;
         wr_beat.data = acc[BEAT_BYTES-1:0];
         wr_beat.count_m1 = COUNT_W'(BEAT_BYTES - 1);
-      end else begin
+      end else if (!i_mpcp) begin
         overflow = 1'b1;
       end
       acc  = acc >> (8 * BEAT_BYTES);
@@ -223,16 +229,6 @@ module bat_us1g_mac_buf
 
   assign rd_issue = commit_ptr_r != rd_ptr_r && 32'(skid_level) + 32'(rd_issue_r) < SKID_DEPTH;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rd_ptr_r   <= '0;
-      rd_issue_r <= 1'b0;
-    end else begin
-      rd_issue_r <= rd_issue;
-      if (rd_issue) rd_ptr_r <= rd_ptr_r + 1'b1;
-    end
-  end
-
   bat_fifo #(
       .WIDTH(RAM_W),
       .DEPTH(SKID_DEPTH)
@@ -249,6 +245,18 @@ module bat_us1g_mac_buf
   );
 
   assign pop = skid_valid && i_us1g_beat_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_ptr_r    <= '0;
+      rd_issue_r  <= 1'b0;
+      taken_ptr_r <= '0;
+    end else begin
+      rd_issue_r <= rd_issue;
+      if (rd_issue) rd_ptr_r <= rd_ptr_r + 1'b1;
+      if (pop) taken_ptr_r <= taken_ptr_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -276,17 +284,31 @@ module bat_us1g_mac_buf
 `ifndef SYNTHESIS
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) span(
-      commit_ptr_r, rd_ptr_r
+      rd_ptr_r, taken_ptr_r
   ) <= span(
-      base_r, rd_ptr_r
+      commit_ptr_r, taken_ptr_r
   ) && span(
-      base_r, rd_ptr_r
+      commit_ptr_r, taken_ptr_r
   ) <= span(
-      wr_ptr_r, rd_ptr_r
+      base_r, taken_ptr_r
   ) && span(
-      wr_ptr_r, rd_ptr_r
+      base_r, taken_ptr_r
+  ) <= span(
+      wr_ptr_r, taken_ptr_r
+  ) && span(
+      wr_ptr_r, taken_ptr_r
   ) <= ptr_t'(DEPTH))
   else $error("bat_us1g_mac_buf: pointers out of order");
+
+  a_read_stage_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(span(
+      rd_ptr_r, taken_ptr_r
+  )) == 32'(skid_level) + 32'(rd_issue_r))
+  else $error("bat_us1g_mac_buf: read stage count disagrees with the pointers");
+
+  a_mpcp_not_buffered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mpcp |-> !wr_en && !overflow)
+  else $error("bat_us1g_mac_buf: MPCP frame written or marked");
 
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -13,6 +13,7 @@ module bat_us1g_mac_frame
     output logic  [ 1:0] o_count,
     output logic  [15:0] o_data,   // earlier byte in [7:0]
     output logic         o_close,  // the frame ends in this cycle
+    output logic         o_mpcp,   // EtherType 0x8808, from client byte 14 on
     output llid_t        o_link,
     output logic         o_disc,
 
@@ -32,6 +33,7 @@ module bat_us1g_mac_frame
   localparam int HEAD_BYTES = 26;  // every MPCP field lies in the first 26 bytes
   localparam int PRE_LLID = 4;  // preamble byte 5 at position 4
   localparam int PRE_CRC8 = 6;
+  localparam int TYPE_END = PRE_BYTES + 13;  // position of the EtherType's second byte
 
   // CRC-32 of the FCS, reflected, each byte from bit 0
   localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
@@ -79,6 +81,15 @@ module bat_us1g_mac_frame
     return c;
   endfunction
 
+  // Big-endian fields of the frame head
+  function automatic logic [15:0] head16(input logic [HEAD_BYTES-1:0][7:0] bytes, input int at);
+    return {bytes[at], bytes[at+1]};
+  endfunction
+
+  function automatic logic [31:0] head32(input logic [HEAD_BYTES-1:0][7:0] bytes, input int at);
+    return {bytes[at], bytes[at+1], bytes[at+2], bytes[at+3]};
+  endfunction
+
   // INPUT REGISTER
   us1g_fec_byte_t [1:0] in_r;
   us1g_ctx_t in_ctx_r;
@@ -114,6 +125,7 @@ module bat_us1g_mac_frame
   logic [1:0] feed;
   logic close;
   logic stray;  // a byte with no frame open
+  logic type_mpcp;
 
   always_comb begin
     logic [31:0] crc_in;
@@ -156,6 +168,8 @@ module bat_us1g_mac_frame
       end
     end
 
+    type_mpcp = pos > POS_W'(TYPE_END) && head16(head, 12) == ETHERTYPE_MPCP;
+
     // Slot 1 is fed only when slot 0 is, or when slot 0 held preamble byte 7
     case (feed)
       2'b11:   crc_next = crc_step(CRC_MATRIX_2, crc_in, {in_r[1].data, in_r[0].data});
@@ -189,9 +203,11 @@ module bat_us1g_mac_frame
     if (!i_rst_n) begin
       o_count <= '0;
       o_close <= 1'b0;
+      o_mpcp  <= 1'b0;
     end else begin
       o_count <= 2'(feed[0]) + 2'(feed[1]);
       o_close <= close;
+      o_mpcp  <= type_mpcp;
     end
   end
 
@@ -213,14 +229,6 @@ module bat_us1g_mac_frame
       ended_r <= close;
     end
   end
-
-  function automatic logic [15:0] head16(input logic [HEAD_BYTES-1:0][7:0] bytes, input int at);
-    return {bytes[at], bytes[at+1]};
-  endfunction
-
-  function automatic logic [31:0] head32(input logic [HEAD_BYTES-1:0][7:0] bytes, input int at);
-    return {bytes[at], bytes[at+1], bytes[at+2], bytes[at+3]};
-  endfunction
 
   logic crc8_ok;
   logic llid_ok;
