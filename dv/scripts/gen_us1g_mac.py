@@ -16,11 +16,13 @@ KIND = {OPC_REPORT: 0, OPC_REG_REQ: 1, OPC_REG_ACK: 2}
 MIN_FRAME, MAX_FRAME = 64, 2000
 FCS_BYTES = 4
 BEAT_BYTES = 16
-FIFO_BEATS = 256
-READ_STAGE = 4  # beats the read stage holds beside the 256 of the RAM
+FIFO_BEATS = 256  # committed and open beats, the read stage included
+MAX_BEATS = -(-(MAX_FRAME - FCS_BYTES) // BEAT_BYTES)
+MIN_BEATS = -(-(MIN_FRAME - FCS_BYTES) // BEAT_BYTES)
 OUTCOME_DELAY = 4  # outcome after the cycle of the last byte
 FIRST_BEAT_DELAY = 2  # first beat offered after the commit
 UI_PER_FIFTH, UI_PER_TQ = 4, 20
+ROUNDING_EDGE = (9, 10, 11)  # UI past a TQ on either side of the rounding step
 
 CLIENT, MPCP, CRC8, LLID, FCS, MPCP_DROP, OVERFLOW = range(7)
 
@@ -119,9 +121,10 @@ class Frame:
         opcode = int.from_bytes(body[14:16], "big")
         timestamp = int.from_bytes(body[16:20], "big")
         tq, fifth, ui = self.start
-        arrival = (tq + (1 if fifth * UI_PER_FIFTH + ui >= UI_PER_TQ // 2 else 0)) & 0xFFFFFFFF
+        offset = fifth * UI_PER_FIFTH + ui
+        arrival = (tq + (1 if offset >= UI_PER_TQ // 2 else 0)) & 0xFFFFFFFF
         message = dict(kind=KIND[opcode], mac=body[6:12].hex(), rtt=(arrival - timestamp) & 0xFFFF, flags=0,
-                       pending=0, port=0, report=0)
+                       pending=0, port=0, report=0, offset=offset)
         if opcode == OPC_REPORT:
             message["report"] = int.from_bytes(body[22:26], "big")
         elif opcode == OPC_REG_REQ:
@@ -187,6 +190,7 @@ class Plan:
         self.ready_low_run = 0
         self.ready_mode = "high"
         self.lazy_level = 0
+        self.exact = False  # every outcome must be known
 
     # READY AND CYCLES
     def next_ready(self):
@@ -229,11 +233,16 @@ class Plan:
             tq = rng.choice([0xFFFFFFFF - rng.randrange(20000), rng.randrange(20000)])
         else:
             tq = rng.getrandbits(32)
-        frame.start = (tq, rng.randrange(5), rng.randrange(4))
+        offset = rng.choice(ROUNDING_EDGE) if rng.random() < 0.25 else rng.randrange(UI_PER_TQ)
+        frame.start = (tq, *divmod(offset, UI_PER_FIFTH))
         return frame
 
-    def client(self, length=None, disc=None):
+    def client(self, length=None, disc=None, beats=None):
         rng = self.rng
+        if beats is not None:
+            low = max(MIN_FRAME - FCS_BYTES, (beats - 1) * BEAT_BYTES + 1)
+            high = min(MAX_FRAME - FCS_BYTES, beats * BEAT_BYTES)
+            length = rng.randint(low, high) + FCS_BYTES
         if length is None:
             length = rng.choice([MIN_FRAME, MIN_FRAME + 1, MAX_FRAME, rng.randrange(MIN_FRAME, 200),
                                  rng.randrange(MIN_FRAME, MAX_FRAME + 1)])
@@ -336,18 +345,22 @@ class Plan:
         else:
             # The lazy client leaves the most beats in the FIFO at the frame's
             # first byte, and the eager one the fewest at its decision. Ready
-            # not yet drawn counts as high for the eager one, on a copy.
+            # not yet drawn counts as high for the eager one, on a copy, unless
+            # the client is held stalled past the decision.
             ahead = copy.deepcopy(self.eager)
-            ahead.advance(decision, self.ready + [1] * (decision - len(self.ready)))
+            future = 0 if self.ready_mode == "low" else 1
+            ahead.advance(decision, self.ready + [future] * (decision - len(self.ready)))
             beats = frame.beats()
             high = self.lazy_level
             low = ahead.level
             if high + beats <= FIFO_BEATS:
                 frame.outcomes = [CLIENT]
-            elif low + beats > FIFO_BEATS + READ_STAGE:
+            elif low + beats > FIFO_BEATS:
                 frame.outcomes = [OVERFLOW]
             else:
                 frame.outcomes = [CLIENT, OVERFLOW]
+                assert not self.exact, f"frame {frame.ident}: outcome open between {low} and {high} beats"
+
             if CLIENT in frame.outcomes:
                 self.lazy.add(commit, beats)
             if frame.outcomes == [CLIENT]:
@@ -355,11 +368,16 @@ class Plan:
         if frame.outcomes == [MPCP]:
             frame.message = frame.parse()
 
-    def near_limit(self, beats):
+    def level(self):
+        """Beats in the unit now, with the latest offers the notes allow."""
         self.lazy.advance(self.cycle, self.ready)
         self.eager.advance(self.cycle, self.ready)
-        level = self.lazy.level
-        return level == self.eager.level and FIFO_BEATS < level + beats <= FIFO_BEATS + READ_STAGE
+        return self.lazy.level
+
+    def drain(self):
+        self.ready_mode = "high"
+        while self.level() or self.eager.level:
+            self.idle(16)
 
     def frame_out(self, frame, gaps=0.1, singles=0.1):
         self.lazy.advance(self.cycle, self.ready)
@@ -410,33 +428,51 @@ def run_backtoback(plan, count):
 def run_overflow(plan, count):
     rng = plan.rng
     rates = dict(crc8=0.05, llid=0.05, fcs=0.05, bad=0.1)
+    plan.exact = True
     plan.idle(5)
     for _ in range(count):
-        # Fill with the client stalled, then drain
+        # Fill with the client stalled, so that the level is exact
         plan.ready_mode = "low"
-        target = rng.randrange(FIFO_BEATS + 40, FIFO_BEATS + 400)
-        sent = 0
-        while sent < target:
+        while True:
+            room = FIFO_BEATS - plan.level()
+            if room <= MAX_BEATS:
+                break
             if rng.random() < 0.15:
                 frame = plan.mpcp()
+                plan.spoil(frame, rates)
             else:
-                # Lengths whose outcome the FIFO size decides alone, while the level is known
-                frame = plan.client()
-                for _ in range(20):
-                    if not plan.near_limit(frame.beats()):
-                        break
-                    frame = plan.client()
-            plan.spoil(frame, rates)
+                frame = plan.client(beats=rng.randint(MIN_BEATS, min(MAX_BEATS, room - MIN_BEATS)))
+                if rng.random() < 0.2:
+                    plan.spoil(frame, rates)
             plan.frame_out(frame, gaps=0.05, singles=0.05)
-            sent += frame.beats()
             plan.idle(rng.choice([0, 2, 10]))
-        plan.ready_mode = rng.choice(["high", "random"])
-        plan.idle(rng.randrange(0, 30))
+
+        # One beat too many, then exactly the room left
+        if room < MAX_BEATS:
+            plan.frame_out(plan.client(beats=room + 1))
+            plan.idle(rng.choice([0, 2]))
+        plan.frame_out(plan.client(beats=room))
+        plan.idle(rng.choice([0, 2]))
+        assert plan.level() == FIFO_BEATS
+
+        # MPCP frames pass a full FIFO, client frames are dropped
+        full = [plan.mpcp(OPC_REPORT), plan.mpcp(OPC_REG_ACK), plan.mpcp(rng.choice([OPC_GATE, 0x0007, 0x1234])),
+                plan.mpcp(OPC_REG_REQ), plan.client(beats=MIN_BEATS), plan.client()]
+        rng.shuffle(full)
+        for frame in full:
+            plan.frame_out(frame, gaps=0.05, singles=0.05)
+            plan.idle(rng.choice([0, 1, 5]))
+        assert plan.level() == FIFO_BEATS
+
+        # Frames that fit while the client drains at random
+        plan.idle(OUTCOME_DELAY)
+        plan.ready_mode = "random"
         for _ in range(rng.randrange(2, 8)):
             frame = plan.client()
+            while plan.level() + frame.beats() > FIFO_BEATS:
+                plan.idle(16)
             plan.frame_out(frame, gaps=0.05, singles=0.05)
-        plan.ready_mode = "high"
-        plan.idle(FIFO_BEATS + 2 * READ_STAGE + 20)
+        plan.drain()
 
 
 def run_reset(plan, count):
@@ -496,7 +532,7 @@ def write(plan, folder, seed):
             if frame.message:
                 m = frame.message
                 out.write(f"msg {frame.ident} {m['kind']} {m['mac']} {m['rtt']} {m['flags']} {m['pending']} "
-                          f"{m['port']} {m['report']}\n")
+                          f"{m['port']} {m['report']} {m['offset']}\n")
 
 
 def main():

@@ -21,6 +21,7 @@ module tb_us1g_mac;
     int pending;
     int port;
     logic [31:0] report;
+    int offset;  // UI of the start past its TQ
     int commit;  // cycle in which it is committed, once its outcome is seen
   endclass
 
@@ -79,6 +80,7 @@ module tb_us1g_mac;
   int seen[7];
   int ambiguous;
   int messages;
+  int rounded[20];  // messages checked by UI of the start past its TQ
   int delivered;
   int beats_taken;
 
@@ -160,7 +162,7 @@ module tb_us1g_mac;
         f.has_msg = 1'b1;
         if ($sscanf(
                 line,
-                "msg %d %d %s %d %d %d %d %d",
+                "msg %d %d %s %d %d %d %d %d %d",
                 ident,
                 f.kind,
                 mac_text,
@@ -168,8 +170,9 @@ module tb_us1g_mac;
                 f.flags,
                 f.pending,
                 f.port,
-                f.report
-            ) != 8) begin
+                f.report,
+                f.offset
+            ) != 9 || f.offset < 0 || f.offset > 19) begin
           $fatal(1, "bad msg line: %s", line);
         end
         void'($sscanf(mac_text, "%h", f.mac));
@@ -283,6 +286,7 @@ module tb_us1g_mac;
             fail($sformatf("frame %0d passed as a message with none expected", f.ident));
           else if (msg_valid) begin
             messages++;
+            rounded[f.offset]++;
             if (int'(msg.kind) != f.kind || msg.llid != 8'(f.llid) || msg.disc != f.disc || msg.mac != f.mac
                 || int'(msg.rtt) != f.rtt || int'(msg.flags) != f.flags || int'(msg.pending) != f.pending
                 || int'(msg.port) != f.port || msg.report != f.report || !msg.rate_1g) begin
@@ -419,6 +423,20 @@ module tb_us1g_mac;
       fail($sformatf("%0d committed frames never delivered", delivery.size()));
     if (partial.size() != 0) fail("a frame left half delivered");
     if (messages != seen[OUT1G_MPCP]) fail("an MPCP outcome without its message");
+
+    // Mode coverage
+    if (mode == "mpcp") begin
+      for (int offset = 9; offset <= 11; offset++) begin
+        if (rounded[offset] == 0)
+          fail($sformatf("no RTT checked with the start %0d UI past a TQ", offset));
+      end
+    end
+    if (mode == "overflow") begin
+      if (ambiguous != 0) fail($sformatf("%0d frames with an open outcome", ambiguous));
+      if (seen[OUT1G_OVERFLOW] == 0 || seen[OUT1G_MPCP] == 0 || seen[OUT1G_MPCP_DROP] == 0)
+        fail("no overflow, MPCP message or MPCP drop seen");
+    end
+
     $display("RESULT: mode %s, %0d cycles, %0d frames, %0d cut by reset", mode, cycle,
              frames_total, frames_cut);
     $display(
@@ -428,6 +446,8 @@ module tb_us1g_mac;
     $display("RESULT: %0d frames near the FIFO limit either fitted or overflowed", ambiguous);
     $display("RESULT: %0d messages checked, %0d frames delivered in %0d beats", messages,
              delivered, beats_taken);
+    $display("RESULT: RTT checked with the start 9, 10 and 11 UI past a TQ: %0d, %0d, %0d",
+             rounded[9], rounded[10], rounded[11]);
     if (errors != 0) begin
       $display("FAIL: %0d errors", errors);
       $fatal(1, "tb_us1g_mac failed");
