@@ -1132,10 +1132,11 @@ and the RTT formed from the context's ``start`` and the frame's timestamp as
 the interface specification states (1.25 Gb/s upstream, Timestamps and RTT).
 Client frames are packed from DA to the end of the payload into 128-bit beats
 and written to the unit's own output FIFO (``bat_ram_2p``, 256 beats), and
-committed at their end. A frame that does not fit is rolled back and
-reported as ``US_OVERFLOW_DROP``. The FIFO's read side is ``o_us1g_beat``
-(data, keep, last, link index, error) with valid and ready, and
-``o_us1g_frame`` is high while it holds a committed frame.
+committed at their end. MPCP frames never enter the FIFO. A client frame
+that does not fit is rolled back and reported as ``US_OVERFLOW_DROP``. The
+FIFO's read side is ``o_us1g_beat`` (data, keep, last, link index, error)
+with valid and ready, and ``o_us1g_frame`` is high while it holds a
+committed frame.
 
 .. list-table::
    :header-rows: 1
@@ -1231,8 +1232,14 @@ The message carries ``kind`` from the opcode, the context's ``llid`` and
 (``report`` from offset 22, ``flags`` from offset 20, ``pending`` from
 offset 21 and ``port`` from offset 21). Every other field is zero. ``rtt``
 is the low 16 bits of the rounded arrival of ``start`` less the timestamp
-at offset 16. A beat's ``keep`` is all ones except on the last beat of a
-frame, where it has its low ``n`` bits set for ``n`` bytes.
+at offset 16. The arrival is ``start.tq``, plus one when 4 ``fifth`` +
+``ui`` is 10 or more, so a start 9 UI past a TQ rounds down and one 10 UI
+past rounds up. Note that ``time_round`` and ``ltime_round`` of the package
+must not be used here, because they would round a start of ``fifth`` 2 and
+``ui`` 2 down.
+
+A beat's ``keep`` is all ones except on the last beat of a frame, where it
+has its low ``n`` bits set for ``n`` bytes.
 
 The merge in ``bat_us_mac`` relies on these cycle relations:
 
@@ -1247,27 +1254,36 @@ The merge in ``bat_us_mac`` relies on these cycle relations:
   taken.
 - Beats of a frame are offered only once the frame is committed, so
   ``o_us1g_frame`` is high whenever ``o_us1g_beat_valid`` is. A frame's
-  first beat is offered no later than 2 cycles after its commit, and every
-  beat no later than the cycle after the beat before it is taken. While
-  ``i_us1g_beat_ready`` is high the beats of committed frames therefore
-  leave in consecutive cycles.
+  first beat is offered at most 2 cycles after its commit, or after the
+  cycle in which the last beat of the frame before it is taken, whichever
+  is later. Every other beat is offered no later than the cycle after the
+  beat before it is taken. While ``i_us1g_beat_ready`` is high the beats of
+  committed frames therefore leave in consecutive cycles.
 - A beat that is offered stays offered and unchanged until it is taken.
   ``o_us1g_beat`` is undefined while ``o_us1g_beat_valid`` is low.
 
 Packing. The bytes from DA on enter the CRC and a packer, which holds a full
 beat back until more than an FCS follows it, so the frame end always builds
 the last beat. When the last client bytes of a frame make two beats, the
-second is written in the cycle after the first. A beat that finds the FIFO full
-marks the frame, and the frame is dropped as ``OUT1G_OVERFLOW`` at its end
-if it passes the checks. Every frame that is not committed is rolled back,
-so the next frame starts where the dropped one did. The FIFO takes at most
-one write a cycle. A frame end writes 3 and 4 cycles after its last byte,
-and the next frame writes its first beat no sooner than 14 cycles after its
-preamble byte 1, so the two never meet.
+second is written in the cycle after the first. A beat of a client frame
+that finds the FIFO full marks the frame, and the frame is dropped as
+``OUT1G_OVERFLOW`` at its end if it passes the checks. Every frame that is
+not committed is rolled back, so the next frame starts where the dropped one
+did. The FIFO takes at most one write a cycle. A frame end writes 3 and 4
+cycles after its last byte, and the next frame writes its first beat no
+sooner than 14 cycles after its preamble byte 1, so the two never meet.
 
-The 256 beats are those of the RAM. Beats already read wait in a 4-entry
-stage in front of ``o_us1g_beat``, so a stalled client can leave up to 260
-beats in the unit before a frame is dropped.
+A frame with EtherType 0x8808 is never written to the FIFO and never
+marked. Its EtherType is complete with the 21st byte from preamble byte 1,
+and a first full beat cannot be written before the 28th. Its outcome is
+therefore ``OUT1G_MPCP`` or ``OUT1G_MPCP_DROP`` whatever the FIFO level, so
+a REGISTER_ACK or REPORT is never lost to a stalled client.
+
+The 256 beats count every beat of a committed or open frame that the client
+has not taken, including those already read into the 4-entry stage in front
+of ``o_us1g_beat``. With the client stalled, a frame is committed exactly
+when its beats and those already held come to 256 or fewer, so the 257th
+beat overflows.
 
 Reset. ``i_rst_n`` empties the FIFO, ends the open frame and discards every
 frame whose outcome has not left. No outcome or message leaves for them.
