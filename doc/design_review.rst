@@ -721,7 +721,8 @@ suggested, the row says why, and where it replaces the rule of an earlier
 row, both rows say so.
 
 A further review worked cases through the rows M25 to M30 and gave the rows
-M31 to M34, recorded in the same way.
+M31 to M34, recorded in the same way. A review of the notes of
+``bat_us1g_mac`` gave the rows M35 to M38.
 
 .. list-table::
    :header-rows: 1
@@ -1356,3 +1357,60 @@ M31 to M34, recorded in the same way.
        kinds cut with their latest byte within the limit at each UI of the
        limit) and ``us1g_fec_mixed`` (the example, and frames with ``m``
        under 71 cut in their parity)
+   * - M35
+     - A 1G client stalled with the MAC's output FIFO full, then a good
+       REGISTER_ACK. The packing rule wrote every frame from DA on into the
+       FIFO, so the REGISTER_ACK was marked and dropped as
+       ``OUT1G_OVERFLOW`` and never left on ``o_msg1g``, and its LLID was
+       deregistered. This went against the reason table, where
+       ``OUT1G_OVERFLOW`` is for client frames only, against the
+       interface's rule that MPCP frames never reach the client, and
+       against the 10G unit, whose output FIFO takes only client frames.
+     - medium
+     - A frame with EtherType 0x8808 is never written to the FIFO and never
+       marked. The EtherType is complete with the 21st byte from preamble
+       byte 1, before a first full beat can be written, so nothing has to be
+       rolled back. The outcome of an MPCP frame is ``OUT1G_MPCP`` or
+       ``OUT1G_MPCP_DROP`` whatever the FIFO level.
+     - ``us1g_mac_overflow`` (with the client stalled and exactly 256 beats
+       held, a good REPORT, REGISTER_ACK and REGISTER_REQ each leave as a
+       message with ``OUT1G_MPCP``, and an MPCP frame with another opcode
+       gives ``OUT1G_MPCP_DROP``)
+   * - M36
+     - An MPCP frame whose start is 10 UI past a TQ (``fifth`` 2, ``ui``
+       2). The unit notes said only "the rounded arrival of start", while
+       the interface rounds 10 UI and more up, and ``time_round`` or
+       ``ltime_round`` of the package would round this start down, giving
+       an RTT 1 TQ short.
+     - low
+     - The notes state the rule: the arrival is ``start.tq``, plus one when
+       4 ``fifth`` + ``ui`` is 10 or more. The RTL was checked to do exactly
+       this, and the package functions are named as not to be used.
+     - ``us1g_mac_mpcp`` (messages with the start 9, 10 and 11 UI past a
+       TQ, each required at least once, RTT from the generator)
+   * - M37
+     - A client stalled with 4 beats in the read stage. The notes said a
+       stalled client could leave up to 260 beats in the unit, while the
+       interface's Numbers table gives 256 beats for the 1G output buffer,
+       and the overflow test accepted either outcome for frames between the
+       two.
+     - low
+     - The room check counts the beats in the read stage, so the unit holds
+       exactly 256 beats of committed and open frames that the client has
+       not taken, as the interface says. With the client stalled the 257th
+       beat overflows.
+     - ``us1g_mac_overflow`` (with the client stalled, a frame that brings
+       the held beats to 257 is dropped and one that brings them to exactly
+       256 is committed, every outcome exact)
+   * - M38
+     - A client stalled on the last beat of one frame while the next frame
+       is committed. The notes said a frame's first beat is offered at most
+       2 cycles after its commit, which cannot hold while the frame before
+       it is still being taken.
+     - low
+     - A frame's first beat is offered at most 2 cycles after its commit,
+       or after the cycle in which the last beat of the frame before it is
+       taken, whichever is later. The testbench's relation checker already
+       used this bound.
+     - every ``us1g_mac_*`` test, whose checker requires each beat by the
+       later of the two cycles
