@@ -70,8 +70,8 @@ def mpcp_body(opcode, timestamp, fields, source):
 
 
 class Frame:
-    def __init__(self, ident, body, llid, disc, wire_llid=None):
-        self.ident = ident
+    def __init__(self, body, llid, disc, wire_llid=None):
+        self.ident = None  # order in which it is sent
         self.llid = llid
         self.disc = disc
         wire = (BROADCAST if disc else llid) if wire_llid is None else wire_llid
@@ -227,7 +227,7 @@ class Plan:
         return llid, disc
 
     def new_frame(self, body, llid, disc, wire_llid=None):
-        frame = Frame(len(self.frames), body, llid, disc, wire_llid)
+        frame = Frame(body, llid, disc, wire_llid)
         rng = self.rng
         if rng.random() < 0.15:
             tq = rng.choice([0xFFFFFFFF - rng.randrange(20000), rng.randrange(20000)])
@@ -298,6 +298,7 @@ class Plan:
         data = frame.line_bytes()
         context = (frame.llid, int(frame.disc), *frame.start)
         at = 0
+        frame.ident = len(self.frames)
         frame.first_cycle = self.cycle
         while at < len(data):
             if at > 0 and rng.random() < gaps:
@@ -322,6 +323,7 @@ class Plan:
         """Sends the first at_byte bytes and then holds reset for hold cycles."""
         data = frame.line_bytes()
         context = (frame.llid, int(frame.disc), *frame.start)
+        frame.ident = len(self.frames)
         frame.first_cycle = self.cycle
         for at in range(0, at_byte, 2):
             slots = [(data[at], 1 if at == 0 else 0)]
