@@ -118,11 +118,12 @@ module bat_fv_grant_chk
 
   // LAST WINDOW
   // The latest appended window, forgotten once now has passed its end plus
-  // gap, because nothing can then be placed against it. Its end and rate
-  // are kept for the arrival check.
+  // gap, because nothing can then be placed against it. Its end, rate and
+  // the configuration it was placed with are kept for the arrival check.
   tq_t  prev_free_r;
   tq_t  prev_stop_r;
   logic prev_rate_1g_r;
+  cfg_t prev_cfg_r;
   logic prev_valid_r;
   tq_t  prev_gap;
   tq_t  prev_off_guard;
@@ -143,12 +144,14 @@ module bat_fv_grant_chk
     if (s3_append) begin
       prev_stop_r    <= s3_entry.stop;
       prev_rate_1g_r <= rate_s3_r;
+      prev_cfg_r     <= cfg_q4;
     end
   end
 
-  assign prev_gap = prev_rate_1g_r ? rule_gap_1g(cfg_q4) : rule_gap(cfg_q4);
-  assign prev_off_guard = prev_rate_1g_r ? tq_t'(cfg_q4.laser_off_1g) + tq_t'(cfg_q4.guard)
-      : tq_t'(cfg_q4.laser_off) + tq_t'(cfg_q4.guard);
+  assign prev_gap = prev_rate_1g_r ? rule_gap_1g(prev_cfg_r) : rule_gap(prev_cfg_r);
+  assign prev_off_guard = prev_rate_1g_r
+      ? tq_t'(prev_cfg_r.laser_off_1g) + tq_t'(prev_cfg_r.guard)
+      : tq_t'(prev_cfg_r.laser_off) + tq_t'(prev_cfg_r.guard);
 
   // PLACEMENT STATE
   // What the placement rule keeps between requests: next_free is the end plus
@@ -212,7 +215,7 @@ module bat_fv_grant_chk
     // time are over before the next one's earliest arrival (its start less
     // WIN_TOL), whatever the two rates.
     arrivals_apart = !s3_append || !prev_valid_r ||
-        (!tq_before(s3_entry.start, prev_stop_r + 2 * tq_t'(cfg_q4.win_tol)) &&
+        (!tq_before(s3_entry.start, prev_stop_r + 2 * tq_t'(prev_cfg_r.win_tol)) &&
          !tq_before(s3_entry.start, prev_stop_r + prev_off_guard));
     entry_rate = !s3_append || s3_entry.rate_1g == rate_s3_r;
     entry_first_arrival = !s3_append || s3_entry.bd == s3_entry.start + first_arrival;
