@@ -5,8 +5,9 @@ module bat_fv_stats
 #(
     parameter  int FIELDS = 2,
     parameter  bit OCTETS = 1'b1,
+    parameter  bit TAIL   = 1'b0,
     localparam int LINKS  = 4,
-    localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0)
+    localparam int WIDTH  = FIELDS * CNT_W + (OCTETS ? OCTET_W : 0) + (TAIL ? CNT_W : 0)
 ) (
     input logic   i_clk,
     input logic   i_rst_n,
@@ -43,6 +44,7 @@ module bat_fv_stats
   bat_stats_bank #(
       .FIELDS(FIELDS),
       .OCTETS(OCTETS),
+      .TAIL  (TAIL),
       .LINKS (LINKS)
   ) u_bank (
       .i_clk        (i_clk),
@@ -75,7 +77,7 @@ module bat_fv_stats
     assume (32'(i_clear_link) < LINKS);
     assume (i_op.kind == OP_EVENT || i_op.kind == OP_READ || i_op.kind == OP_SNAP);
     if (i_op.kind == OP_EVENT) begin
-      assume (32'(i_op.field) < FIELDS);
+      assume (32'(i_op.field) < FIELDS + 32'(TAIL));
       assume (!i_op.extra || 32'(i_op.extra_field) < FIELDS);
       if (!OCTETS) assume (i_op.bytes == '0);
     end
@@ -115,6 +117,7 @@ endmodule
 bind bat_stats_bank bat_fv_stats_chk #(
     .FIELDS(FIELDS),
     .OCTETS(OCTETS),
+    .TAIL  (TAIL),
     .LINKS (LINKS)
 ) u_fv_chk (
     .i_clk        (i_clk),
