@@ -931,10 +931,13 @@ module bat_tb_pma
   int        fault_1g_permille;
   int        fault_1g_kinds[$];
   int        faults_1g_applied[F1G_KINDS];
-  bit        frame_dropped[64];  // fate of the client frames of the latest 1G burst
-  bit        frame_marked[64];
-  int        frame_reason[64];  // per-link counter of a dropped frame
-  int        dropped_1g;  // client frames that the faults drop
+  bit        frame_dropped[BURST_FRAMES_1G];  // fate of the client frames of the latest 1G burst
+  bit        frame_marked[BURST_FRAMES_1G];
+  int        frame_reason[BURST_FRAMES_1G];  // per-link counter of a dropped frame
+  int        dropped_1g;  // client frames that the faults drop, or that are too short
+  real       bit_error_ratio;  // UI errors in the 1G bursts of bit_error_llid
+  int        bit_error_llid = -1;
+  longint    bit_errors_1g;
 
   // What the 1G faults must count on the port
   longint    expect_count[COUNTERS];
@@ -1035,6 +1038,18 @@ module bat_tb_pma
     nmpcp = bm_dpi_burst_info(id, BI_MPCP);
     frames = bm_dpi_burst_info(id, BI_FRAMES);
     fec = bm_dpi_burst_info(id, BI_FEC) != 0;
+
+    // A frame under 64 bytes with FCS is bad
+    for (int i = 0; i < frames && i < BURST_FRAMES_1G; i++)
+      if (bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) + 4 < 64 && !bm_dpi_burst_frame_wrong_llid(id, i)) begin
+        frame_dropped[i] = 1'b1;
+        frame_reason[i] = LINK_US_CODE_DROP;
+        expect_count[bat_pkg::EV_US_CODE_DROP]++;
+        dropped_1g++;
+      end
+    if (llid == bit_error_llid && bit_error_ratio > 0.0)
+      bit_errors_1g += bm_dpi_burst1g_bit_errors(id, bm_dpi_burst1g_frame(id, 0, BF_START), bit_error_ratio,
+                                                 longint'(rng.next()));
     for (int i = 0; i < frames; i++)
       if (!bm_dpi_burst_frame_wrong_llid(id, i) && bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) >= 60)
         candidates.push_back(i);
@@ -1150,6 +1165,15 @@ module bat_tb_pma
     if (frame_dropped[target]) dropped_1g++;
   endfunction
 
+  // Cycle of the OLT whose 1G word holds the last UI of a frame's last
+  // code-group, the /T/ of a plain frame or the last parity byte
+  function automatic longint last_cycle_1g(int id, int index);
+    int len = bm_dpi_burst1g_frame(id, index, BF_LEN);
+    int last = bm_dpi_burst1g_frame(id, index, BF_START) + 8 + len;
+    if (bm_dpi_burst1g_frame(id, index, BF_FEC)) last = last + 2 + 16 * ((len + 7 + 238) / 239) - 1;
+    return bm_dpi_us1g_slot(id, 10 * longint'(last) + 9) / CYCLE_UI;
+  endfunction
+
   // Hands a 1G burst's client frames to the scoreboard, and with the per-link
   // model on, what its frames count. The 1G path stores whole frames, so their
   // events come up to 1,100 cycles after the burst's end.
@@ -1166,6 +1190,7 @@ module bat_tb_pma
       for (int i = 0; i < frames; i++) begin
         if (frame_dropped[i]) continue;
         info.marked = frame_marked[i];
+        info.last_cycle = last_cycle_1g(id, nmpcp + i);
         sb.us_expect(llid, bm_dpi_burst_frame(id, i), info);
       end
       return;

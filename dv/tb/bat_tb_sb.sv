@@ -17,6 +17,7 @@ package bat_tb_sb_pkg;
     bit     marked;    // expected with TUSER error
     longint bd_cycle;  // its burst at the OLT
     longint end_cycle;
+    longint last_cycle;  // a 1G frame's last code-group at the OLT, 0 when not known
   } us_entry_t;
 
   localparam longint NEVER = 64'h3FFF_FFFF_FFFF_FFFF;
@@ -184,6 +185,8 @@ package bat_tb_sb_pkg;
     int        us_marked;
     int        us_failures;
     int        max_failures = 10;
+    bit        marked_checked;  // TUSER error checked without the per-link model
+    longint    us_delay_max;  // client's last beat less a 1G frame's last code-group, cycles
 
     function void fail(string text);
       if (ds_failures + us_failures <= max_failures) $error("scoreboard: %s", text);
@@ -278,7 +281,7 @@ package bat_tb_sb_pkg;
 
     // UPSTREAM
 
-    function void us_expect(int link, int id, us_entry_t info = '{0, 0, NEVER});
+    function void us_expect(int link, int id, us_entry_t info = '{0, 0, NEVER, 0});
       us_queue[link].push_back(id);
       us_info[link].push_back(info);
       us_sent++;
@@ -305,6 +308,12 @@ package bat_tb_sb_pkg;
       end
       if (err) us_marked++;
       us_matched++;
+      if (info.last_cycle > 0 && cycle - info.last_cycle > us_delay_max) us_delay_max = cycle - info.last_cycle;
+      if (marked_checked && !mib.enabled && err != info.marked) begin
+        us_failures++;
+        fail($sformatf("upstream frame on link %0d delivered with TUSER error %0b, expected %0b", link, err,
+                       info.marked));
+      end
       if (mib.enabled) begin
         mib.us_delivered(link, bm_dpi_rx_len(), err, cycle);
         if (err != info.marked) begin

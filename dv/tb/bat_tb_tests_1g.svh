@@ -271,6 +271,630 @@ task automatic test_1g_ranging();
   $display("RESULT: 1g_ranging rtt_worst_error_tq=%0.3f rtt_mean_error_tq=%0.3f", rtt_worst, rtt_mean_error);
 endtask
 
+// (d) 10G AND 1G WINDOWS AT THE LEAST GAP
+
+// Line bytes or REPORT units that a queue of frames asks for at the LLID's rate
+function automatic int queued_units(int llid, int ids[$]);
+  int total = 0;
+  foreach (ids[i])
+    total += llid_1g[llid] ? bm_dpi_line1g_groups(bm_dpi_frame_len(ids[i]) + 4, llid_fec[llid])
+                           : bm_dpi_frame_len(ids[i]) + 24;
+  return total;
+endfunction
+
+task automatic test_1g_alternate();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  logic [31:0] win_tol, lead;
+  placed_window_t list[$];
+  int llid_10g, llid_1g_link, gap_10g, gap_1g, rounds;
+  int ids[$], llids[$], marks[256];
+  logic [31:0] rtt;
+  int exact[2], pairs[2];
+  set_limit(3_000_000);
+  cfg_disc_period = 30_000;
+  // Gaps of their own after each rate
+  cfg_laser_off = 32;
+  cfg_laser_off_1g = 60;
+  start_up(300_000);
+  poll_on = 1'b1;
+  bring_up_mixed(1, 1, 1, 4000, 16_000, 1000, 1_200_000, done);
+  apb.write(A_CTRL, 32'h0);
+  llid_10g = bm_dpi_onu_link_llid(0, 0);
+  llid_1g_link = bm_dpi_onu_link_llid(1, 0);
+  check(llid_10g >= 0 && llid_1g_link >= 0 && llid_1g[llid_1g_link] && !llid_1g[llid_10g], "ONUs of both rates registered");
+  if (llid_10g < 0 || llid_1g_link < 0) return;
+
+  apb.read(A_WIN_TOL, win_tol);
+  apb.read(A_RX_RESET_LEAD, lead);
+  if (int'(lead) < int'(win_tol) + 7) lead = win_tol + 7;
+  gap_10g = cfg_laser_off + cfg_guard;
+  if (gap_10g < 2 * int'(win_tol)) gap_10g = 2 * win_tol;
+  if (gap_10g < int'(lead + win_tol) + 7) gap_10g = lead + win_tol + 7;
+  gap_1g = cfg_laser_off_1g + cfg_guard;
+  if (gap_1g < 2 * int'(win_tol)) gap_1g = 2 * win_tol;
+  if (gap_1g < int'(lead + win_tol) + 7) gap_1g = lead + win_tol + 7;
+
+  // Pairs of host grants written back to back, in both orders
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  pma.log_grants = 1'b1;
+  read_counters(first_counts);
+  rounds = 12;
+  for (int round = 0; round < rounds; round++) begin
+    int first = round % 2 ? llid_1g_link : llid_10g;
+    int second = round % 2 ? llid_10g : llid_1g_link;
+    int onu_first = round % 2, onu_second = 1 - round % 2;
+    int ids_first[$], ids_second[$];
+    repeat (rng.range(1, 3)) begin
+      ids_first.push_back(random_frame());
+      void'(bm_dpi_onu_enqueue(onu_first, 0, ids_first[$]));
+    end
+    repeat (rng.range(1, 3)) begin
+      ids_second.push_back(random_frame());
+      void'(bm_dpi_onu_enqueue(onu_second, 0, ids_second[$]));
+    end
+    host_grant(first, host_grant_tq(first, queued_units(first, ids_first)));
+    host_grant(second, host_grant_tq(second, queued_units(second, ids_second)));
+    wait_cycles(12_000);
+  end
+  wait_upstream(200_000, done);
+  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  wait_cycles(5000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+
+  llids.push_back(llid_10g);
+  llids.push_back(llid_1g_link);
+  foreach (llids[i]) begin
+    apb.read(A_RTT + 16'(4 * llids[i]), rtt);
+    pma.olt_rtt[llids[i]] = rtt[15:0];
+  end
+  placed_windows(llids, marks, list);
+  for (int i = 1; i < list.size(); i++) begin
+    bit after_1g = llid_1g[list[i-1].llid];
+    longint gap = list[i].arrival - list[i-1].arrival - list[i-1].length;
+    int want = after_1g ? gap_1g : gap_10g;
+    if (llid_1g[list[i].llid] == after_1g) continue;
+    pairs[after_1g]++;
+    check(gap >= want, $sformatf("%s window at %0d follows the previous one's end by %0d TQ, gap %0d",
+                                 after_1g ? "10G" : "1G", list[i].arrival, gap, want));
+    if (gap == want) exact[after_1g]++;
+  end
+  check(pairs[0] >= rounds / 2 && pairs[1] >= rounds / 2,
+        $sformatf("%0d 10G-then-1G and %0d 1G-then-10G pairs of windows", pairs[0], pairs[1]));
+  check(exact[0] > 0 && exact[1] > 0,
+        $sformatf("no pair at the least gap: %0d 10G-then-1G and %0d 1G-then-10G exactly at it", exact[0], exact[1]));
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  check(delta[EV_BURST_OK] == 2 * rounds, $sformatf("BURST_OK %0d for %0d windows", delta[EV_BURST_OK], 2 * rounds));
+  check(pma.rate_1g_cycles > 0, "the receiver was never set to 1.25 Gb/s");
+  check_clean(delta);
+  $display("RESULT: 1g_alternate gap_10g=%0d gap_1g=%0d exact_10g_1g=%0d exact_1g_10g=%0d", gap_10g, gap_1g, exact[0],
+           exact[1]);
+endtask
+
+// (e) WINDOW CONTEXT THROUGH THE STORE-AND-FORWARD PATH, M2
+
+// A 2,000-byte FEC frame ends each window of one LLID, and a window of
+// another LLID or a 1G discovery window follows at the least gap while the
+// frame is still in the 1G path
+task automatic test_1g_context();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  real rtt_worst;
+  int llid_a, llid_b, rounds, reports;
+  set_limit(3_000_000);
+  cfg_disc_period = 6000;
+  start_up_1g(300_000);
+  poll_on = 1'b1;
+  cfg_fec_1g = 1'b1;
+  bring_up_1g(2, 1, 2000, 14_000, 1000, 1_000_000, done);
+  llid_a = bm_dpi_onu_link_llid(0, 0);
+  llid_b = bm_dpi_onu_link_llid(1, 0);
+  if (llid_a < 0 || llid_b < 0) return;
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  read_counters(first_counts);
+
+  // A third ONU joins in the 1G discovery windows meanwhile
+  void'(pma.add_onu_1g(9000, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 1000));
+  apb.write(A_CTRL, ctrl_value(1'b1));
+  rounds = 16;
+  for (int round = 0; round < rounds; round++) begin
+    int id = random_frame(1996, 1996);
+    int ids[$];
+    ids.push_back(id);
+    void'(bm_dpi_onu_enqueue(0, 0, id));
+    host_grant(llid_a, host_grant_tq(llid_a, queued_units(llid_a, ids)));
+    host_grant(llid_b, host_grant_tq(llid_b, 0));
+    wait_cycles(rng.range(2000, 6000));
+  end
+  poll_on = 1'b1;
+  wait_upstream(300_000, done);
+  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  wait_registered(1, 300_000, done);
+  check(done, "the third 1G ONU did not register during the traffic");
+  apb.write(A_CTRL, ctrl_value(1'b0));
+  wait_cycles(20_000);
+  poll_on = 1'b0;
+  wait_cycles(5000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  check(delta[EV_US_LLID_DROP] == 0 && delta[EV_US_MPCP_DROP] == 0,
+        $sformatf("US_LLID_DROP %0d, US_MPCP_DROP %0d", delta[EV_US_LLID_DROP], delta[EV_US_MPCP_DROP]));
+  check(delta[EV_BURST_MISSED] == 0, $sformatf("BURST_MISSED %0d", delta[EV_BURST_MISSED]));
+  check(delta[EV_DEREG] == 0, $sformatf("DEREG %0d", delta[EV_DEREG]));
+  check_ownership(1);
+  check_rtt(1, rtt_worst);
+  check_clean(delta);
+  $display("RESULT: 1g_context rounds=%0d us_frames=%0d rtt_worst_error_tq=%0.3f max_delay_cycles=%0d", rounds,
+           sb.us_matched, rtt_worst, sb.us_delay_max);
+endtask
+
+// (f) FEC AT THE FULL LINE RATE, M1
+
+// Two grants of 65,535 TQ back to back, about 2.1 ms, filled with FEC frames
+// of the given mix
+task automatic fec_full_rate(bit mix);
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  counters_1g_t first_1g, last_1g, delta_1g;
+  int llid, queued, grants;
+  set_limit(4_000_000);
+  cfg_disc_period = 30_000;
+  start_up_1g(2_000_000);
+  poll_on = 1'b1;
+  cfg_fec_1g = 1'b1;
+  bring_up_1g(1, 1, 5000, 5000, 1000, 600_000, done);
+  apb.write(A_CTRL, 32'h0);
+  llid = bm_dpi_onu_link_llid(0, 0);
+  if (llid < 0) return;
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  sb.marked_checked = 1'b1;
+  read_counters(first_counts);
+  read_counters_1g(first_1g);
+
+  queued = 0;
+  while (queued < 2560) begin
+    if (mix && queued % 40 == 0) void'(bm_dpi_onu_enqueue(0, 0, random_frame(1996, 1996)));
+    else void'(bm_dpi_onu_enqueue(0, 0, random_frame(60, 60)));
+    queued++;
+  end
+  grants = 0;
+  while (onu_queued() > 0 && grants < 6) begin
+    host_grant(llid, 65_535, 1'b0);
+    host_grant(llid, 65_535);
+    grants += 2;
+    wait (bm_dpi_onu_link_queue(0, 0) == 0 || cycle - poll_issued[llid] > 180_000);
+    poll_issued[llid] = cycle;
+  end
+  poll_on = 1'b1;
+  wait_upstream(600_000, done);
+  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  poll_on = 1'b0;
+  wait_cycles(10_000);
+  read_counters(last_counts);
+  read_counters_1g(last_1g);
+  counter_delta(last_counts, first_counts, delta);
+  delta_1g_of(last_1g, first_1g, delta_1g);
+  print_counters("counters", delta);
+  $display("1G counters: %s", counters_1g_text(delta_1g));
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check(sb.us_matched >= queued, $sformatf("%0d frames delivered of %0d", sb.us_matched, queued));
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  check(delta[EV_BURST_CUT] == 0 && delta[EV_BURST_MISSED] == 0,
+        $sformatf("BURST_CUT %0d, BURST_MISSED %0d", delta[EV_BURST_CUT], delta[EV_BURST_MISSED]));
+  check_fault_counts(delta, delta_1g);
+  // The outcome is known 1,100 cycles after the last code-group, and the
+  // client then takes a 2,000-byte frame in 125 beats
+  check(sb.us_delay_max <= 1100 + 130, $sformatf("a 1G frame reached the client %0d cycles after its last code-group",
+                                                 sb.us_delay_max));
+  check_clean(delta);
+  $display("RESULT: 1g_fec_%s frames=%0d grants=%0d max_delay_cycles=%0d", mix ? "mix" : "min", sb.us_matched, grants,
+           sb.us_delay_max);
+endtask
+
+// (g) LINE ERRORS, M6
+
+// Frame faults of every kind on a plain and an FEC link, each counted
+// exactly, then FEC bursts at a bit error ratio of 10^-4 with every frame
+// delivered
+task automatic test_1g_line_errors();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  counters_1g_t first_1g, last_1g, delta_1g;
+  int plain_llid, fec_llid, flipped;
+  set_limit(4_000_000);
+  cfg_disc_period = 30_000;
+  start_up_1g(600_000);
+  poll_on = 1'b1;
+  bring_up_1g(1, 1, 3000, 3000, 1000, 600_000, done);
+  cfg_fec_1g = 1'b1;
+  bring_up_1g(1, 1, 11_000, 11_000, 1000, 600_000, done);
+  apb.write(A_CTRL, 32'h0);
+  plain_llid = bm_dpi_onu_link_llid(0, 0);
+  fec_llid = bm_dpi_onu_link_llid(1, 0);
+  if (plain_llid < 0 || fec_llid < 0) return;
+  check_llid_1g(0, 0, 1'b0);
+  check_llid_1g(1, 0, 1'b1);
+  wait_cycles(20_000);
+  sb.marked_checked = 1'b1;
+  pma.clear_expect_1g();
+  read_counters(first_counts);
+  read_counters_1g(first_1g);
+
+  for (int round = 0; round < 3; round++) begin
+    for (int kind = F1G_VIOLATION; kind < F1G_KINDS; kind++) begin
+      if (fits_kind(kind, 1'b0)) pma.fault_1g_plan[plain_llid].push_back(kind);
+      if (fits_kind(kind, 1'b1)) pma.fault_1g_plan[fec_llid].push_back(kind);
+    end
+  end
+  while (pma.fault_1g_plan[plain_llid].size() > 0 || pma.fault_1g_plan[fec_llid].size() > 0) begin
+    queue_upstream_1g(4);
+    wait_cycles(20_000);
+    if (cycle > max_cycles - 1_500_000) break;
+  end
+  check(pma.fault_1g_plan[plain_llid].size() == 0 && pma.fault_1g_plan[fec_llid].size() == 0,
+        "planned faults left unapplied");
+  wait_upstream(400_000, done);
+  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  wait_cycles(10_000);
+  read_counters(last_counts);
+  read_counters_1g(last_1g);
+  counter_delta(last_counts, first_counts, delta);
+  delta_1g_of(last_1g, first_1g, delta_1g);
+  print_counters("fault counters", delta);
+  $display("1G counters: %s", counters_1g_text(delta_1g));
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  check_fault_counts(delta, delta_1g);
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  for (int kind = F1G_VIOLATION; kind < F1G_KINDS; kind++)
+    check(pma.faults_1g_applied[kind] > 0, $sformatf("1G fault %0d never applied", kind));
+
+  // Bit errors at 10^-4 in FEC bursts: every frame is delivered
+  pma.bit_error_ratio = 1.0e-4;
+  pma.bit_error_llid = fec_llid;
+  read_counters(first_counts);
+  read_counters_1g(first_1g);
+  for (int round = 0; round < 6; round++) begin
+    for (int i = 0; i < 8; i++) void'(bm_dpi_onu_enqueue(1, 0, random_frame()));
+    wait_cycles(20_000);
+  end
+  wait_upstream(400_000, done);
+  check(done, $sformatf("FEC frames with bit errors not delivered: %0d queued at the ONUs, %0d in flight",
+                        onu_queued(), sb.us_outstanding()));
+  pma.bit_error_ratio = 0.0;
+  wait_cycles(10_000);
+  read_counters(last_counts);
+  read_counters_1g(last_1g);
+  counter_delta(last_counts, first_counts, delta);
+  delta_1g_of(last_1g, first_1g, delta_1g);
+  print_counters("bit error counters", delta);
+  $display("1G counters: %s", counters_1g_text(delta_1g));
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost at a bit error ratio of 10^-4", sb.us_skipped));
+  check(pma.bit_errors_1g > 0 && delta_1g[1] > 0,
+        $sformatf("%0d bit errors made, %0d codewords corrected", pma.bit_errors_1g, delta_1g[1]));
+  check(delta_1g[3] == 0, $sformatf("FEC1G_CW_FAIL %0d at 10^-4", delta_1g[3]));
+  poll_on = 1'b0;
+  $display("RESULT: 1g_line_errors faulted_frames=%0d bit_errors=%0d us_frames=%0d", pma.dropped_1g,
+           pma.bit_errors_1g, sb.us_matched);
+endtask
+
+function automatic bit fits_kind(int kind, bit fec);
+  if (kind == F1G_SYMBOLS || kind == F1G_FAIL) return fec;
+  if (kind == F1G_K28_5) return !fec;
+  return 1'b1;
+endfunction
+
+// (h) DISCOVERY, M4
+
+// One ONU in a 1G discovery window, two ONUs apart in one window, then two
+// that overlap exactly and count one collision a window
+task automatic test_1g_discovery();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  int collided, windows_before, onu_a, onu_b;
+  set_limit(4_000_000);
+  cfg_disc_period = 30_000;
+  cfg_disc_len = 100;
+  start_up_1g(600_000);
+  poll_on = 1'b1;
+  read_counters(first_counts);
+  bring_up_1g(1, 1, 6000, 6000, 1000, 600_000, done);
+  // Two more at distances 3,000 TQ of round trip apart, so their bursts never meet
+  bring_up_1g(2, 1, 2000, 14_000, 1000, 600_000, done);
+  apb.write(A_CTRL, ctrl_value(1'b0));
+  wait_cycles(20_000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("apart", delta);
+  check(pma.disc_collisions == 0, $sformatf("%0d discovery bursts overlapped", pma.disc_collisions));
+  check(delta[EV_COLLISION] == 0, $sformatf("COLLISION %0d with no bursts overlapping", delta[EV_COLLISION]));
+  check(delta[EV_BURST_UNEXPECTED] == 0, $sformatf("BURST_UNEXPECTED %0d", delta[EV_BURST_UNEXPECTED]));
+  check(delta[EV_REG_DONE] == 3, $sformatf("REG_DONE %0d for three ONUs", delta[EV_REG_DONE]));
+  for (int k = 0; k < 3; k++)
+    check(bm_dpi_onu_count(k, ONU_DISC_SENT) == 1,
+          $sformatf("ONU %0d sent %0d REGISTER_REQs, none of them should have collided", k,
+                    bm_dpi_onu_count(k, ONU_DISC_SENT)));
+
+  // Two ONUs on one fiber length that answer at the start of the window, with
+  // their REGISTER_REQs as FEC frames, so that the discovery grant leaves no room
+  onu_a = pma.add_onu_1g(8000, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 1000, 1'b1);
+  onu_b = pma.add_onu_1g(8000, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 1000, 1'b1);
+  pma.set_fiber(onu_b, pma.ds_delay[onu_a], pma.us_delay[onu_a]);
+  first_counts = last_counts;
+  windows_before = pma.gates_disc;
+  collided = pma.disc_collisions;
+  apb.write(A_CTRL, ctrl_value(1'b1));
+  while (pma.gates_disc < windows_before + 3) wait_cycles(1000);
+  apb.write(A_CTRL, ctrl_value(1'b0));
+  wait_cycles(30_000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("overlapping", delta);
+  collided = pma.disc_collisions - collided;
+  check(collided >= 2, $sformatf("only %0d windows with overlapping discovery bursts", collided));
+  check(delta[EV_COLLISION] == collided, $sformatf("COLLISION %0d for %0d windows with overlapping bursts",
+                                                   delta[EV_COLLISION], collided));
+  check(delta[EV_REG_DONE] == 0, $sformatf("REG_DONE %0d from overlapping bursts", delta[EV_REG_DONE]));
+  poll_on = 1'b0;
+  $display("RESULT: 1g_discovery collided_windows=%0d", collided);
+endtask
+
+// (i) 10G CODING ERRORS THEN 1G ERRORS AT THE LEAST GAP, M8 AND M10
+
+task automatic test_1g_switch_errors();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  counters_1g_t first_1g, last_1g, delta_1g;
+  int llid_10g, llid_1g_link, rounds;
+  longint mib_first[2], mib_last[2];
+  logic [31:0] value;
+  int runts_10g;
+  set_limit(3_000_000);
+  // The per-link model takes each 10G frame's fate, runts included
+  mib.enabled = 1'b1;
+  reset_discard_link = 250;
+  cfg_disc_period = 30_000;
+  start_up(300_000);
+  poll_on = 1'b1;
+  bring_up_mixed(1, 1, 1, 4000, 9000, 1000, 1_200_000, done);
+  apb.write(A_CTRL, 32'h0);
+  llid_10g = bm_dpi_onu_link_llid(0, 0);
+  llid_1g_link = bm_dpi_onu_link_llid(1, 0);
+  if (llid_10g < 0 || llid_1g_link < 0) return;
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  pma.clear_expect_1g();
+  read_counters(first_counts);
+  read_counters_1g(first_1g);
+  for (int l = 0; l < 2; l++) begin
+    apb.read(A_MIB + 16'(128 * (l ? llid_1g_link : llid_10g) + 4 * LINK_US_CODE_DROP), value);
+    mib_first[l] = value;
+  end
+
+  // Each 10G burst is mostly frames under 64 bytes, each a coding drop, and
+  // the 1G burst placed right after it has short frames, a frame with a code
+  // violation and one with a K28.5 inside
+  rounds = 6;
+  runts_10g = 0;
+  for (int round = 0; round < rounds; round++) begin
+    int ids_10g[$], ids_1g[$];
+    for (int i = 0; i < 12; i++) begin
+      ids_10g.push_back(i % 3 == 2 ? random_frame(60, 200) : random_frame(40, 55));
+      runts_10g += i % 3 != 2;
+      void'(bm_dpi_onu_enqueue(0, 0, ids_10g[$]));
+    end
+    for (int i = 0; i < 6; i++) begin
+      ids_1g.push_back(i % 2 ? random_frame(40, 55) : random_frame(60, 300));
+      void'(bm_dpi_onu_enqueue(1, 0, ids_1g[$]));
+    end
+    pma.fault_1g_plan[llid_1g_link].push_back(F1G_VIOLATION);
+    pma.fault_1g_plan[llid_1g_link].push_back(F1G_K28_5);
+    host_grant(llid_10g, host_grant_tq(llid_10g, queued_units(llid_10g, ids_10g)));
+    host_grant(llid_1g_link, host_grant_tq(llid_1g_link, queued_units(llid_1g_link, ids_1g)));
+    wait_cycles(10_000);
+  end
+  poll_on = 1'b1;
+  wait_upstream(300_000, done);
+  poll_on = 1'b0;
+  wait_cycles(10_000);
+  read_counters(last_counts);
+  read_counters_1g(last_1g);
+  counter_delta(last_counts, first_counts, delta);
+  delta_1g_of(last_1g, first_1g, delta_1g);
+  print_counters("counters", delta);
+  $display("1G counters: %s", counters_1g_text(delta_1g));
+  for (int l = 0; l < 2; l++) begin
+    apb.read(A_MIB + 16'(128 * (l ? llid_1g_link : llid_10g) + 4 * LINK_US_CODE_DROP), value);
+    mib_last[l] = value;
+  end
+  check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  check(mib_last[0] - mib_first[0] == runts_10g,
+        $sformatf("10G link US_CODE_DROP %0d, %0d frames under 64 bytes sent", mib_last[0] - mib_first[0], runts_10g));
+  check(pma.dropped_1g >= 3 * rounds, $sformatf("%0d 1G frames dropped by the fiber model", pma.dropped_1g));
+  // Every 1G drop is counted on the port and on its link
+  check(mib_last[1] - mib_first[1] == pma.dropped_1g,
+        $sformatf("1G link US_CODE_DROP %0d, %0d frames dropped by faults", mib_last[1] - mib_first[1], pma.dropped_1g));
+  check(delta_1g[0] == pma.expect_code_err, $sformatf("US1G_CODE_ERR %0d, expected %0d", delta_1g[0],
+                                                      pma.expect_code_err));
+  check(delta[EV_US_CODE_DROP] >= pma.expect_count[bat_pkg::EV_US_CODE_DROP],
+        $sformatf("US_CODE_DROP %0d, at least %0d from 1G", delta[EV_US_CODE_DROP],
+                  pma.expect_count[bat_pkg::EV_US_CODE_DROP]));
+  check(delta[EV_US_CODE_DROP] - (mib_last[1] - mib_first[1]) == mib_last[0] - mib_first[0],
+        $sformatf("port US_CODE_DROP %0d is not the sum of its links (10G %0d, 1G %0d)", delta[EV_US_CODE_DROP],
+                  mib_last[0] - mib_first[0], mib_last[1] - mib_first[1]));
+  check(delta[EV_BURST_MISSED] == 0 && delta[EV_BURST_UNEXPECTED] == 0,
+        $sformatf("BURST_MISSED %0d, BURST_UNEXPECTED %0d", delta[EV_BURST_MISSED], delta[EV_BURST_UNEXPECTED]));
+  $display("RESULT: 1g_switch_errors rounds=%0d drops_10g=%0d drops_1g=%0d", rounds, mib_last[0] - mib_first[0],
+           mib_last[1] - mib_first[1]);
+endtask
+
+// (j) UPSTREAM CLIENT BACKPRESSURE
+
+task automatic test_1g_backpressure();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  int settled;
+  set_limit(3_000_000);
+  cfg_disc_period = 30_000;
+  start_up(300_000);
+  poll_on = 1'b1;
+  cfg_fec_1g = 1'b1;
+  bring_up_mixed(1, 2, 1, 1000, 12_000, 1000, 1_200_000, done);
+  apb.write(A_CTRL, 32'h0);
+  read_counters(first_counts);
+  sink.ready_permille = 250;
+  fork
+    begin
+      for (int i = 0; i < 12; i++) begin
+        sink.hold_low = 1'b1;
+        wait_cycles(rng.range(2000, 8000));
+        sink.hold_low = 1'b0;
+        wait_cycles(rng.range(500, 3000));
+      end
+    end
+    begin
+      queue_upstream(40);
+    end
+  join
+  wait_upstream(800_000, done);
+  sink.ready_permille = 1000;
+  sink.hold_low = 1'b0;
+  wait_cycles(30_000);
+  poll_on = 1'b0;
+  wait_cycles(20_000);
+  settled = sb.us_settle();
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("counters", delta);
+  check(delta[EV_US_OVERFLOW_DROP] > 0, "backpressure dropped no frame");
+  check(sb.us_skipped == delta[EV_US_OVERFLOW_DROP],
+        $sformatf("%0d frames missing at the client, US_OVERFLOW_DROP %0d", sb.us_skipped, delta[EV_US_OVERFLOW_DROP]));
+  check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
+  check_clean(delta);
+  $display("RESULT: 1g_backpressure sent=%0d delivered=%0d dropped=%0d", sb.us_sent, sb.us_matched,
+           delta[EV_US_OVERFLOW_DROP]);
+endtask
+
+// (k) RESETS IN MID-1G-TRAFFIC
+
+// i_presetn alone leaves 1G traffic unbroken. i_rst_n alone resets the 1G
+// path, o_pma_rx_rate falls to 0 and no frame from before it leaves after the
+// sweep; the ONUs then register again.
+task automatic test_1g_resets();
+  bit done, error;
+  logic [31:0] value;
+  counters_t first_counts, last_counts, delta;
+  counters_1g_t counts_1g;
+  int timeout, lost_in_reset, tries;
+  set_limit(4_000_000);
+  cfg_disc_period = 30_000;
+  timeout = 60_000;
+  start_up_1g(timeout);
+  poll_on = 1'b1;
+  cfg_laser_on_1g = 40;  // not the reset value, so that a reset of the configuration shows
+  configure_timing();
+  bring_up_1g(2, 1, 1000, 15_000, 1000, 800_000, done);
+  apb.write(A_CTRL, 32'h0);
+
+  // i_presetn in mid-traffic, with an access in the first cycle after it
+  read_counters(first_counts);
+  queue_upstream_1g(20);
+  wait (pma_rx_rate === 1'b1);
+  wait_cycles(rng.range(0, 300));
+  presetn <= 1'b0;
+  apb.abandon();
+  wait_cycles(3);
+  presetn <= 1'b1;
+  apb.read_status(A_LASER_ON_1G, value, error);
+  check(!error && value == 40, $sformatf("LASER_ON_1G read in the first cycle after i_presetn: %0d, error %0b", value,
+                                         error));
+  wait_upstream(400_000, done);
+  check(done, $sformatf("1G upstream not delivered across i_presetn: %0d queued, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  wait_cycles(5000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched,
+        $sformatf("across i_presetn: %0d frames lost, US_FRAME %0d for %0d delivered", sb.us_skipped,
+                  delta[EV_US_FRAME], sb.us_matched));
+  check(delta[EV_DEREG] == 0, "an LLID deregistered across i_presetn");
+
+  // i_rst_n while 1G frames are on the line and in the path
+  queue_upstream_1g(20);
+  wait (pma_rx_rate === 1'b1);
+  wait_cycles(rng.range(200, 600));
+  poll_on = 1'b0;
+  for (int i = 0; i < 256; i++) poll_llid[i] = 1'b0;
+  sync_losses_allowed++;
+  mib.clear();
+  rst_n <= 1'b0;
+  wait_cycles(4);
+  rst_n <= 1'b1;
+  apb.read_status(A_ID, value, error);
+  check(!error && value == ID_VALUE, $sformatf("ID read in the first cycle after i_rst_n: 0x%08h, error %0b", value,
+                                               error));
+  check(pma_rx_rate === 1'b0, "o_pma_rx_rate not 0 after i_rst_n");
+  wait_sweep();
+  apb.read(A_LASER_ON_1G, value);
+  check(value == 32, $sformatf("LASER_ON_1G %0d after i_rst_n, reset value 32", value));
+  read_counters_1g(counts_1g);
+  check(counts_1g[0] == 0 && counts_1g[1] == 0 && counts_1g[4] == 0, $sformatf("1G counters after i_rst_n: %s",
+                                                                                counters_1g_text(counts_1g)));
+  // Frames in the 1G path at the reset are lost without a count, and none
+  // may leave after the sweep
+  lost_in_reset = sb.us_settle();
+  sb.us_skipped = 0;
+  sb.us_matched = 0;
+  wait_cycles(5000);
+  check(sb.us_matched == 0 && sb.us_failures == 0,
+        $sformatf("%0d frames from before i_rst_n left after the sweep", sb.us_matched));
+  cfg_onu_timeout = timeout;
+  configure_timing();
+
+  // The ONUs time out and register again, and traffic resumes
+  for (int k = 0; k < pma.onus; k++) begin
+    tries = 0;
+    while (bm_dpi_onu_count(k, ONU_TIMEOUT) == 0 && tries < 200) begin
+      wait_cycles(1000);
+      tries++;
+    end
+    check(bm_dpi_onu_count(k, ONU_TIMEOUT) == 1, $sformatf("ONU %0d did not time out after i_rst_n", k));
+  end
+  poll_on = 1'b1;
+  apb.write(A_CTRL, ctrl_value(1'b1));
+  wait_both_registered(1, 900_000, done);
+  check(done, "1G ONUs not registered again after i_rst_n");
+  apb.write(A_CTRL, ctrl_value(1'b0));
+  read_counters(first_counts);
+  queue_upstream_1g(10);
+  wait_upstream(400_000, done);
+  check(done, $sformatf("1G upstream not delivered after i_rst_n: %0d queued, %0d in flight", onu_queued(),
+                        sb.us_outstanding()));
+  wait_cycles(5000);
+  read_counters(last_counts);
+  counter_delta(last_counts, first_counts, delta);
+  print_counters("after i_rst_n", delta);
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched,
+        $sformatf("after i_rst_n: %0d frames lost, US_FRAME %0d for %0d delivered", sb.us_skipped,
+                  delta[EV_US_FRAME], sb.us_matched));
+  check_ownership(1);
+  poll_on = 1'b0;
+  $display("RESULT: 1g_resets lost_in_reset=%0d delivered_after=%0d", lost_in_reset, sb.us_matched);
+endtask
+
 // DISPATCH
 
 task automatic run_test_1g(string name, output bit found);
@@ -279,6 +903,15 @@ task automatic run_test_1g(string name, output bit found);
     "1g_register": test_1g_register();
     "1g_traffic": test_1g_traffic();
     "1g_ranging": test_1g_ranging();
+    "1g_alternate": test_1g_alternate();
+    "1g_context": test_1g_context();
+    "1g_fec_min": fec_full_rate(1'b0);
+    "1g_fec_mix": fec_full_rate(1'b1);
+    "1g_line_errors": test_1g_line_errors();
+    "1g_discovery": test_1g_discovery();
+    "1g_switch_errors": test_1g_switch_errors();
+    "1g_backpressure": test_1g_backpressure();
+    "1g_resets": test_1g_resets();
     default: found = 1'b0;
   endcase
 endtask
