@@ -8,6 +8,9 @@
 `ifndef BAT_STATS_EN
 `define BAT_STATS_EN 0
 `endif
+`ifndef BAT_US1G_EN
+`define BAT_US1G_EN 0
+`endif
 
 module bat_tb;
   import bat_pkg::*;
@@ -68,12 +71,13 @@ module bat_tb;
 
   localparam bit DBA_EN = `BAT_DBA_EN;
   localparam bit STATS_EN = `BAT_STATS_EN;
+  localparam bit US1G_EN = `BAT_US1G_EN;
 
   // A netlist has its build fixed and takes no parameters
 `ifdef BAT_NETLIST
 `define BAT_DUT_PARAMS
 `else
-`define BAT_DUT_PARAMS #(.DBA_EN(DBA_EN), .STATS_EN(STATS_EN))
+`define BAT_DUT_PARAMS #(.DBA_EN(DBA_EN), .STATS_EN(STATS_EN), .US1G_EN(US1G_EN))
 `endif
 
   bat_olt `BAT_DUT_PARAMS dut (
@@ -97,10 +101,8 @@ module bat_tb;
       .i_pma_rx_data    (pma_rx_data),
       .i_pma_rx_sd      (pma_rx_sd),
       .o_pma_rx_reset   (pma_rx_reset),
-`ifdef BAT_US1G
       .i_pma_rx1g_data  (pma_rx1g_data),
       .o_pma_rx_rate    (pma_rx_rate),
-`endif
       .i_psel           (psel),
       .i_penable        (penable),
       .i_pwrite         (pwrite),
@@ -166,9 +168,6 @@ module bat_tb;
       .i_rx_rate    (pma_rx_rate)
   );
 
-`ifndef BAT_US1G
-  assign pma_rx_rate = 1'b0;
-`endif
 
   // TEST STATE
   longint unsigned seed = 1;
@@ -277,11 +276,9 @@ module bat_tb;
     apb.write(A_DISC_PERIOD, cfg_disc_period);
     apb.write(A_DISC_LEN, cfg_disc_len);
     apb.write(A_ONU_TIMEOUT, cfg_onu_timeout);
-`ifdef BAT_US1G
     apb.write(A_LASER_ON_1G, cfg_laser_on_1g);
     apb.write(A_LASER_OFF_1G, cfg_laser_off_1g);
     apb.write(A_SYNC_TIME_1G, cfg_sync_time_1g);
-`endif
     pma.olt_laser_on_1g = cfg_laser_on_1g;
     pma.olt_sync_time_1g = cfg_sync_time_1g;
   endtask

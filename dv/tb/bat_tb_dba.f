@@ -1,4 +1,5 @@
 +define+BAT_DBA_EN=1
++define+BAT_US1G_EN=1
 -f rtl/bat_olt_dba.f
 +incdir+dv/tb
 dv/tb/bat_tb_pkg.sv

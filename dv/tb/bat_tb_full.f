@@ -1,5 +1,6 @@
 +define+BAT_DBA_EN=1
 +define+BAT_STATS_EN=1
++define+BAT_US1G_EN=1
 -f rtl/bat_olt.f
 +incdir+dv/tb
 dv/tb/bat_tb_pkg.sv

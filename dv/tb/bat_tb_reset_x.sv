@@ -45,6 +45,7 @@ module bat_tb_reset_x;
   logic us_tready = 1'b1;
   logic [PMA_W-1:0] pma_rx_data = '0;
   logic pma_rx_sd = 1'b0;
+  logic [15:0] pma_rx1g_data = '0;
   logic psel = 1'b0;
   logic penable = 1'b0;
   logic pwrite = 1'b0;
@@ -63,13 +64,22 @@ module bat_tb_reset_x;
   logic [PMA_W-1:0] pma_tx_data;
   logic pma_tx_laser_en;
   logic pma_rx_reset;
+  logic pma_rx_rate;
   logic [31:0] prdata;
   logic pready;
   logic pslverr;
   logic irq;
 
-  // DUT
+  // DUT, the full build
+`ifdef BAT_NETLIST
   bat_olt dut (
+`else
+  bat_olt #(
+      .DBA_EN  (1'b1),
+      .STATS_EN(1'b1),
+      .US1G_EN (1'b1)
+  ) dut (
+`endif
       .i_clk            (clk),
       .i_rst_n          (rst_n),
       .i_presetn        (presetn),
@@ -90,6 +100,8 @@ module bat_tb_reset_x;
       .i_pma_rx_data    (pma_rx_data),
       .i_pma_rx_sd      (pma_rx_sd),
       .o_pma_rx_reset   (pma_rx_reset),
+      .i_pma_rx1g_data  (pma_rx1g_data),
+      .o_pma_rx_rate    (pma_rx_rate),
       .i_psel           (psel),
       .i_penable        (penable),
       .i_pwrite         (pwrite),
@@ -127,6 +139,7 @@ module bat_tb_reset_x;
     if (us_tvalid === 1'b1) check_known(us_tlast, "o_us_tlast");
     check_known(pma_tx_laser_en, "o_pma_tx_laser_en");
     check_known(pma_rx_reset, "o_pma_rx_reset");
+    check_known(pma_rx_rate, "o_pma_rx_rate");
     check_known(irq, "o_irq");
     check_known(pready, "o_pready");
     check_known(pslverr, "o_pslverr");
@@ -143,6 +156,7 @@ module bat_tb_reset_x;
     check(us_tvalid === 1'b0, $sformatf("o_us_tvalid is %b with no burst received", us_tvalid));
     check(pma_rx_reset === 1'b0, $sformatf(
           "o_pma_rx_reset is %b with no window placed", pma_rx_reset));
+    check(pma_rx_rate === 1'b0, $sformatf("o_pma_rx_rate is %b before any 1G window", pma_rx_rate));
     check(irq === 1'b0, $sformatf("o_irq is %b with IRQ_ENABLE at zero", irq));
 
     // APB outputs are zero outside the completing cycle
