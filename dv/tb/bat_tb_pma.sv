@@ -465,6 +465,12 @@ module bat_tb_pma
     if (rate_1g) begin
       bursts_1g++;
       if (!disc && llid < 256 && bm_dpi_burst_info(id, BI_MPCP) > 0) measured_rtt[llid] = rtt1g_of(id, ts);
+      if (verbose)
+        $display("%0d: 1G burst LLID 0x%04h grant %0d+%0d first start at UI slot %0d (localTime %0.2f TQ, cycle %0d) ts %0d, %0d code-groups",
+                 i_cycle, llid, bm_dpi_burst_info(id, BI_GRANT_START), bm_dpi_burst_info(id, BI_GRANT_TQ),
+                 start_bit_1g(id) * TQ_UI / TQ_LINE_BITS,
+                 real'(start_bit_1g(id) - i_time_origin * CYCLE_LINE_BITS) / TQ_LINE_BITS,
+                 start_bit_1g(id) / CYCLE_LINE_BITS, ts, bm_dpi_burst_long(id, BL_UI) / 10);
     end
     if (verbose)
       $display("%0d: burst ONU %0d LLID 0x%04h ts %0d at bit %0d (cycle %0d) blocks %0d", i_cycle, onu,
@@ -562,6 +568,8 @@ module bat_tb_pma
       $fatal(1, "planned burst of LLID %0d would start %0d line bits before the line can take it", llid,
              earliest - at);
     land.bd_bit = at + bm_dpi_burst_long(id, BL_BD_OFFSET);
+    plan_discard = rate_1g && (land.bd_bit - land.expected_bd > olt_win_tol * TQ_LINE_BITS ||
+                               land.expected_bd - land.bd_bit > olt_win_tol * TQ_LINE_BITS);
     land.last_parity = rate_1g ? at + bm_dpi_burst_long(id, BL_BITS) : at + parity_bit(id, used, codewords - 1, 3);
     land.end_bit = at + bm_dpi_burst_long(id, BL_BITS);
     landings.push_back(land);
@@ -935,6 +943,10 @@ module bat_tb_pma
   bit        frame_marked[BURST_FRAMES_1G];
   int        frame_reason[BURST_FRAMES_1G];  // per-link counter of a dropped frame
   int        dropped_1g;  // client frames that the faults drop, or that are too short
+  int        discarded_1g;  // bursts whose first start lands outside the tolerance
+  int        cut_bursts_1g;
+  bit        cut_check[256];  // 1G frames past the window's limit are expected cut, from olt_rtt
+  bit        plan_discard;  // the planned burst just placed lands outside its tolerance
   real       bit_error_ratio;  // UI errors in the 1G bursts of bit_error_llid
   int        bit_error_llid = -1;
   longint    bit_errors_1g;
@@ -953,6 +965,8 @@ module bat_tb_pma
     expect_symbols = 0;
     expect_cw_fail = 0;
     dropped_1g = 0;
+    discarded_1g = 0;
+    cut_bursts_1g = 0;
   endfunction
 
   // RTT of a 1G burst's MPCP frames: the UI slot of the first UI of the first
@@ -1174,6 +1188,41 @@ module bat_tb_pma
     return bm_dpi_us1g_slot(id, 10 * longint'(last) + 9) / CYCLE_UI;
   endfunction
 
+  // Frames whose last code-group arrives past the window's limit are cut. The
+  // window is rebuilt from the grant and the RTT that the test read from the
+  // OLT. Every frame of these bursts starts inside the window, because the
+  // ONU overruns its grant by less than a frame.
+  function automatic void cut_frames_1g(int id, int llid, int nmpcp, int frames);
+    longint now_tq, start_tq, limit_slot;
+    int unsigned start;
+    bit cut = 1'b0;
+    now_tq = (i_cycle - i_time_origin) * 4 / 5;
+    start = bm_dpi_burst_info(id, BI_GRANT_START);
+    start_tq = now_tq + longint'($signed(start - now_tq[31:0]));
+    limit_slot = i_time_origin * CYCLE_UI +
+        (start_tq + olt_rtt[llid] + bm_dpi_burst_info(id, BI_GRANT_TQ) + olt_win_tol) * TQ_UI;
+    for (int i = 0; i < frames && i < BURST_FRAMES_1G; i++) begin
+      int index = nmpcp + i;
+      int len = bm_dpi_burst1g_frame(id, index, BF_LEN);
+      int last = bm_dpi_burst1g_frame(id, index, BF_START) + 8 + len;
+      if (bm_dpi_burst1g_frame(id, index, BF_FEC)) last = last + 2 + 16 * ((len + 7 + 238) / 239) - 1;
+      if (bm_dpi_us1g_slot(id, 10 * longint'(last)) <= limit_slot) continue;
+      if (bm_dpi_us1g_slot(id, 10 * longint'(bm_dpi_burst1g_frame(id, index, BF_START))) > limit_slot)
+        $fatal(1, "a cut test burst has a frame starting past its limit");
+      if (!frame_dropped[i]) begin
+        frame_dropped[i] = 1'b1;
+        frame_reason[i] = LINK_US_CODE_DROP;
+        expect_count[bat_pkg::EV_US_CODE_DROP]++;
+        dropped_1g++;
+      end
+      cut = 1'b1;
+    end
+    if (cut) begin
+      expect_count[bat_pkg::EV_BURST_CUT]++;
+      cut_bursts_1g++;
+    end
+  endfunction
+
   // Hands a 1G burst's client frames to the scoreboard, and with the per-link
   // model on, what its frames count. The 1G path stores whole frames, so their
   // events come up to 1,100 cycles after the burst's end.
@@ -1186,6 +1235,22 @@ module bat_tb_pma
     if (disc || llid > 255) return;
     info.bd_cycle = bd_cycle;
     info.end_cycle = end_cycle + 1100;
+
+    // A first start outside the tolerance discards the burst and misses its window
+    if (plan_discard) begin
+      plan_discard = 1'b0;
+      expect_count[bat_pkg::EV_BURST_UNEXPECTED]++;
+      expect_count[bat_pkg::EV_BURST_MISSED]++;
+      discarded_1g++;
+      for (int w = 0; w < windows[llid].size(); w++)
+        if (windows[llid][w].start == bm_dpi_burst_info(id, BI_GRANT_START)) begin
+          windows[llid].delete(w);
+          open_windows--;
+          break;
+        end
+      return;
+    end
+    if (cut_check[llid]) cut_frames_1g(id, llid, nmpcp, frames);
     if (!mib.enabled) begin
       for (int i = 0; i < frames; i++) begin
         if (frame_dropped[i]) continue;
@@ -1227,6 +1292,8 @@ module bat_tb_pma
     pending.push_back(burst);
   endfunction
 
+  bit rx_reset_seen;
+
   // The dual-rate receiver drives only the output of the rate it is set to
   always @(posedge i_clk) begin
     bit [131:0] word;
@@ -1241,6 +1308,10 @@ module bat_tb_pma
     o_rx1g_data <= i_rx_rate === 1'b1 ? word_1g : '0;
     o_rx_sd <= sd;
     if (i_rx_rate === 1'b1) rate_1g_cycles++;
+    if (verbose && i_rx_reset === 1'b1 && !rx_reset_seen)
+      $display("%0d: receiver reset rises, rate %b, localTime %0.2f TQ", i_cycle, i_rx_rate,
+               real'(i_cycle - i_time_origin) * 4 / 5);
+    rx_reset_seen <= i_rx_reset === 1'b1;
     if (sd) sd_cycles++;
     if (i_cycle % 512 == 0) bm_dpi_us_retire(i_cycle - 64);
     if (mib.enabled) begin

@@ -67,7 +67,8 @@ endtask
 
 // The 1G faults counted on the port exactly as the fiber model made them
 task automatic check_fault_counts(counters_t delta, counters_1g_t delta_1g);
-  int events[4] = '{EV_US_CODE_DROP, EV_US_CRC8_DROP, EV_US_FCS_DROP, EV_US_FEC_MARKED};
+  int events[7] = '{EV_US_CODE_DROP, EV_US_CRC8_DROP, EV_US_FCS_DROP, EV_US_FEC_MARKED, EV_BURST_UNEXPECTED,
+                    EV_BURST_MISSED, EV_BURST_CUT};
   foreach (events[i])
     check(delta[events[i]] == pma.expect_count[events[i]],
           $sformatf("port counter %0d counted %0d, the faults made %0d", events[i], delta[events[i]],
@@ -161,6 +162,12 @@ task automatic test_1g_register();
                          cfg_onu_timeout, 1000, pass == 1);
     apb.write(A_CTRL, ctrl_value(1'b1));
     wait_both_registered(1, max_overheads ? 1_500_000 : 600_000, done);
+    if (!done && bm_dpi_onu_link_llid(onu, 0) >= 0) begin
+      apb.read(A_LLID_STATE + 16'(4 * bm_dpi_onu_link_llid(onu, 0)), value);
+      $display("1G ONU %0d holds LLID %0d, whose LLID_STATE reads 0x%0h", onu, bm_dpi_onu_link_llid(onu, 0), value);
+      apb.read(A_RTT + 16'(4 * bm_dpi_onu_link_llid(onu, 0)), value);
+      $display("its RTT reads %0d TQ, the fiber gives %0.2f TQ plus Lds", value[15:0], pma.fiber_rtt_tq(onu));
+    end
     check(done, $sformatf("1G ONU %0d (FEC %0b) not registered", onu, cfg_fec_1g));
     apb.write(A_CTRL, ctrl_value(1'b0));
     check(bm_dpi_onu_count(onu, ONU_DISC_SENT) == 1,
@@ -513,6 +520,7 @@ task automatic test_1g_line_errors();
   counters_t first_counts, last_counts, delta;
   counters_1g_t first_1g, last_1g, delta_1g;
   int plain_llid, fec_llid, flipped;
+  logic [31:0] value;
   set_limit(4_000_000);
   cfg_disc_period = 30_000;
   start_up_1g(600_000);
@@ -585,9 +593,65 @@ task automatic test_1g_line_errors();
   check(pma.bit_errors_1g > 0 && delta_1g[1] > 0,
         $sformatf("%0d bit errors made, %0d codewords corrected", pma.bit_errors_1g, delta_1g[1]));
   check(delta_1g[3] == 0, $sformatf("FEC1G_CW_FAIL %0d at 10^-4", delta_1g[3]));
+
+  // First starts just inside and just outside the tolerance, on the plain link
+  apb.read(A_WIN_TOL, value);
+  pma.olt_win_tol = value;
+  apb.read(A_RTT + 16'(4 * plain_llid), value);
+  pma.olt_rtt[plain_llid] = value[15:0];
+  bm_dpi_onu_fire_early(0, 4000);
+  pma.clear_expect_1g();
+  read_counters(first_counts);
+  read_counters_1g(first_1g);
+  for (int i = 0; i < 4; i++) begin
+    burst_plan_t plan = '{default: 0};
+    bit late = i % 2, outside = i >= 2;
+    longint distance = outside ? longint'(pma.olt_win_tol + 1) * TQ_LINE_BITS + 40
+                               : longint'(pma.olt_win_tol) * TQ_LINE_BITS - 40;
+    plan.anchor = LAND_DELIMITER;
+    plan.offset = late ? distance : -distance;
+    pma.plans[plain_llid].push_back(plan);
+  end
+  while (pma.plans[plain_llid].size() > 0 && cycle < max_cycles - 600_000) begin
+    queue_upstream_1g(1);
+    wait_cycles(10_000);
+  end
+  wait_upstream(300_000, done);
+  wait_cycles(10_000);
+  read_counters(last_counts);
+  read_counters_1g(last_1g);
+  counter_delta(last_counts, first_counts, delta);
+  delta_1g_of(last_1g, first_1g, delta_1g);
+  print_counters("tolerance counters", delta);
+  check(pma.discarded_1g == 2, $sformatf("%0d planned bursts outside the tolerance, expected 2", pma.discarded_1g));
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost around the tolerance", sb.us_skipped));
+  check_fault_counts(delta, delta_1g);
+
+  // Bursts that overrun their grant, whose last frame is cut at the limit
+  pma.clear_expect_1g();
+  read_counters(first_counts);
+  read_counters_1g(first_1g);
+  pma.cut_check[plain_llid] = 1'b1;
+  bm_dpi_onu_overrun(0, 20);
+  for (int round = 0; round < 6; round++) begin
+    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(0, 0, random_frame(400, 1200)));
+    wait_cycles(15_000);
+  end
+  bm_dpi_onu_overrun(0, 0);
+  wait_upstream(300_000, done);
+  pma.cut_check[plain_llid] = 1'b0;
+  wait_cycles(10_000);
+  read_counters(last_counts);
+  read_counters_1g(last_1g);
+  counter_delta(last_counts, first_counts, delta);
+  delta_1g_of(last_1g, first_1g, delta_1g);
+  print_counters("cut counters", delta);
+  check(pma.cut_bursts_1g > 0, "no burst ran past its limit");
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost around the limit", sb.us_skipped));
+  check_fault_counts(delta, delta_1g);
   poll_on = 1'b0;
-  $display("RESULT: 1g_line_errors faulted_frames=%0d bit_errors=%0d us_frames=%0d", pma.dropped_1g,
-           pma.bit_errors_1g, sb.us_matched);
+  $display("RESULT: 1g_line_errors faulted_frames=%0d bit_errors=%0d cut_bursts=%0d us_frames=%0d", pma.dropped_1g,
+           pma.bit_errors_1g, pma.cut_bursts_1g, sb.us_matched);
 endtask
 
 function automatic bit fits_kind(int kind, bit fec);
