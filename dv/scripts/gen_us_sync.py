@@ -894,8 +894,18 @@ def smoke_1g(line, rng, window):
     def limit_cycle(placed):
         return line.close_cycle(placed)
 
-    # no first start at all
-    line.missed_1g(window1g(overhead + 40, 60))
+    # No first start at all. The window's pulse takes the rate to 1G: a delimiter in the word before the pulse is
+    # still found, and one in each of the next two words is not.
+    placed = window1g(overhead + 40, 60)
+    line.missed_1g(placed)
+    rise = line.cycle_reaching(placed["start"] - lead)
+    placed["pulse"]["rise"] = rise
+    for cycle in range(rise - 1, rise + 2):
+        bit = cycle * WORD + rng.randrange(0, WORD - BLK)
+        line.lay(bit, BURST_DELIM)
+        line.found_bd.add(bit)
+        if cycle < rise:
+            line.event(EV_BURST_UNEXPECTED, cycle, cycle + EVENT_SLACK)
 
     # on time, ending by lost lock or signal detect well inside the window
     placed = window1g(overhead + 80, 61)
