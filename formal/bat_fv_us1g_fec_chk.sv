@@ -18,7 +18,7 @@ module bat_fv_us1g_fec_chk
     // The watched frame, by ordinal among committed frames, and a byte of it
     input logic [ INDEX_W-1:0] i_watch,
     input logic [OFFSET_W-1:0] i_watch_byte,
-    input logic                i_plain_only  // every frame is plain, so none waits for the decoder
+    input logic                i_plain_only   // every frame is plain, so none waits for the decoder
 );
 
   // INPUT SIDE
@@ -123,7 +123,7 @@ module bat_fv_us1g_fec_chk
 
     if (o_byte[0].valid && o_byte[0].first) begin
       leave_committed = started_r != committed_r;
-      leave_in_frame = !out_open_r;
+      leave_in_frame  = !out_open_r;
       if (started_r == i_watch) leave_context = kept_r && o_ctx == kept_ctx_r;
     end else if (o_byte[0].valid) begin
       leave_in_frame = out_open_r;
@@ -175,6 +175,7 @@ module bat_fv_us1g_fec_chk
 
       c_watched_left : cover (o_byte[0].valid && o_byte[0].last && out_frame == i_watch && kept_r);
       c_buffer_drop : cover (o_evt[EV_US1G_BUF_DROP]);
+      c_third_frame : cover (o_byte[0].valid && o_byte[0].first && started_r == INDEX_W'(2));
     end
   end
 `else
@@ -188,7 +189,13 @@ module bat_fv_us1g_fec_chk
 
   a_leave_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leave_context)
-  else $error("order check: frame %0d leaves with context %h, arrived with %h", started_r, o_ctx, kept_ctx_r);
+  else
+    $error(
+        "order check: frame %0d leaves with context %h, arrived with %h",
+        started_r,
+        o_ctx,
+        kept_ctx_r
+    );
 
   a_leave_byte :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) leave_byte)
