@@ -89,13 +89,14 @@ module tb_us1g_fec;
 
   // ORDER CHECK
   // The order property of the formal proof, here on every frame ordinal
-  // modulo 16, each checker watching one byte offset drawn at the start
-  localparam int WATCHERS = 16;
+  // modulo 64, more than the frames the unit holds, each checker watching
+  // one byte offset drawn at the start
+  localparam int WATCHERS = 64;
   logic [WATCHERS-1:0][10:0] watch_byte;
 
   for (genvar w = 0; w < WATCHERS; w++) begin : g_order
     bat_fv_us1g_fec_chk #(
-        .INDEX_W (4),
+        .INDEX_W (6),
         .OFFSET_W(11)
     ) u_order (
         .i_clk       (clk),
@@ -105,7 +106,7 @@ module tb_us1g_fec;
         .o_byte      (byte_out),
         .o_ctx       (ctx_out),
         .o_evt       (evt),
-        .i_watch     (4'(w)),
+        .i_watch     (6'(w)),
         .i_watch_byte(watch_byte[w]),
         .i_plain_only(1'b0)
     );
@@ -630,7 +631,7 @@ module tb_us1g_fec;
     stim_fd = $fopen({data_dir, "/stim.txt"}, "r");
     if (stim_fd == 0) $fatal(1, "cannot open %s/stim.txt", data_dir);
 
-    for (int w = 0; w < WATCHERS; w++) watch_byte[w] = 11'($urandom_range(0, w < 8 ? 70 : 2006));
+    for (int w = 0; w < WATCHERS; w++) watch_byte[w] = 11'($urandom_range(0, w % 4 == 0 ? 70 : 2006));
     cycle = -RESET_CYCLES - 1;
     byte_in = '0;
     ctx_in = '0;
