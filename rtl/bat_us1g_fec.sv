@@ -37,11 +37,10 @@ module bat_us1g_fec
     logic               decode;  // FEC frame with m of 71 or more
   } entry_t;
 
-  // ==========================================================================
-  // INPUT
-  // ==========================================================================
+  // INPUT SIDE
 
   logic opening;
+  logic open_r;  // a frame has begun and not ended
   logic [1:0] ends;
   logic frame_end;
   logic end_bad;
@@ -53,8 +52,10 @@ module bat_us1g_fec
   logic [COUNT_W-1:0] count_nxt;
   logic data_end;
 
-  assign opening = i_byte[0].valid && i_byte[0].first;
-  assign ctx_now = opening ? i_ctx : ctx_r;
+  // A byte with no frame open starts one of its own. Only a carrier of last
+  // can do so, and it must not roll back the frame before.
+  assign opening = i_byte[0].valid && (i_byte[0].first || !open_r);
+  assign ctx_now = i_byte[0].valid && i_byte[0].first ? i_ctx : ctx_r;
 
   always_comb begin
     for (int s = 0; s < 2; s++) ends[s] = i_byte[s].valid && i_byte[s].last;
@@ -134,14 +135,14 @@ module bat_us1g_fec
   logic [QUEUE_LEVEL_W-1:0] queue_level;
   logic queue_ready;
 
-  assign frame_fec = ctx_now.fec;
+  assign frame_fec = i_byte[0].valid && i_byte[0].first ? i_ctx.fec : open_r && ctx_r.fec;
   assign queue_full = !queue_ready || (commit_r && 32'(queue_level) == FRAME_QUEUE - 1);
   assign code_drop = frame_end && end_bad;
   assign buffer_drop = frame_end && !end_bad && (overflow_now || queue_full);
   assign commit = frame_end && !end_bad && !overflow_now && !queue_full;
 
   always_ff @(posedge i_clk) begin
-    if (opening) ctx_r <= i_ctx;
+    if (i_byte[0].valid && i_byte[0].first) ctx_r <= i_ctx;
     if (opening) base_r <= write_r;
     half_data_r <= half_data_nxt;
     commit_entry_r <= '{
@@ -157,6 +158,7 @@ module bat_us1g_fec
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_r <= '0;
+      open_r <= 1'b0;
       half_r <= 1'b0;
       overflow_r <= 1'b0;
       data_done_r <= 1'b0;
@@ -167,6 +169,8 @@ module bat_us1g_fec
       o_code_drop <= '0;
     end else begin
       if (opening || stored != '0) count_r <= count_nxt;
+      if (opening) open_r <= 1'b1;
+      if (frame_end) open_r <= 1'b0;
       overflow_r <= overflow_now;
       if (opening) data_done_r <= 1'b0;
       if (data_end) data_done_r <= 1'b1;
@@ -232,9 +236,7 @@ module bat_us1g_fec
       .o_level(queue_level)
   );
 
-  // ==========================================================================
   // DECODER
-  // ==========================================================================
 
   logic [1:0] check_valid;
   logic [1:0][7:0] check_data;
@@ -319,9 +321,7 @@ module bat_us1g_fec
     end
   end
 
-  // ==========================================================================
   // READOUT
-  // ==========================================================================
 
   // One word a cycle from the head frame. A block boundary falls inside a
   // word after every odd block, so slot 1 may start the next record.
