@@ -131,6 +131,7 @@ module bat_dba_size
   // Two line bytes make a TQ, so F1 is a shift and an add. It is held at
   // 2^19 - 1, which is more than any capacity, share or remainder can give,
   // and then delayed to the latency of F.
+
   // The low bit is the odd line byte that the ceiling rounds up
   /* verilator lint_off UNUSEDSIGNAL */
   logic [HALF_W:0] half_sum;
