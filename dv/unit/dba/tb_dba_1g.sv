@@ -304,15 +304,17 @@ module tb_dba_1g;
     return c;
   endfunction
 
+  // One LLID of the sizing case
+  typedef struct {
+    int llid;
+    bit is_1g;
+    bit with_fec;
+    longint bytes;  // -1 for no REPORT
+  } row_t;
+
   // Every LLID of both rates gets exactly its T or T1, the first pass with
   // a poll for those without a REPORT and the next pass with REPORTs only.
   task automatic case_sizing();
-    typedef struct {
-      int llid;
-      bit is_1g;
-      bit with_fec;
-      longint bytes;  // -1 for no REPORT
-    } row_t;
     row_t rows[$];
     rows = '{
         '{3, 1'b0, 1'b0, 1000},
