@@ -16,6 +16,12 @@ int bm_dpi_dba_report(long long cycle, int llid, int bytes) {
 
 void bm_dpi_dba_registered(long long cycle, int llid, int value) { bm_dba_track_registered(cycle, llid, value); }
 
+void bm_dpi_dba_rate(long long cycle, int llid, int rate_1g, int fec) { bm_dba_track_rate(cycle, llid, rate_1g, fec); }
+
+void bm_dpi_dba_overheads_1g(int laser_on_1g, int laser_off_1g, int sync_time_1g) {
+  bm_dba_track_overheads_1g((uint32_t)laser_on_1g, (uint32_t)laser_off_1g, (uint32_t)sync_time_1g);
+}
+
 void bm_dpi_dba_boundary(long long cycle, int dba_cycle, int laser_on, int laser_off, int sync_time, int guard,
                          int gate_lead, int poll, int onu_timeout, int horizon, int now, int lead) {
   bm_dba_params_t p;
@@ -62,6 +68,10 @@ long long bm_dpi_dba_stat(int which) { return bm_dba_track_stat(which); }
 
 int bm_dpi_dba_grant_tq(int bytes, int laser_on, int sync_time) {
   return (int)bm_dba_grant_tq((uint32_t)bytes, (uint32_t)laser_on, (uint32_t)sync_time);
+}
+
+int bm_dpi_dba_grant_tq_1g(int bytes, int laser_on_1g, int sync_time_1g, int fec) {
+  return (int)bm_dba_grant_tq_1g((uint32_t)bytes, (uint32_t)laser_on_1g, (uint32_t)sync_time_1g, fec);
 }
 
 /* Floor and remainder, the reference for the reciprocal unit */

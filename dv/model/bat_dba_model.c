@@ -8,6 +8,9 @@
 #define BM_DBA_CW_DATA 27
 #define BM_DBA_CW_PAR 4
 #define BM_DBA_OBSERVED_MAX 1024
+#define BM_DBA_R1 84      /* line bytes of a REPORT at 1.25 Gb/s */
+#define BM_DBA_R1_FEC 102 /* the same with FEC */
+#define BM_DBA_FOOTPRINT_LIMIT ((1u << 19) - 1)
 
 /* ARITHMETIC */
 
@@ -20,6 +23,21 @@ uint32_t bm_dba_grant_tq(uint32_t bytes, uint32_t laser_on, uint32_t sync_time) 
 
 uint32_t bm_dba_footprint(uint32_t bytes, const bm_dba_params_t *p) {
   return bm_dba_grant_tq(bytes, p->laser_on, p->sync_time) + p->laser_off + p->guard;
+}
+
+uint32_t bm_dba_grant_tq_1g(uint32_t bytes, uint32_t laser_on_1g, uint32_t sync_time_1g, int fec) {
+  uint64_t line = (uint64_t)bytes + (fec ? BM_DBA_R1_FEC : BM_DBA_R1);
+  return laser_on_1g + sync_time_1g + (uint32_t)((line + 1) / 2);
+}
+
+uint64_t bm_dba_footprint_1g(uint32_t bytes, const bm_dba_params_t *p, int fec) {
+  return (uint64_t)bm_dba_grant_tq_1g(bytes, p->laser_on_1g, p->sync_time_1g, fec) + p->laser_off_1g + p->guard;
+}
+
+/* Footprint of b bytes at the LLID's own rate */
+static int64_t llid_footprint(uint32_t bytes, const bm_dba_params_t *p, int rate_1g, int fec) {
+  if (rate_1g) return (int64_t)bm_dba_footprint_1g(bytes, p, fec);
+  return bm_dba_footprint(bytes, p);
 }
 
 static uint32_t min_u32(uint32_t a, uint32_t b) { return a < b ? a : b; }
@@ -46,9 +64,14 @@ void bm_dba_report_write(bm_dba_state_t *s, int llid, uint32_t bytes) {
 
 void bm_dba_set_registered(bm_dba_state_t *s, int llid, int value) { s->registered[llid & 0xFF] = value != 0; }
 
+void bm_dba_set_rate(bm_dba_state_t *s, int llid, int rate_1g, int fec) {
+  s->rate_1g[llid & 0xFF] = rate_1g != 0;
+  s->fec[llid & 0xFF] = fec != 0;
+}
+
 /* Per-LLID figures of the last pass, kept for mismatch reports */
 typedef struct {
-  uint8_t eligible, wants, poll, served, left_out;
+  uint8_t eligible, wants, poll, served, left_out, rate_1g, fec;
   uint32_t gbytes, mbytes, q, entitled, gb, age;
   int64_t footprint, unmet;
 } dba_detail_t;
@@ -66,6 +89,7 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
 
   /* Capacity */
   uint32_t overhead = p->laser_off + p->guard;
+  uint32_t overhead_1g = p->laser_off_1g + p->guard;
   int64_t h0 = (int64_t)p->gate_lead + BM_DBA_DRAIN_TQ + BM_DBA_RTT_MAX_TQ;
   if ((int64_t)p->lead + BM_DBA_LEAD_TAIL_TQ > h0) h0 = (int64_t)p->lead + BM_DBA_LEAD_TAIL_TQ;
   h0 += BM_DBA_PASS_TQ;
@@ -74,7 +98,6 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
   int64_t capacity = (int64_t)p->cycle - beyond;
   if (capacity < 0) capacity = 0;
   r->capacity = capacity;
-  int64_t f0 = bm_dba_footprint(0, p);
 
   /* Demand and poll */
   uint32_t poll_units = min_u32(p->poll >> 11, min_u32(p->onu_timeout, BM_DBA_TIMEOUT_MAX) >> 13);
@@ -84,6 +107,8 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     dba_detail_t *d = &detail[i];
     uint32_t cfg = s->cfg[i];
     d->eligible = s->registered[i] && (cfg >> 31);
+    d->rate_1g = s->rate_1g[i];
+    d->fec = s->fec[i];
     if (!d->eligible) continue;
     r->eligible++;
     uint32_t g = cfg & 0x7FFF;
@@ -109,7 +134,8 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     int i = (start + j) & 0xFF;
     dba_detail_t *d = &detail[i];
     if (!d->wants) continue;
-    int64_t need = bm_dba_footprint(d->gb, p);
+    int64_t need = llid_footprint(d->gb, p, d->rate_1g, d->fec);
+    int64_t f0 = llid_footprint(0, p, d->rate_1g, d->fec);
     if (need <= left) {
       d->served = 1;
       d->footprint = need;
@@ -130,7 +156,10 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
   r->excess = left;
   for (int i = 0; i < BM_DBA_LLIDS; i++) {
     dba_detail_t *d = &detail[i];
-    if (d->served) d->unmet = (int64_t)bm_dba_footprint(d->q, p) - d->footprint;
+    if (!d->served) continue;
+    int64_t want = llid_footprint(d->q, p, d->rate_1g, d->fec);
+    d->unmet = want - d->footprint;
+    if (d->rate_1g && want > BM_DBA_FOOTPRINT_LIMIT) r->held_1g++;
   }
   for (int round = 0; round < BM_DBA_ROUNDS; round++) {
     int n = 0;
@@ -167,9 +196,12 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
     if (d->q == 0) r->polled++;
     if (d->q == 0 && s->prev_elig[i]) r->aged++;
     if (d->q > 0 && s->report_used[i]) r->reused++;
-    int64_t len = d->footprint - overhead;
+    r->served_1g += d->rate_1g;
+    int64_t og = d->rate_1g ? overhead_1g : overhead;
+    int64_t len = d->footprint - og;
     if (len > BM_DBA_LEN_MAX) {
-      int64_t both = len - overhead;
+      int64_t both = len - og;
+      r->splits_1g += d->rate_1g;
       r->req[r->nreq++] = (bm_dba_req_t){i, (int)((both + 1) / 2), 0};
       r->req[r->nreq++] = (bm_dba_req_t){i, (int)(both / 2), 1};
       r->splits++;
@@ -204,7 +236,7 @@ void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r
 
 /* TRACKER */
 
-enum { EV_CFG = 0, EV_RPT, EV_REG };
+enum { EV_CFG = 0, EV_RPT, EV_REG, EV_RATE };
 
 typedef struct {
   int kind;
@@ -230,6 +262,7 @@ static struct {
   int overload;
   int started;
   bm_dba_result_t last;
+  uint32_t laser_on_1g, laser_off_1g, sync_time_1g;
 } trk;
 
 void bm_dba_track_reset(void) {
@@ -275,6 +308,16 @@ void bm_dba_track_registered(int64_t cycle, int llid, int value) {
   push_event(EV_REG, cycle, llid, value != 0, 0);
 }
 
+void bm_dba_track_rate(int64_t cycle, int llid, int rate_1g, int fec) {
+  push_event(EV_RATE, cycle, llid, (uint32_t)(rate_1g != 0) | (uint32_t)(fec != 0) << 1, 0);
+}
+
+void bm_dba_track_overheads_1g(uint32_t laser_on_1g, uint32_t laser_off_1g, uint32_t sync_time_1g) {
+  trk.laser_on_1g = laser_on_1g;
+  trk.laser_off_1g = laser_off_1g;
+  trk.sync_time_1g = sync_time_1g;
+}
+
 void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p) {
   if (!trk.started) bm_dba_track_reset();
   if (trk.open) {
@@ -284,6 +327,9 @@ void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p) {
   trk.open = 1;
   trk.boundary = cycle;
   trk.params = *p;
+  trk.params.laser_on_1g = trk.laser_on_1g;
+  trk.params.laser_off_1g = trk.laser_off_1g;
+  trk.params.sync_time_1g = trk.sync_time_1g;
   trk.nobserved = 0;
 }
 
@@ -300,6 +346,7 @@ static void apply_event(bm_dba_state_t *s, const dba_event_t *e) {
     case EV_RPT:
       if (!e->dropped) bm_dba_report_write(s, e->llid, e->value);
       break;
+    case EV_RATE: bm_dba_set_rate(s, e->llid, (int)(e->value & 1), (int)(e->value >> 1 & 1)); break;
     default: bm_dba_set_registered(s, e->llid, (int)e->value); break;
   }
 }
@@ -341,9 +388,10 @@ static void report_mismatch(const bm_dba_result_t *r, int overload_pulses, int p
   while (diff < r->nreq && diff < seen && same_req(&r->req[diff], &trk.observed[diff])) diff++;
   printf("bat_dba model: pass %lld from cycle %lld does not match%s\n", (long long)trk.passes,
          (long long)trk.boundary, partial ? " (cut by reset)" : "");
-  printf("  boundary: now %u cycle %u horizon %u lead %u laser %u/%u sync %u guard %u poll %u timeout %u\n",
+  printf("  boundary: now %u cycle %u horizon %u lead %u laser %u/%u sync %u guard %u poll %u timeout %u, "
+         "1G laser %u/%u sync %u\n",
          p->now, p->cycle, p->horizon, p->gate_lead, p->laser_on, p->laser_off, p->sync_time, p->guard, p->poll,
-         p->onu_timeout);
+         p->onu_timeout, p->laser_on_1g, p->laser_off_1g, p->sync_time_1g);
   printf("  model: K %lld start %d eligible %d wanted %d served %d left out %d capped %d X %lld unused %lld "
          "poll threshold %u\n",
          (long long)r->capacity, r->start, r->eligible, r->wanted, r->served, r->left_out, r->capped,
@@ -356,9 +404,9 @@ static void report_mismatch(const bm_dba_result_t *r, int overload_pulses, int p
   if (llid >= 0) {
     const dba_detail_t *d = &detail[llid];
     printf("  LLID %d: eligible %d wants %d poll %d (age %u) served %d left out %d Gb %u Mb %u q %u E %u gb %u "
-           "footprint %lld\n",
+           "footprint %lld 1G %d FEC %d\n",
            llid, d->eligible, d->wants, d->poll, d->age, d->served, d->left_out, d->gbytes, d->mbytes, d->q,
-           d->entitled, d->gb, (long long)d->footprint);
+           d->entitled, d->gb, (long long)d->footprint, d->rate_1g, d->fec);
   }
 }
 
@@ -454,17 +502,20 @@ int64_t bm_dba_track_edge_capacity(const bm_dba_params_t *p, int which) {
   /* Demand of the next pass at full capacity, in rotation order */
   bm_dba_params_t full = *p;
   full.horizon = 0;
+  full.laser_on_1g = trk.laser_on_1g;
+  full.laser_off_1g = trk.laser_off_1g;
+  full.sync_time_1g = trk.sync_time_1g;
   int start = (int)(st.start & 0xFF);
   bm_dba_pass(&st, &full, &result);
   int64_t first = -1, guaranteed = 0, wanted = 0, fitting = 0;
   for (int j = 0; j < BM_DBA_LLIDS; j++) {
     const dba_detail_t *d = &detail[(start + j) & 0xFF];
     if (!d->wants) continue;
-    int64_t need = bm_dba_footprint(d->gb, p);
+    int64_t need = llid_footprint(d->gb, &full, d->rate_1g, d->fec);
     if (first < 0) first = need;
     guaranteed += need;
     if (guaranteed <= (int64_t)p->cycle) fitting = guaranteed;
-    wanted += bm_dba_footprint(d->q, p);
+    wanted += llid_footprint(d->q, &full, d->rate_1g, d->fec);
   }
   switch (which) {
     case BM_DBA_EDGE_POLL: return bm_dba_footprint(0, p);
@@ -499,6 +550,9 @@ int64_t bm_dba_track_stat(int which) {
     case BM_DBA_STAT_REUSED: return trk.last.reused;
     case BM_DBA_STAT_POLL_UNITS: return trk.last.poll_units;
     case BM_DBA_STAT_RPT_CLEARED: return trk.rpt_cleared;
+    case BM_DBA_STAT_SERVED_1G: return trk.last.served_1g;
+    case BM_DBA_STAT_SPLITS_1G: return trk.last.splits_1g;
+    case BM_DBA_STAT_HELD_1G: return trk.last.held_1g;
     default: return -1;
   }
 }
@@ -842,10 +896,103 @@ static void selftest_tracker(void) {
   DBA_CHECK(bm_dba_track_stat(BM_DBA_STAT_MISMATCHES) == 0, "tracker mismatches");
 }
 
+static void selftest_1g(void) {
+  /* T1(0) at the reset overheads: 32 + 54 + 42, with FEC + 51 */
+  DBA_CHECK(bm_dba_grant_tq_1g(0, 32, 54, 0) == 128, "T1(0) is %u", bm_dba_grant_tq_1g(0, 32, 54, 0));
+  DBA_CHECK(bm_dba_grant_tq_1g(0, 32, 54, 1) == 137, "T1(0) with FEC is %u", bm_dba_grant_tq_1g(0, 32, 54, 1));
+  /* An odd byte count takes its last TQ whole */
+  DBA_CHECK(bm_dba_grant_tq_1g(1, 32, 54, 0) == 129 && bm_dba_grant_tq_1g(2, 32, 54, 0) == 129 &&
+                bm_dba_grant_tq_1g(3, 32, 54, 0) == 130,
+            "T1(1..3)");
+  /* REGISTER_ACK and REPORT as a grant: R1 TQ past the overheads */
+  DBA_CHECK(bm_dba_grant_tq_1g(84, 0, 0, 0) == 84 && bm_dba_grant_tq_1g(102, 0, 0, 1) == 102, "T1(R1) is R1");
+  /* F1 of the largest wanted bytes at the largest 1G overheads, the figure
+     of the interface specification */
+  bm_dba_params_t p = default_params();
+  p.laser_on_1g = 16383;
+  p.sync_time_1g = 16383;
+  p.laser_off_1g = 65535;
+  p.guard = 65535;
+  DBA_CHECK(bm_dba_footprint_1g(4194176, &p, 1) == 2260975, "largest F1 is %llu",
+            (unsigned long long)bm_dba_footprint_1g(4194176, &p, 1));
+
+  bm_dba_state_t s;
+  bm_dba_result_t r;
+  p = default_params();
+  p.cycle = 15625;
+  p.laser_on_1g = 32;
+  p.sync_time_1g = 54;
+  p.laser_off_1g = 20;
+
+  /* LLID 0 10G with 1000 bytes, LLID 1 1G with FEC and 1000 line bytes,
+     LLID 2 1G without FEC polled. T(1000) 147, T1(1000) 86 + 551, T1(0) 128. */
+  bm_dba_clear(&s);
+  for (int i = 0; i < 3; i++) bm_dba_set_registered(&s, i, 1);
+  bm_dba_set_rate(&s, 1, 1, 1);
+  bm_dba_set_rate(&s, 2, 1, 0);
+  bm_dba_cfg_write(&s, 0, rates(1, 100, 100));
+  bm_dba_cfg_write(&s, 1, rates(1, 100, 100));
+  bm_dba_cfg_write(&s, 2, rates(1, 100, 100));
+  bm_dba_report_write(&s, 0, 1000);
+  bm_dba_report_write(&s, 1, 1000);
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {0, 147, 1, 1, 637, 1, 2, 128, 1};
+    DBA_CHECK(grants_are(&r, 3, expect) && !r.overload && r.served_1g == 2, "1G and 10G grants");
+    /* Footprints 183 + 661 + 152 */
+    DBA_CHECK(r.unused == 15625 - 183 - 661 - 152, "1G footprints charged with OG1, %lld left",
+              (long long)r.unused);
+  }
+
+  /* A 1G LLID at the largest rates alone: capped at K = 125000 and split
+     with OG1 = 24, 124976 TQ as 62476 and 62476 */
+  bm_dba_clear(&s);
+  p.cycle = 125000;
+  bm_dba_set_registered(&s, 9, 1);
+  bm_dba_set_rate(&s, 9, 1, 0);
+  bm_dba_cfg_write(&s, 9, rates(1, 32767, 32767));
+  bm_dba_report_write(&s, 9, 0xFFFFFFFFu);
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {9, 62476, 0, 9, 62476, 1};
+    DBA_CHECK(grants_are(&r, 2, expect) && r.capped && r.splits_1g == 1 && r.held_1g == 1, "split 1G grant");
+  }
+
+  /* Its F1(gb) of 2,097,240 TQ is 88 modulo 2^19, which would fit. Behind a
+     10G poll it is left out. */
+  bm_dba_clear(&s);
+  p.now = 0;
+  bm_dba_set_registered(&s, 0, 1);
+  bm_dba_cfg_write(&s, 0, rates(1, 10, 0));
+  bm_dba_set_registered(&s, 1, 1);
+  bm_dba_set_rate(&s, 1, 1, 0);
+  bm_dba_cfg_write(&s, 1, rates(1, 32767, 32767));
+  bm_dba_report_write(&s, 1, 4194176);
+  DBA_CHECK(bm_dba_footprint_1g(4194176, &p, 0) == 2097240, "F1 of the largest maximum rate");
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {0, 89, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && r.overload && r.left_out == 1 && s.start == 1,
+              "1G LLID past the 19-bit footprint left out");
+  }
+
+  /* First in the next pass, with no room for even F1(0) = 152, it is left out again */
+  p.horizon = ST_H0 + 125000 - 151;
+  bm_dba_pass(&s, &p, &r);
+  DBA_CHECK(r.nreq == 0 && r.overload && !r.capped, "K below F1(0)");
+  p.horizon = ST_H0 + 125000 - 152;
+  bm_dba_pass(&s, &p, &r);
+  {
+    const int expect[] = {1, 128, 1};
+    DBA_CHECK(grants_are(&r, 1, expect) && r.capped, "K equal to F1(0)");
+  }
+}
+
 int bm_dba_selftest(void) {
   st_failures = st_checks = 0;
   selftest_arithmetic();
   selftest_passes();
+  selftest_1g();
   selftest_tracker();
   bm_dba_track_reset();
   trk.mismatches = 0;

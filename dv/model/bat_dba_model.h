@@ -31,6 +31,9 @@ typedef struct {
   uint32_t horizon;     /* next_free less localTime, TQ */
   uint32_t now;         /* localTime, TQ */
   uint32_t lead;        /* receiver reset lead in use, LEAD */
+  uint32_t laser_on_1g; /* burst overheads of 1G LLIDs */
+  uint32_t laser_off_1g;
+  uint32_t sync_time_1g;
 } bm_dba_params_t;
 
 typedef struct {
@@ -50,6 +53,8 @@ typedef struct {
   uint16_t stamp[BM_DBA_LLIDS];   /* localTime[26:11] of the last grant */
   uint8_t prev_elig[BM_DBA_LLIDS];
   uint8_t registered[BM_DBA_LLIDS];
+  uint8_t rate_1g[BM_DBA_LLIDS];  /* sends at 1.25 Gb/s */
+  uint8_t fec[BM_DBA_LLIDS];      /* registered with 1G FEC */
   uint32_t start;
 } bm_dba_state_t;
 
@@ -73,18 +78,27 @@ typedef struct {
   int splits;
   int rounds;         /* excess rounds that gave out capacity */
   int capped;         /* first LLID served with footprint K */
+  int served_1g;      /* 1G LLIDs served */
+  int splits_1g;
+  int held_1g;        /* 1G LLIDs whose F1(q) is past the 19-bit limit */
   uint32_t poll_units;
 } bm_dba_result_t;
 
 /* ARITHMETIC */
 uint32_t bm_dba_grant_tq(uint32_t bytes, uint32_t laser_on, uint32_t sync_time);
 uint32_t bm_dba_footprint(uint32_t bytes, const bm_dba_params_t *p);
+/* 1G LLIDs: T1(b) = LASER_ON_1G + SYNC_TIME_1G + ceil((b + R1) / 2), with R1
+   84, or 102 with FEC. The footprint is exact, without the allocator's
+   19-bit limit, which the interface specification says changes no grant. */
+uint32_t bm_dba_grant_tq_1g(uint32_t bytes, uint32_t laser_on_1g, uint32_t sync_time_1g, int fec);
+uint64_t bm_dba_footprint_1g(uint32_t bytes, const bm_dba_params_t *p, int fec);
 
 /* ONE STATE */
 void bm_dba_clear(bm_dba_state_t *s);
 void bm_dba_cfg_write(bm_dba_state_t *s, int llid, uint32_t data);
 void bm_dba_report_write(bm_dba_state_t *s, int llid, uint32_t bytes);
 void bm_dba_set_registered(bm_dba_state_t *s, int llid, int value);
+void bm_dba_set_rate(bm_dba_state_t *s, int llid, int rate_1g, int fec);
 /* One pass at a boundary; applies pending writes first */
 void bm_dba_pass(bm_dba_state_t *s, const bm_dba_params_t *p, bm_dba_result_t *r);
 
@@ -102,6 +116,11 @@ void bm_dba_track_cfg(int64_t cycle, int llid, uint32_t data);
 /* Returns 0 when the REPORT is dropped because its LLID is not REGISTERED */
 int bm_dba_track_report(int64_t cycle, int llid, uint32_t bytes);
 void bm_dba_track_registered(int64_t cycle, int llid, int value);
+/* Rate and FEC bits of an LLID from bat_disc, taken with the boundary like a
+   registration. The 1G overheads given here are latched by every later
+   boundary. */
+void bm_dba_track_rate(int64_t cycle, int llid, int rate_1g, int fec);
+void bm_dba_track_overheads_1g(uint32_t laser_on_1g, uint32_t laser_off_1g, uint32_t sync_time_1g);
 void bm_dba_track_boundary(int64_t cycle, const bm_dba_params_t *p);
 void bm_dba_track_observe(int64_t cycle, int llid, int len, int last);
 /* partial: the pass was cut by a reset, so what was seen need only be a
@@ -139,6 +158,9 @@ enum {
   BM_DBA_STAT_REUSED,
   BM_DBA_STAT_POLL_UNITS,
   BM_DBA_STAT_RPT_CLEARED,
+  BM_DBA_STAT_SERVED_1G,
+  BM_DBA_STAT_SPLITS_1G,
+  BM_DBA_STAT_HELD_1G,
   BM_DBA_STAT_N
 };
 /* Figures of the last closed pass; RPT_DROP, RPT_LATE, RPT_WAITS, RPT_CLEARED
