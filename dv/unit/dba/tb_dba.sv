@@ -30,6 +30,8 @@ module tb_dba;
   logic sweep_busy;
   llid_t sweep_addr;
   logic [LLID_N-1:0] registered;
+  logic [LLID_N-1:0] rate_1g;
+  logic [LLID_N-1:0] fec_1g;
   logic cfg_wr_valid;
   llid_cfg_wr_t cfg_wr;
   logic rpt_valid;
@@ -52,6 +54,8 @@ module tb_dba;
       .i_sweep_busy     (sweep_busy),
       .i_sweep_addr     (sweep_addr),
       .i_llid_registered(registered),
+      .i_llid_rate_1g   (rate_1g),
+      .i_llid_fec       (fec_1g),
       .i_cfg_wr_valid   (cfg_wr_valid),
       .i_cfg_wr         (cfg_wr),
       .i_rpt_valid      (rpt_valid),
@@ -98,6 +102,8 @@ module tb_dba;
   int split_edges;
   int exact_pct;  // passes whose capacity meets one of the pass's comparisons exactly
   bit cfg_fixed;  // latched values change only where a test sets them
+  bit vary_1g;  // the 1G overheads change with the other latched values
+  int rate_pm;  // rate changes of LLIDs that are not REGISTERED
 
   // PASS STATE
   bit pass_open;
@@ -146,6 +152,10 @@ module tb_dba;
   int rtt[LLID_N];
   int init_writes[$];
   logic [LLID_N-1:0] reg_next;  // registrations that a test sequence sets
+  logic [LLID_N-1:0] rate_seen;
+  logic [LLID_N-1:0] fec_seen;
+  logic [LLID_N-1:0] rate_next;
+  logic [LLID_N-1:0] fec_next;
 
   // DIRECTED INPUTS
   typedef struct {
@@ -193,6 +203,10 @@ module tb_dba;
   int aged_seen;
   int trimmed_alone;  // overloaded passes whose only cause was a capped first LLID
   int directed_checks;
+  int served_1g_seen;
+  int splits_1g_seen;
+  int held_1g_seen;
+  int rate_changes;
 
   // PRNG
   function automatic int unsigned rnd();
@@ -343,6 +357,14 @@ module tb_dba;
     end
     c.laser_off = 16'(rnd_range(4, 64));
     c.guard     = 16'(rnd_range(0, 16));
+    if (vary_1g) begin
+      case (rnd() % 4)
+        0: {c.laser_on_1g, c.sync_time_1g} = {16'd16383, 16'd16383};
+        1: {c.laser_on_1g, c.sync_time_1g} = {16'(rnd_range(0, 16383)), 16'(rnd_range(4, 16383))};
+        default: {c.laser_on_1g, c.sync_time_1g} = {16'(rnd_range(0, 200)), 16'(rnd_range(4, 200))};
+      endcase
+      c.laser_off_1g = 16'(rnd_range(0, 100));
+    end
     return c;
   endfunction
 
@@ -402,6 +424,7 @@ module tb_dba;
     edge_pass = int'(rnd() % 100) < edge_pct;
     edge_offset = int'(rnd() % 3) - 1;
     if (status.busy) fail("DBA_STATUS.BUSY set in a boundary cycle");
+    bm_dpi_dba_overheads_1g(int'(cfg.laser_on_1g), int'(cfg.laser_off_1g), int'(cfg.sync_time_1g));
     bm_dpi_dba_boundary(cycle, int'(cfg.dba_cycle), int'(cfg.laser_on), int'(cfg.laser_off), int'(cfg.sync_time),
                         int'(cfg.guard), int'(cfg.gate_lead), int'(cfg.dba_poll), int'(cfg.onu_timeout),
                         int'(horizon), int'(now.tq), int'(cfg.rx_reset_lead));
@@ -479,6 +502,9 @@ module tb_dba;
       aged_seen += int'(bm_dpi_dba_stat(STAT_AGED));
       polled_seen += int'(bm_dpi_dba_stat(STAT_POLLED));
       left_out_total += int'(bm_dpi_dba_stat(STAT_LEFT_OUT));
+      served_1g_seen += int'(bm_dpi_dba_stat(STAT_SERVED_1G));
+      splits_1g_seen += int'(bm_dpi_dba_stat(STAT_SPLITS_1G));
+      held_1g_seen += int'(bm_dpi_dba_stat(STAT_HELD_1G));
       rounds_seen[rounds]++;
       requests_checked += pass_requests;
     end
@@ -493,6 +519,8 @@ module tb_dba;
     split_open = 1'b0;
     boundaries = 0;
     reg_seen = '0;
+    rate_seen = '0;
+    fec_seen = '0;
     reg_in_pass = '0;
     rpt_any = -1;
     cfg_last = -2;
@@ -515,7 +543,8 @@ module tb_dba;
     if (tq_diff(now.tq + tq_t'(cfg.rx_reset_lead) + 6, earliest) > 0)
       earliest = now.tq + tq_t'(cfg.rx_reset_lead) + 6;
     if (tq_diff(earliest, next_free) > 0) next_free = earliest;
-    next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
+    if (rate_1g[r.llid]) next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off_1g) + tq_t'(cfg.guard);
+    else next_free = next_free + tq_t'(r.len) + tq_t'(cfg.laser_off) + tq_t'(cfg.guard);
   endtask
 
   // A split grant is two requests back to back, the first with last clear
@@ -564,6 +593,14 @@ module tb_dba;
       end
     end
     reg_seen = registered;
+    for (int i = 0; i < LLID_N; i++) begin
+      if (rate_1g[i] != rate_seen[i] || fec_1g[i] != fec_seen[i]) begin
+        bm_dpi_dba_rate(cycle, i, int'(rate_1g[i]), int'(fec_1g[i]));
+        if (registered[i] && pass_open && !pass_ended) fail($sformatf("rate of REGISTERED LLID %0d changed in a pass", i));
+      end
+    end
+    rate_seen = rate_1g;
+    fec_seen  = fec_1g;
 
     // Boundaries
     if (sweep_busy) begin
@@ -746,6 +783,20 @@ module tb_dba;
       end
     end
 
+    // Rates change only for LLIDs that are not REGISTERED and outside passes,
+    // as bat_disc holds them from registration to FREE
+    if (stim_on && rate_pm > 0 && !sweep_busy && !frozen && pass_ended && !boundary_next && !boundary_after &&
+        chance_pm(rate_pm)) begin
+      llid = pick_llid();
+      if (!registered[llid] && !reg_next[llid]) begin
+        rate_next[llid] = rnd() % 2 == 0;
+        fec_next[llid]  = rate_next[llid] && rnd() % 2 == 0;
+        rate_1g <= rate_next;
+        fec_1g  <= fec_next;
+        rate_changes++;
+      end
+    end
+
     // REPORTs, each held until taken. Some are aimed at the scan: with the
     // FIFO empty, a REPORT taken in cycle t is written in t + 1, which is just
     // before the read of one LLID and meets the read of the one before it.
@@ -914,6 +965,22 @@ module tb_dba;
     return int'(cfg.laser_off) + int'(cfg.guard);
   endfunction
 
+  // T1(b) and OG1 as the interface specification writes them
+  function automatic int grant_tq_1g(input int bytes, input bit fec);
+    return int'(cfg.laser_on_1g) + int'(cfg.sync_time_1g) + (bytes + (fec ? 102 : 84) + 1) / 2;
+  endfunction
+
+  function automatic int overhead_tq_1g();
+    return int'(cfg.laser_off_1g) + int'(cfg.guard);
+  endfunction
+
+  task automatic set_rate(input llid_t llid, input bit is_1g, input bit fec);
+    rate_next[llid] = is_1g;
+    fec_next[llid]  = is_1g && fec;
+    rate_1g <= rate_next;
+    fec_1g  <= fec_next;
+  endtask
+
   function automatic int poll_threshold(input cfg_t c);
     longint poll_units;
     longint timeout_units;
@@ -1050,6 +1117,16 @@ module tb_dba;
     force_llid = '0;
     registered = '0;
     reg_prev = '0;
+    rate_1g = '0;
+    fec_1g = '0;
+    rate_next = '0;
+    fec_next = '0;
+    vary_1g = 1'b0;
+    rate_pm = 0;
+    served_1g_seen = 0;
+    splits_1g_seen = 0;
+    held_1g_seen = 0;
+    rate_changes = 0;
     rpt_offered = 0;
     config_defaults();
     clear_bench();
@@ -1380,6 +1457,196 @@ module tb_dba;
         next_pass();
         finish_run();
         require(trimmed_alone >= 1 && capped_seen >= 5, "passes whose first LLID was capped");
+      end
+      "1g_mixed": begin
+        // Random passes with 1G and 10G LLIDs, then directed 1G sizes. Every
+        // pass is compared with the model when it closes.
+        llid_t a_1g;
+        llid_t b_fec;
+        llid_t c_10g;
+        llid_t d_big;
+        int len;
+        int both;
+        int served_10g;
+        int served_big;
+        choose_active(int'(rnd_range(24, 96)));
+        for (int i = 0; i < active_n; i++) begin
+          rate_next[active[i]] = rnd() % 2 == 0;
+          fec_next[active[i]]  = rate_next[active[i]] && rnd() % 2 == 0;
+        end
+        rate_1g <= rate_next;
+        fec_1g <= fec_next;
+        vary_1g = 1'b1;
+        rate_pm = 20;
+        horizon_moving = seed % 2 == 1;
+        horizon_bump = 1;
+        rpt_read_pm = 20;
+        big_report_pct = 10;
+        exact_pct = 40;
+        time_start = tq_t'(rnd());
+        apply_reset(4, 1'b0);
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        run_passes(20);
+        cycle_lo = 100_000;
+        cycle_hi = CYCLE_MAX;
+        run_passes(3);
+        finish_run();
+
+        // Few 1G LLIDs at the largest rates in long cycles, for split and
+        // held footprints
+        choose_active(3);
+        for (int i = 0; i < active_n; i++) begin
+          rate_next[active[i]] = 1'b1;
+          fec_next[active[i]]  = i == 1;
+        end
+        rate_1g <= rate_next;
+        fec_1g <= fec_next;
+        rate_pm = 0;
+        active_only = 1'b1;
+        poll_short_pct = 0;
+        big_rates = 1'b1;
+        big_report_pct = 80;
+        overload_pct = 80;
+        rpt_pm = 5;
+        horizon_moving = 1'b0;
+        apply_reset(3, 1'b0);
+        stim_on = 1'b1;
+        cfg <= random_config(cfg);
+        run_passes(12);
+        finish_run();
+        stim_on = 1'b0;
+        big_rates = 1'b0;
+        active_only = 1'b0;
+
+        // DIRECTED SIZES
+        // The 1G laser-off time differs from the 10G one, so a footprint
+        // charged with the wrong OG shows.
+        choose_active(4);
+        a_1g  = active[0];
+        b_fec = active[1];
+        c_10g = active[2];
+        d_big = active[3];
+        rate_next = '0;
+        fec_next = '0;
+        set_rate(a_1g, 1'b1, 1'b0);
+        set_rate(b_fec, 1'b1, 1'b1);
+        set_rate(d_big, 1'b1, 1'b0);
+        cfg.laser_on      = 16'd32;
+        cfg.laser_off     = 16'd32;
+        cfg.sync_time     = 16'd50;
+        cfg.guard         = 16'd4;
+        cfg.gate_lead     = 16'd625;
+        cfg.rx_reset_lead = 16'd16;
+        cfg.laser_on_1g   = 16'd32;
+        cfg.sync_time_1g  = 16'd54;
+        cfg.laser_off_1g  = 16'd20;
+        cfg.dba_poll      = 32'd0;  // a poll in every pass
+        cfg.onu_timeout   = 32'd3_125_000;
+        directed_start(CYCLE_MAX);
+        set_registered(a_1g, 1'b1);
+        set_registered(b_fec, 1'b1);
+        set_registered(c_10g, 1'b1);
+        cfg_queue.push_back('{a_1g, rates(100, 100)});
+        cfg_queue.push_back('{b_fec, rates(100, 100)});
+        cfg_queue.push_back('{c_10g, rates(100, 100)});
+        rpt_queue.push_back('{a_1g, 32'd1000});
+        rpt_queue.push_back('{b_fec, 32'd1001});
+        rpt_queue.push_back('{c_10g, 32'd1000});
+        next_pass();
+        expect_grant(a_1g, grant_tq_1g(1000, 1'b0), grant_tq_1g(1000, 1'b0), "1G grant without FEC");
+        expect_grant(b_fec, grant_tq_1g(1001, 1'b1), grant_tq_1g(1001, 1'b1), "1G grant with FEC, odd bytes");
+        expect_grant(c_10g, grant_tq(1000), grant_tq(1000), "10G grant beside 1G ones");
+        rpt_queue.push_back('{a_1g, 32'd1});
+        rpt_queue.push_back('{b_fec, 32'd0});
+        rpt_queue.push_back('{c_10g, 32'd0});
+        next_pass();
+        expect_grant(a_1g, grant_tq_1g(1, 1'b0), grant_tq_1g(1, 1'b0), "1G grant of one byte");
+        expect_grant(b_fec, grant_tq_1g(0, 1'b1), grant_tq_1g(0, 1'b1), "1G poll with FEC");
+        expect_grant(c_10g, grant_tq(0), grant_tq(0), "10G poll");
+        rpt_queue.push_back('{a_1g, 32'd0});
+        next_pass();
+        expect_grant(a_1g, grant_tq_1g(0, 1'b0), grant_tq_1g(0, 1'b0), "1G poll without FEC");
+
+        // Guaranteed part of a 1G LLID at capacity F1(gb) - 1, F1(gb), F1(gb)
+        // + 1, and below F1(0), alone
+        set_registered(b_fec, 1'b0);
+        set_registered(c_10g, 1'b0);
+        cfg_queue.push_back('{a_1g, rates(200, 100)});
+        rpt_queue.push_back('{a_1g, 32'd20_000});
+        next_pass();
+        len = grant_tq_1g(12_800, 1'b0) + overhead_tq_1g();
+        set_capacity(len - 1);
+        next_pass();
+        expect_grant(a_1g, len - 1 - overhead_tq_1g(), len - 1 - overhead_tq_1g(), "1G LLID capped");
+        expect_overload(1'b1, "1G LLID capped");
+        set_capacity(len);
+        next_pass();
+        expect_grant(a_1g, len - overhead_tq_1g(), len - overhead_tq_1g(), "1G guaranteed part fits exactly");
+        expect_overload(1'b0, "1G guaranteed part fits exactly");
+        set_capacity(len + 1);
+        next_pass();
+        expect_grant(a_1g, len + 1 - overhead_tq_1g(), len + 1 - overhead_tq_1g(), "1G, 1 TQ of excess");
+        set_capacity(grant_tq_1g(0, 1'b0) + overhead_tq_1g() - 1);
+        next_pass();
+        expect_none(a_1g, "capacity below F1(0)");
+        expect_overload(1'b1, "capacity below F1(0)");
+        horizon <= '0;
+        next_pass();
+
+        // Largest 1G overheads: polls and the largest maximum rate, alone
+        // and then beside a 10G poll
+        set_registered(a_1g, 1'b0);
+        cfg.laser_on_1g  = 16'd16383;
+        cfg.sync_time_1g = 16'd16383;
+        set_registered(b_fec, 1'b1);
+        set_registered(c_10g, 1'b1);
+        next_pass();
+        expect_grant(b_fec, grant_tq_1g(0, 1'b1), grant_tq_1g(0, 1'b1), "1G poll at the largest overheads");
+        expect_grant(c_10g, grant_tq(0), grant_tq(0), "10G poll beside it");
+        set_registered(b_fec, 1'b0);
+        set_registered(c_10g, 1'b0);
+        set_registered(d_big, 1'b1);
+        cfg_queue.push_back('{d_big, rates(32767, 32767)});
+        rpt_queue.push_back('{d_big, 32'hFFFF_FFFF});
+        next_pass();
+        for (int k = 0; k < 2; k++) begin
+          next_pass();
+          // Capped at K and split, each half charged OG1
+          len  = int'(cfg.dba_cycle) - overhead_tq_1g();
+          both = len - overhead_tq_1g();
+          directed_checks++;
+          if (pass_count[d_big] != 2 || pass_len[d_big] != both)
+            fail($sformatf("1G LLID at the largest rate got %0d requests of %0d TQ, expected two of %0d TQ",
+                           pass_count[d_big], pass_len[d_big], both));
+          expect_overload(1'b1, "1G LLID at the largest rate alone");
+        end
+        // Beside a 10G poll only one of the two fits in a pass, whichever
+        // comes first, so a footprint wrapped at 19 bits would show as both
+        set_registered(c_10g, 1'b1);
+        served_10g = 0;
+        served_big = 0;
+        for (int k = 0; k < 4; k++) begin
+          next_pass();
+          directed_checks++;
+          if (pass_count[c_10g] != 0 && pass_count[d_big] != 0)
+            fail("10G poll and 1G LLID at the largest rate both served in one pass");
+          served_10g += int'(pass_count[c_10g] != 0);
+          served_big += int'(pass_count[d_big] != 0);
+          expect_overload(1'b1, "1G LLID at the largest rate beside a 10G poll");
+        end
+        directed_checks++;
+        if (served_10g == 0 || served_big == 0)
+          fail($sformatf("in turn: 10G poll served %0d times, 1G LLID %0d times in 4 passes", served_10g, served_big));
+        set_registered(d_big, 1'b0);
+        set_registered(c_10g, 1'b0);
+        next_pass();
+        finish_run();
+        require(served_1g_seen > 100 && rate_changes > 10, "1G LLIDs served and rates changed");
+        require(splits_1g_seen > 0 && held_1g_seen > 4, "split 1G grants and 1G footprints past 19 bits");
+        require(directed_checks >= 29, "directed 1G sizes");
+        $display("RESULT: 1G LLIDs served %0d, 1G splits %0d, 1G footprints past 2^19 - 1 %0d, rate changes %0d",
+                 served_1g_seen, splits_1g_seen, held_1g_seen, rate_changes);
       end
       default: tests_known = 1'b0;
     endcase

@@ -17,6 +17,11 @@ package tb_dba_pkg;
   import "DPI-C" function longint bm_dpi_dba_stat(input int which);
   import "DPI-C" function int bm_dpi_dba_grant_tq(input int bytes, input int laser_on, input int sync_time);
   import "DPI-C" function int bm_dpi_dba_divide(input int num, input int divisor, output int rem);
+  import "DPI-C" function void bm_dpi_dba_rate(input longint cycle, input int llid, input int rate_1g, input int fec);
+  import "DPI-C" function void bm_dpi_dba_overheads_1g(input int laser_on_1g, input int laser_off_1g,
+                                                       input int sync_time_1g);
+  import "DPI-C" function int bm_dpi_dba_grant_tq_1g(input int bytes, input int laser_on_1g, input int sync_time_1g,
+                                                     input int fec);
 
   // Tracker figures, as in the model's header
   localparam int STAT_PASSES = 0;
@@ -41,6 +46,9 @@ package tb_dba_pkg;
   localparam int STAT_REUSED = 19;
   localparam int STAT_POLL_UNITS = 20;
   localparam int STAT_RPT_CLEARED = 21;
+  localparam int STAT_SERVED_1G = 22;
+  localparam int STAT_SPLITS_1G = 23;
+  localparam int STAT_HELD_1G = 24;
 
   // Capacities met exactly by the next pass
   localparam int EDGE_POLL = 0;
