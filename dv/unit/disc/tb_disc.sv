@@ -58,6 +58,7 @@ module tb_disc;
   logic reg_sent_valid;
   reg_desc_t reg_sent;
   logic [LLID_N-1:0] llid_registered, llid_active;
+  logic [LLID_N-1:0] llid_rate_1g, llid_fec;
   llid_t last_reg, last_dereg;
   logic disc_hold;
   logic hdereg_valid, hdereg_ready;
@@ -92,6 +93,8 @@ module tb_disc;
       .i_reg_sent       (reg_sent),
       .o_llid_registered(llid_registered),
       .o_llid_active    (llid_active),
+      .o_llid_rate_1g   (llid_rate_1g),
+      .o_llid_fec       (llid_fec),
       .o_last_reg       (last_reg),
       .o_last_dereg     (last_dereg),
       .o_disc_hold      (disc_hold),
@@ -160,7 +163,8 @@ module tb_disc;
   logic place_due;
   grant_req_t place_req;
   longint place_stop64[LLID_N];
-  logic place_align;  // end windows 500 TQ short of a last-seen unit boundary
+  logic place_align;  // end windows place_align_tq short of a last-seen unit boundary
+  longint place_align_tq;
   longint ack_time64[LLID_N];
 
   always @(posedge clk) begin
@@ -196,7 +200,7 @@ module tb_disc;
 
   function automatic longint place_pad(input longint stop);
     if (!place_align) return 0;
-    return (stop / UNIT_TQ + 1) * UNIT_TQ - 500 - stop;
+    return (stop / UNIT_TQ + 1) * UNIT_TQ - place_align_tq - stop;
   endfunction
 
   // MAC MODEL: takes REGISTERs and reports them sent a few cycles later
@@ -818,6 +822,392 @@ module tb_disc;
     $display("tb_disc: %0d LLIDs handed out, %0d releases seen", handouts, releases);
   endtask
 
+  // RATE TEST
+  // Discovery requests are checked as the placer model takes them, against
+  // the rate rule and the lengths of the unit notes. The configuration they
+  // read changes only right after one is taken, far from the next.
+  logic rate_check_on;
+  logic disc_check_on;  // discovery requests against the rule and their lengths
+  logic last_disc_10g;  // the last discovery request was for 10G ONUs
+  int disc_taken[2];  // 10G, 1G
+  int disc_len_checks;
+  logic [LLID_N-1:0] active_prev;
+  logic [LLID_N-1:0] took_rate;  // rate and FEC bits in the cycle an LLID was taken
+  logic [LLID_N-1:0] took_fec;
+  int takes_seen;
+
+  function automatic int disc_len_expected(input logic is_1g);
+    int sum;
+    if (is_1g) sum = int'(cfg.laser_on_1g) + int'(cfg.sync_time_1g) + 51;
+    else begin
+      sum = int'(cfg.laser_on) + int'(cfg.sync_time) + 7;
+      if (sum > 65535) sum = 65535;
+    end
+    return sum > int'(cfg.disc_len) ? sum : int'(cfg.disc_len);
+  endfunction
+
+  function automatic int ack_len_expected(input logic is_1g, input logic fec);
+    int sum;
+    if (is_1g) sum = int'(cfg.laser_on_1g) + int'(cfg.sync_time_1g) + (fec ? 102 : 84);
+    else begin
+      sum = int'(cfg.laser_on) + int'(cfg.sync_time) + 11;
+      if (sum > 65535) sum = 65535;
+    end
+    return sum > int'(cfg.ack_len) ? sum : int'(cfg.ack_len);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      last_disc_10g <= 1'b0;
+      active_prev <= '0;
+    end else begin
+      if (req_valid && req_ready && req.disc) begin
+        logic want_1g;
+        case (cfg.disc_rate)
+          2'd0: want_1g = 1'b0;
+          2'd1: want_1g = 1'b1;
+          default: want_1g = last_disc_10g;
+        endcase
+        if (disc_check_on && req.rate_1g !== want_1g)
+          fail($sformatf("discovery request for %0s ONUs with DISC_RATE %0d after a %0s request",
+                         req.rate_1g ? "1G" : "10G", cfg.disc_rate, last_disc_10g ? "10G" : "1G or no"));
+        if (disc_check_on && (int'(req.len) != disc_len_expected(req.rate_1g) || !req.last))
+          fail($sformatf("%0s discovery request of %0d TQ, last %0b, expected %0d TQ", req.rate_1g ? "1G" : "10G",
+                         req.len, req.last, disc_len_expected(req.rate_1g)));
+        last_disc_10g <= !req.rate_1g;
+        disc_taken[req.rate_1g]++;
+        disc_len_checks++;
+      end
+
+      // An LLID leaves FREE with its bits written in the same cycle
+      for (int l = 0; l < LLID_N; l++) begin
+        if (llid_active[l] && !active_prev[l] && rate_check_on) begin
+          took_rate[l] = llid_rate_1g[l];
+          took_fec[l]  = llid_fec[l];
+          takes_seen++;
+        end
+        if (llid_fec[l] && !llid_rate_1g[l]) fail($sformatf("LLID %0d has FEC without the 1G bit", l));
+      end
+      active_prev <= llid_active;
+    end
+  end
+
+  task automatic send_rate(input mpcp_kind_e kind, input llid_t llid, input logic disc, input logic [47:0] mac,
+                           input logic [7:0] flags, input logic [15:0] port, input logic [15:0] rtt,
+                           input logic is_1g);
+    @(negedge clk);
+    msg = '0;
+    msg.kind = kind;
+    msg.llid = llid;
+    msg.disc = disc;
+    msg.mac = mac;
+    msg.flags = flags;
+    msg.port = port;
+    msg.rtt = rtt;
+    msg.pending = 8'(llid);
+    msg.rate_1g = is_1g;
+    msg_valid = 1'b1;
+    while (!msg_ready) @(negedge clk);
+    @(negedge clk);
+    msg_valid = 1'b0;
+  endtask
+
+  // Next REGISTER with its rate and FEC fields
+  task automatic expect_reg_rate(input logic [7:0] flags, input llid_t llid, input logic [47:0] mac,
+                                 input logic is_1g, input logic fec, output llid_t got);
+    reg_desc_t d;
+    int waited = 0;
+    got = '0;
+    while (reg_seen.size() == 0 && waited < 300) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (reg_seen.size() == 0) begin
+      fail($sformatf("no REGISTER with flags %0h for MAC %h", flags, mac));
+      return;
+    end
+    d = reg_seen.pop_front();
+    got = d.llid;
+    if (d.flags != flags || d.mac != mac || (flags != REG_FLAG_REGISTER && flags != REG_FLAG_DENY && d.llid != llid))
+      fail($sformatf("REGISTER flags %0h LLID %0d MAC %h, expected %0h %0d %h", d.flags, d.llid, d.mac, flags, llid,
+                     mac));
+    if (d.rate_1g !== is_1g || d.fec !== fec)
+      fail($sformatf("REGISTER flags %0h to LLID %0d carries 1G %0b FEC %0b, expected %0b %0b", d.flags, d.llid,
+                     d.rate_1g, d.fec, is_1g, fec));
+    if (flags == REG_FLAG_REGISTER && (took_rate[d.llid] !== is_1g || took_fec[d.llid] !== fec))
+      fail($sformatf("LLID %0d left FREE with bits 1G %0b FEC %0b, expected %0b %0b", d.llid, took_rate[d.llid],
+                     took_fec[d.llid], is_1g, fec));
+  endtask
+
+  // Next REGISTER_ACK grant request, discovery requests passed over
+  task automatic expect_ack_len(input llid_t llid, input int len, output grant_req_t r);
+    int waited = 0;
+    r = '0;
+    forever begin
+      while (req_seen.size() == 0 && waited < 400) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (req_seen.size() == 0) begin
+        fail($sformatf("no ACK grant request for LLID %0d", llid));
+        return;
+      end
+      r = req_seen.pop_front();
+      if (!r.disc) break;
+    end
+    if (r.llid != llid || int'(r.len) != len || !r.last || r.rate_1g)
+      fail($sformatf("ACK grant request LLID %0d len %0d last %0b rate %0b, expected LLID %0d len %0d", r.llid, r.len,
+                     r.last, r.rate_1g, llid, len));
+  endtask
+
+  // LLID_STATE against the unit's outputs, FREE with both bits clear
+  task automatic check_state_bits(input llid_t llid, input logic [1:0] state, input logic is_1g, input logic fec,
+                                  input string what);
+    logic [31:0] data;
+    host_read(llid, 2'd3, data);
+    if (data != {28'd0, fec, is_1g, state})
+      fail($sformatf("%s: LLID_STATE[%0d] %0h, expected state %0d 1G %0b FEC %0b", what, llid, data, state, is_1g,
+                     fec));
+    if (llid_rate_1g[llid] !== is_1g || llid_fec[llid] !== fec)
+      fail($sformatf("%s: LLID %0d bits 1G %0b FEC %0b on the outputs, expected %0b %0b", what, llid,
+                     llid_rate_1g[llid], llid_fec[llid], is_1g, fec));
+  endtask
+
+  // Registration through the REGISTER_ACK, with the ACK grant's length
+  task automatic register_rate(input int onu, input logic is_1g, output llid_t llid);
+    logic fec;
+    grant_req_t r;
+    fec = is_1g && cfg.fec_1g;
+    send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(onu), REQ_FLAG_REGISTER, '0, 16'(100 + onu), is_1g);
+    expect_reg_rate(REG_FLAG_REGISTER, '0, onu_mac(onu), is_1g, fec, llid);
+    check_state_bits(llid, 2'd1, is_1g, fec, "REGISTERING");
+    expect_ack_len(llid, ack_len_expected(is_1g, fec), r);
+    repeat (10) @(posedge clk);
+    send_rate(MSG_REG_ACK, llid, 1'b0, onu_mac(onu), ACK_FLAG_ACK, 16'(llid), 16'(100 + onu), is_1g);
+    repeat (6) @(posedge clk);
+    if (!llid_registered[llid]) fail($sformatf("LLID %0d not REGISTERED after its ACK", llid));
+    check_state_bits(llid, 2'd2, is_1g, fec, "REGISTERED");
+  endtask
+
+  // Waits for the next discovery request to be taken, then sets the
+  // configuration that the following one reads
+  task automatic after_disc_request(input logic [1:0] disc_rate, input int laser_on, input int sync_time,
+                                    input int laser_on_1g, input int sync_time_1g, input int disc_len);
+    int seen;
+    int waited = 0;
+    seen = disc_len_checks;
+    while (disc_len_checks == seen && waited < 200_000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (disc_len_checks == seen) fail("no discovery request");
+    @(negedge clk);
+    cfg.disc_rate    = disc_rate;
+    cfg.laser_on     = 16'(laser_on);
+    cfg.sync_time    = 16'(sync_time);
+    cfg.laser_on_1g  = 16'(laser_on_1g);
+    cfg.sync_time_1g = 16'(sync_time_1g);
+    cfg.disc_len     = 16'(disc_len);
+  endtask
+
+  task automatic run_disc_rate();
+    llid_t llid;
+    llid_t got;
+    llid_t ten[4];
+    llid_t one[4];
+    logic [31:0] data;
+    longint t0;
+    longint t1;
+    longint deadline;
+    grant_req_t r;
+    int free_left;
+    int onu;
+
+    // DISCOVERY RATES
+    // DISC_RATE 2 from the reset: the first window is for 10G ONUs
+    $display("tb_disc: discovery rates");
+    rate_check_on = 1'b1;
+    disc_check_on = 1'b1;
+    cfg.disc_period = 32'd3000;
+    cfg.disc_rate = 2'd2;
+    cfg.laser_on_1g = 16'd32;
+    cfg.sync_time_1g = 16'd54;
+    jump_tq = 20;
+    while (disc_hold) @(posedge clk);
+    jump_tq = 0;
+    if (disc_taken[0] + disc_taken[1] != 0) fail("discovery request during the hold");
+    after_disc_request(2'd2, 0, 0, 32, 54, 200);
+    if (disc_taken[0] != 1 || disc_taken[1] != 0) fail("the first discovery request after reset is not for 10G");
+    // In turn, then each rate alone, then writes that meet the flag both ways
+    for (int k = 0; k < 5; k++) after_disc_request(2'd2, 0, 0, 32, 54, 200);
+    after_disc_request(2'd1, 0, 0, 32, 54, 200);
+    after_disc_request(2'd1, 0, 0, 32, 54, 200);
+    after_disc_request(2'd2, 0, 0, 32, 54, 200);  // after a 1G window: 10G
+    after_disc_request(2'd0, 0, 0, 32, 54, 200);
+    after_disc_request(2'd0, 0, 0, 32, 54, 200);
+    after_disc_request(2'd2, 0, 0, 32, 54, 200);  // after a 10G window: 1G
+    after_disc_request(2'd2, 0, 0, 32, 54, 200);
+    // Lengths: the floor DISC_LEN, each sum just above it, the 10G sum held
+    // at 65,535 and the largest 1G sum
+    after_disc_request(2'd2, 100, 94, 100, 50, 200);  // 10G 201, 1G 201
+    after_disc_request(2'd2, 100, 93, 100, 49, 200);  // both at DISC_LEN
+    after_disc_request(2'd2, 100, 93, 100, 49, 200);
+    after_disc_request(2'd2, 65535, 65535, 16383, 16383, 200);
+    after_disc_request(2'd2, 65535, 65535, 16383, 16383, 200);
+    after_disc_request(2'd2, 40000, 25529, 16383, 16383, 65535);
+    after_disc_request(2'd2, 0, 0, 32, 54, 300);
+    after_disc_request(2'd2, 0, 0, 32, 54, 200);
+    after_disc_request(2'd2, 0, 0, 32, 54, 200);
+    if (disc_taken[0] < 8 || disc_taken[1] < 8)
+      fail($sformatf("%0d 10G and %0d 1G discovery requests, the test needs more", disc_taken[0], disc_taken[1]));
+
+    // REGISTRATION AT BOTH RATES
+    // ACK lengths at the reset values, at sums past ACK_LEN and at the 10G
+    // sum held at 65,535, each rate with and without FEC_1G
+    $display("tb_disc: registration at both rates");
+    after_disc_request(2'd0, 0, 0, 32, 54, 200);
+    disc_check_on = 1'b0;
+    onu = 0;
+    for (int k = 0; k < 4; k++) begin
+      case (k)
+        0: {cfg.laser_on, cfg.sync_time, cfg.laser_on_1g, cfg.sync_time_1g} = {16'd32, 16'd50, 16'd32, 16'd54};
+        1: {cfg.laser_on, cfg.sync_time, cfg.laser_on_1g, cfg.sync_time_1g} = {16'd32, 16'd58, 16'd10, 16'd6};
+        2: {cfg.laser_on, cfg.sync_time, cfg.laser_on_1g, cfg.sync_time_1g} = {16'd65535, 16'd65535, 16'd16383, 16'd16383};
+        default: {cfg.laser_on, cfg.sync_time, cfg.laser_on_1g, cfg.sync_time_1g} = {16'd0, 16'd89, 16'd0, 16'd16};
+      endcase
+      cfg.fec_1g = k[0];
+      register_rate(onu, 1'b0, ten[k]);
+      onu++;
+      register_rate(onu, 1'b1, one[k]);
+      onu++;
+    end
+    cfg.fec_1g = 1'b1;
+    {cfg.laser_on, cfg.sync_time, cfg.laser_on_1g, cfg.sync_time_1g} = {16'd32, 16'd50, 16'd32, 16'd54};
+    if (!(ack_len_expected(1'b1, 1'b0) == 170 && ack_len_expected(1'b1, 1'b1) == 188 &&
+          ack_len_expected(1'b0, 1'b0) == 100))
+      fail("reset-value ACK lengths are not those of the interface specification");
+
+    // DEREGISTRATION CARRIES THE RATE, FREE CLEARS IT
+    $display("tb_disc: deregistration and release of a 1G LLID");
+    horizon = '0;
+    cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
+    llid = one[1];  // registered with FEC
+    host_dereg(llid);
+    expect_reg_rate(REG_FLAG_DEREGISTER, llid, onu_mac(3), 1'b1, 1'b1, got);
+    check_state_bits(llid, 2'd3, 1'b1, 1'b1, "QUARANTINE");
+    jump_tq = 20;
+    t0 = now64;
+    do begin
+      repeat (100) @(posedge clk);
+      for (int k = 0; k < 4; k++) begin
+        if (k != 1) send(MSG_REPORT, one[k], 1'b0, onu_mac(2 * k + 1), '0, '0, 16'd200);
+        send(MSG_REPORT, ten[k], 1'b0, onu_mac(2 * k), '0, '0, 16'd200);
+      end
+      host_read(llid, 2'd3, data);
+      drop_disc_reqs();
+    end while (data[1:0] != 2'd0 && now64 - t0 < TIMEOUT_TQ + 6_400 + 4 * UNIT_TQ + 40_000);
+    jump_tq = 0;
+    check_state_bits(llid, 2'd0, 1'b0, 1'b0, "FREE after quarantine");
+
+    // The freed LLID is taken again by a 10G ONU, so it must read 10G
+    reg_seen.delete();
+    req_seen.delete();
+    free_left = 0;
+    for (int i = 0; i < LLID_N; i++) begin
+      host_read(llid_t'(i), 2'd3, data);
+      if (data[1:0] == 2'd0) begin
+        free_left++;
+        if (data[3:2] != 2'd0 || llid_rate_1g[i] || llid_fec[i]) fail($sformatf("FREE LLID %0d with rate bits", i));
+      end
+    end
+
+    // DENY AT EACH RATE
+    // Fill the free list with both rates and FEC_1G in turn, then a 1G and a
+    // 10G REGISTER_REQ are denied at their own rate with FEC clear
+    $display("tb_disc: %0d LLIDs free before the fill", free_left);
+    place_ahead = 30_000;
+    // FEC_1G changes only once every REGISTER of the previous batch is out,
+    // because it is read when a REGISTER_REQ takes its LLID
+    for (int first = 0; first < free_left; first += 16) begin
+      int batch;
+      int waited;
+      batch = free_left - first < 16 ? free_left - first : 16;
+      cfg.fec_1g = first % 32 == 0;
+      for (int i = first; i < first + batch; i++)
+        send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(100 + i), REQ_FLAG_REGISTER, '0, 16'd10, 1'(i % 3 == 0));
+      waited = 0;
+      while (reg_seen.size() < batch && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (reg_seen.size() != batch) fail($sformatf("%0d REGISTERs for a batch of %0d", reg_seen.size(), batch));
+      while (reg_seen.size() != 0) begin
+        reg_desc_t d;
+        d = reg_seen.pop_front();
+        onu = int'(d.mac - onu_mac(100)) / 7;
+        if (d.flags != REG_FLAG_REGISTER || onu < first || onu >= first + batch) begin
+          fail($sformatf("REGISTER flags %0h to MAC %h in the fill is not a grant of this batch", d.flags, d.mac));
+        end else if (d.rate_1g !== 1'(onu % 3 == 0) || d.fec !== (1'(onu % 3 == 0) && cfg.fec_1g) ||
+                     took_rate[d.llid] !== d.rate_1g || took_fec[d.llid] !== d.fec) begin
+          fail($sformatf("fill: REGISTER to LLID %0d 1G %0b FEC %0b, bits when taken %0b %0b, FEC_1G %0b", d.llid,
+                         d.rate_1g, d.fec, took_rate[d.llid], took_fec[d.llid], cfg.fec_1g));
+        end
+      end
+      drop_disc_reqs();
+      req_seen.delete();
+    end
+    if (llid_active != '1) fail("free LLIDs were not all handed out");
+    cfg.fec_1g = 1'b1;
+    send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(97), REQ_FLAG_REGISTER, '0, 16'd10, 1'b1);
+    expect_reg_rate(REG_FLAG_DENY, '0, onu_mac(97), 1'b1, 1'b0, got);
+    send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(98), REQ_FLAG_REGISTER, '0, 16'd10, 1'b0);
+    expect_reg_rate(REG_FLAG_DENY, '0, onu_mac(98), 1'b0, 1'b0, got);
+    if (n_deny != 2) fail($sformatf("DENY counted %0d", n_deny));
+
+    // MISSING 1G REGISTER_ACK
+    // After a reset, a 1G LLID whose REGISTER_ACK never comes is deregistered
+    // at the first sweep in a unit after its window end plus 3,000 TQ
+    $display("tb_disc: missing 1G REGISTER_ACK");
+    do_reset();
+    for (int i = 0; i < LLID_N; i += 51) check_state_bits(llid_t'(i), 2'd0, 1'b0, 1'b0, "after reset");
+    if (llid_rate_1g != '0 || llid_fec != '0) fail("rate bits set after reset");
+    jump_tq = 20;
+    while (disc_hold) @(posedge clk);
+    jump_tq = 0;
+    repeat (20) @(posedge clk);
+    drop_disc_reqs();
+    place_ahead = 3000;
+    for (int k = 0; k < 2; k++) begin
+      cfg.fec_1g = k[0];
+      place_align = 1'b1;
+      place_align_tq = 2000;  // window end plus 1,000 and plus 3,000 TQ fall in different units
+      send_rate(MSG_REG_REQ, '0, 1'b1, onu_mac(200 + k), REQ_FLAG_REGISTER, '0, 16'd70, 1'b1);
+      expect_reg_rate(REG_FLAG_REGISTER, '0, onu_mac(200 + k), 1'b1, 1'(k), llid);
+      expect_ack_len(llid, ack_len_expected(1'b1, 1'(k)), r);
+      repeat (20) @(posedge clk);
+      place_align = 1'b0;
+      // LAST_SEEN then holds the unit of the window end plus 3,000 TQ
+      host_read(llid, 2'd2, data);
+      deadline = place_stop64[llid] + 3000;
+      if (data != 32'((deadline / UNIT_TQ) % 65536))
+        fail($sformatf("1G REGISTERING LAST_SEEN %0d, rule gives %0d", data, (deadline / UNIT_TQ) % 65536));
+      jump_tq = 5;
+      t0 = (deadline / UNIT_TQ + 1) * UNIT_TQ;
+      wait_inactive(llid, 3 * TIMEOUT_TQ, t1);
+      if (t1 < t0 || t1 > t0 + PASS_CYCLES * (jump_tq + 1) + 20)
+        fail($sformatf("missing 1G ACK deregistered at %0d TQ, rule gives %0d", t1, t0));
+      if (t1 <= place_stop64[llid] + 3000 || t1 > place_stop64[llid] + 11_100 + PASS_CYCLES * (jump_tq + 1))
+        fail($sformatf("missing 1G ACK deregistered %0d TQ after the window end", t1 - place_stop64[llid]));
+      expect_reg_rate(REG_FLAG_DEREGISTER, llid, onu_mac(200 + k), 1'b1, 1'(k), got);
+      jump_tq = 0;
+      drop_disc_reqs();
+    end
+
+    $display("tb_disc: %0d discovery requests checked (%0d 10G, %0d 1G), %0d LLIDs taken", disc_len_checks,
+             disc_taken[0], disc_taken[1], takes_seen);
+    if (takes_seen < 200) fail("too few LLIDs taken");
+  endtask
+
   // TEST
   initial begin
     longint seed;
@@ -833,6 +1223,7 @@ module tb_disc;
     n_deny = 0;
     place_ahead = 3000;
     place_align = 1'b0;
+    place_align_tq = 500;
     reg_ready_pct = 60;
     horizon = tq_t'(20_000);
     cfg = '0;
@@ -843,6 +1234,13 @@ module tb_disc;
     cfg.ack_len = 16'd100;
     scan_on = 1'b0;
     scan_busy = 1'b0;
+    rate_check_on = 1'b0;
+    disc_check_on = 1'b0;
+    disc_taken = '{0, 0};
+    disc_len_checks = 0;
+    took_rate = '0;
+    took_fec = '0;
+    takes_seen = 0;
     scan_passes = 0;
     scan_free = 0;
     msg_valid = 1'b0;
@@ -860,6 +1258,7 @@ module tb_disc;
     case (test_name)
       "smoke": run_smoke();
       "quar_release": run_quar_release();
+      "disc_rate": run_disc_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += owner_errors;
