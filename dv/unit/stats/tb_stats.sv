@@ -12,6 +12,7 @@ module tb_stats;
   localparam int LONG_FRAME_BLOCKS = 10;  // shortest client frame with /T/, /S/ block to /T/ block
   localparam int GAP_US_FRAME = 4;
   localparam int GAP_SYNC = 6;
+  localparam int GAP_US_1G = 8;  // 1G outcomes, spaced by bat_us_mac
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -208,6 +209,10 @@ module tb_stats;
   int gap_us_outcome;
   int gap_us_deliver;
   int gap_sync[SYNC_LANES];
+  bit lane_1g;  // the 1G outcome lane at its bound
+  int gap_us_1g;
+  int events_1g;
+  int code_drops_1g;
   llid_t few[2];
 
   function automatic llid_t pick_link();
@@ -275,6 +280,7 @@ module tb_stats;
     gap_ds_sent++;
     gap_us_outcome++;
     gap_us_deliver++;
+    gap_us_1g++;
     for (int lane = 0; lane < SYNC_LANES; lane++) gap_sync[lane]++;
     if (!traffic_on) return;
 
@@ -309,6 +315,19 @@ module tb_stats;
       end
     end
     if (rnd() % 100 < fast_pct) grant_link = one(MIB_GRANTS, 1);
+    if (lane_1g && gap_us_1g >= GAP_US_1G && rnd() % 100 < slow_pct) begin
+      // Coding drops of one link joined, up to 7, and on the links of the
+      // 10G coding lane as often as not
+      if (rnd() % 2 == 0) begin
+        us_link[US_LANE_1G] = one(MIB_US_CODE_DROP, 1 + rnd() % 7);
+        if (us_link[US_LANE_CODE].valid && rnd() % 2 == 0) us_link[US_LANE_1G].link = us_link[US_LANE_CODE].link;
+        if (rst_n && !sweep_busy) code_drops_1g++;
+      end else begin
+        us_link[US_LANE_1G] = one(outcome[rnd()%9], 1);
+      end
+      if (rst_n && !sweep_busy) events_1g++;
+      gap_us_1g = 0;
+    end
   endtask
 
   task automatic record_lane(input link_evt_t e, input bit fast, input longint at);
@@ -662,6 +681,35 @@ module tb_stats;
     end
   endtask
 
+  // The 1G lane at 1 in 8 cycles beside every other lane at its bound, under
+  // reads, snapshots and a clear, on all links and then on two
+  task automatic test_rate_1g();
+    logic [31:0] value;
+    longint asked;
+    link_mode = LINKS_ALL;
+    fast_pct = 100;
+    slow_pct = 100;
+    lane_1g = 1'b1;
+    traffic_on = 1'b1;
+    repeat (2000) check_read_bounds(int'(rnd() % LLID_N), int'(rnd() % MIB_WORDS));
+    link_mode = LINKS_FEW;
+    repeat (600) begin
+      check_read_bounds(int'(few[rnd()%2]), MIB_US_CODE_DROP);
+      check_read_bounds(int'(few[rnd()%2]), int'(MIB_US_CRC8_DROP + rnd() % 10));
+      if (rnd() % 3 == 0) take_snapshot(int'(few[rnd()%2]), 1'b1);
+      if (rnd() % 4 == 0) mib_read(int'(few[rnd()%2]), int'(rnd() % MIB_WORDS), value, asked);
+    end
+    clear_all();
+    wait_clear_done();
+    repeat (300) check_read_bounds(int'(few[rnd()%2]), int'(rnd() % MIB_N));
+    final_check(0, LLID_N - 1);
+    $display("tb_stats: %0d events on the 1G lane, %0d of them coding drops", events_1g, code_drops_1g);
+    if (events_1g < 1000 || code_drops_1g < 300) begin
+      errors++;
+      $display("ERROR tb_stats: too few 1G lane events");
+    end
+  endtask
+
   initial begin
     longint seed;
     string name;
@@ -687,6 +735,10 @@ module tb_stats;
     gap_ds_sent = 0;
     gap_us_outcome = 0;
     gap_us_deliver = 0;
+    lane_1g = 1'b0;
+    gap_us_1g = 0;
+    events_1g = 0;
+    code_drops_1g = 0;
     for (int lane = 0; lane < SYNC_LANES; lane++) gap_sync[lane] = 0;
     few[0] = llid_t'(rnd());
     few[1] = few[0] + llid_t'(1 + rnd() % 255);
@@ -708,6 +760,7 @@ module tb_stats;
       "clear":    test_clear();
       "reset":    test_reset();
       "sent_rate": test_sent_rate();
+      "rate_1g":  test_rate_1g();
       default: begin
         errors++;
         $display("ERROR tb_stats: no test %s", name);
