@@ -1,6 +1,10 @@
 // Unit testbench of bat_stats: per-link events at the worst-case rates, MIB reads, snapshot and clear.
-module tb_stats;
+module tb_stats
   import bat_pkg::*;
+#(
+    // With the 1G path, lane 3 carries events as well
+    parameter bit US1G_EN = 1'b0
+);
 
   // Unit limits the checks rely on
   localparam int SLOW_WAIT = 6;  // longest queue wait of a slow lane
@@ -12,7 +16,7 @@ module tb_stats;
   localparam int LONG_FRAME_BLOCKS = 10;  // shortest client frame with /T/, /S/ block to /T/ block
   localparam int GAP_US_FRAME = 4;
   localparam int GAP_SYNC = 6;
-  localparam int GAP_US_1G = 8;  // 1G outcomes, spaced by bat_us_mac
+  localparam int GAP_US_1G = 8;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
@@ -48,7 +52,11 @@ module tb_stats;
   logic host_ack;
   logic [31:0] host_rdata;
 
-  bat_stats u_dut (
+  logic [4:0][31:0] counts_1g;
+
+  bat_stats #(
+      .US1G_EN(US1G_EN)
+  ) u_dut (
       .i_clk       (clk),
       .i_rst_n     (rst_n),
       .i_sweep_busy(sweep_busy),
@@ -58,6 +66,11 @@ module tb_stats;
       .i_cnt_clear (cnt_clear),
       .o_counts    (counts),
       .o_sym_count (sym_count),
+      .i_evt1g     ('0),
+      .i_code_err  ('0),
+      .i_fec1g_evt ('0),
+      .i_sym1g     ('0),
+      .o_counts_1g (counts_1g),
       .i_ds_link   (ds_link),
       .i_us_link   (us_link),
       .i_sync_link (sync_link),
@@ -208,11 +221,11 @@ module tb_stats;
   int gap_ds_sent;
   int gap_us_outcome;
   int gap_us_deliver;
-  int gap_sync[SYNC_LANES];
-  bit lane_1g;  // the 1G outcome lane at its bound
   int gap_us_1g;
-  int events_1g;
-  int code_drops_1g;
+  int lane_1g_code;  // coding drops sent on lane 3
+  int lane_1g_events;
+  bit share_code_links;  // lane 3 coding drops on the link of lane 0 in the same cycle
+  int gap_sync[SYNC_LANES];
   llid_t few[2];
 
   function automatic llid_t pick_link();
@@ -304,6 +317,18 @@ module tb_stats;
       us_link[US_LANE_DELIVER].marked = rnd() % 4 == 0;
       gap_us_deliver = 0;
     end
+    // The 1G lane joins coding drops into one event of 1 to 7
+    if (US1G_EN && gap_us_1g >= GAP_US_1G && rnd() % 100 < slow_pct) begin
+      if (rnd() % 2 == 0) begin
+        us_link[US_LANE_1G] = one(MIB_US_CODE_DROP, 1 + rnd() % 7);
+        if (share_code_links && us_link[US_LANE_CODE].valid) us_link[US_LANE_1G].link = us_link[US_LANE_CODE].link;
+        lane_1g_code++;
+      end else begin
+        us_link[US_LANE_1G] = one(outcome[rnd()%9], 1);
+      end
+      lane_1g_events++;
+      gap_us_1g = 0;
+    end
     for (int lane = 0; lane < SYNC_LANES; lane++) begin
       if (gap_sync[lane] >= GAP_SYNC && rnd() % 100 < slow_pct) begin
         case (lane)
@@ -315,19 +340,6 @@ module tb_stats;
       end
     end
     if (rnd() % 100 < fast_pct) grant_link = one(MIB_GRANTS, 1);
-    if (lane_1g && gap_us_1g >= GAP_US_1G && rnd() % 100 < slow_pct) begin
-      // Coding drops of one link joined, up to 7, and on the links of the
-      // 10G coding lane as often as not
-      if (rnd() % 2 == 0) begin
-        us_link[US_LANE_1G] = one(MIB_US_CODE_DROP, 1 + rnd() % 7);
-        if (us_link[US_LANE_CODE].valid && rnd() % 2 == 0) us_link[US_LANE_1G].link = us_link[US_LANE_CODE].link;
-        if (rst_n && !sweep_busy) code_drops_1g++;
-      end else begin
-        us_link[US_LANE_1G] = one(outcome[rnd()%9], 1);
-      end
-      if (rst_n && !sweep_busy) events_1g++;
-      gap_us_1g = 0;
-    end
   endtask
 
   task automatic record_lane(input link_evt_t e, input bit fast, input longint at);
@@ -681,15 +693,21 @@ module tb_stats;
     end
   endtask
 
-  // The 1G lane at 1 in 8 cycles beside every other lane at its bound, under
+  // The 1G lane at 1 in 8 cycles beside every other lane at its bound, its
+  // coding drops on the links of the 10G coding lane in the same cycles, under
   // reads, snapshots and a clear, on all links and then on two
   task automatic test_rate_1g();
     logic [31:0] value;
     longint asked;
+    if (!US1G_EN) begin
+      errors++;
+      $display("ERROR tb_stats: test rate_1g needs the 1G path built in");
+      return;
+    end
     link_mode = LINKS_ALL;
     fast_pct = 100;
     slow_pct = 100;
-    lane_1g = 1'b1;
+    share_code_links = 1'b1;
     traffic_on = 1'b1;
     repeat (2000) check_read_bounds(int'(rnd() % LLID_N), int'(rnd() % MIB_WORDS));
     link_mode = LINKS_FEW;
@@ -703,8 +721,8 @@ module tb_stats;
     wait_clear_done();
     repeat (300) check_read_bounds(int'(few[rnd()%2]), int'(rnd() % MIB_N));
     final_check(0, LLID_N - 1);
-    $display("tb_stats: %0d events on the 1G lane, %0d of them coding drops", events_1g, code_drops_1g);
-    if (events_1g < 1000 || code_drops_1g < 300) begin
+    $display("tb_stats: %0d events on the 1G lane, %0d of them coding drops", lane_1g_events, lane_1g_code);
+    if (lane_1g_events < 1000 || lane_1g_code < 300) begin
       errors++;
       $display("ERROR tb_stats: too few 1G lane events");
     end
@@ -735,10 +753,10 @@ module tb_stats;
     gap_ds_sent = 0;
     gap_us_outcome = 0;
     gap_us_deliver = 0;
-    lane_1g = 1'b0;
     gap_us_1g = 0;
-    events_1g = 0;
-    code_drops_1g = 0;
+    lane_1g_code = 0;
+    lane_1g_events = 0;
+    share_code_links = 1'b0;
     for (int lane = 0; lane < SYNC_LANES; lane++) gap_sync[lane] = 0;
     few[0] = llid_t'(rnd());
     few[1] = few[0] + llid_t'(1 + rnd() % 255);
@@ -760,7 +778,7 @@ module tb_stats;
       "clear":    test_clear();
       "reset":    test_reset();
       "sent_rate": test_sent_rate();
-      "rate_1g":  test_rate_1g();
+      "rate_1g": test_rate_1g();
       default: begin
         errors++;
         $display("ERROR tb_stats: no test %s", name);
@@ -773,6 +791,11 @@ module tb_stats;
       errors++;
       $display("ERROR tb_stats: the test did not exercise the unit");
     end
+    if (US1G_EN && lane_1g_code == 0) begin
+      errors++;
+      $display("ERROR tb_stats: no coding drop on the 1G lane");
+    end
+    if (US1G_EN) $display("tb_stats: %0d coding drop events on the 1G lane", lane_1g_code);
     if (max_ack > ACK_MAX) begin
       errors++;
       $display("ERROR tb_stats: a MIB read took %0d cycles", max_ack);
