@@ -15,12 +15,14 @@ int     rate_switches;
 int     rate_errors;
 logic   rate_seen;
 logic   rate_reset_seen;
+logic   rate_in_reset;  // the previous edge sampled i_rst_n low
 
 always @(posedge clk) begin
+  rate_in_reset <= !rst_n;
   if (!rst_n) begin
     rate_seen <= 1'b0;
     rate_reset_seen <= 1'b0;
-    if (rate_watch && pma_rx_rate !== 1'b0) begin
+    if (rate_watch && rate_in_reset === 1'b1 && pma_rx_rate !== 1'b0) begin
       rate_errors++;
       $error("o_pma_rx_rate %b during i_rst_n", pma_rx_rate);
     end
@@ -34,6 +36,29 @@ always @(posedge clk) begin
     end
     rate_seen <= pma_rx_rate;
     rate_reset_seen <= pma_rx_reset;
+  end
+end
+
+// SIGNAL DETECT TAIL
+// A 1G ONU's laser dims for its laser-off time after its last code-group, and
+// the receiver's signal detect can stay high as long. With sd_tail_tq set,
+// signal detect is held high that long after each 1G burst, past the window
+// limit, while the line carries no code-groups.
+int     sd_tail_tq;
+int     sd_tails;
+longint sd_tail_until;
+logic   sd_model_seen;
+
+always @(posedge clk) begin
+  sd_model_seen <= pma.o_rx_sd;
+  if (sd_tail_tq > 0 && sd_model_seen === 1'b1 && pma.o_rx_sd === 1'b0 && pma_rx_rate === 1'b1) begin
+    sd_tail_until = cycle + longint'(sd_tail_tq) * 5 / 4;
+    sd_tails++;
+    force pma_rx_sd = 1'b1;
+  end
+  if (sd_tail_until > 0 && cycle >= sd_tail_until) begin
+    sd_tail_until = 0;
+    release pma_rx_sd;
   end
 end
 
@@ -566,7 +591,12 @@ task automatic test_1g_gap();
   read_counters(start_counts);
   for (int r = 0; r < 2; r++) pma.grant_log[llids[r]].delete();
 
-  // Eight windows of each rate in turn, each for a few frames
+  // Eight windows of each rate in turn, each for a few frames. Signal detect
+  // stays high after each 1G burst to half the gap G1, which is past its limit
+  // and before the next window's earliest arrival.
+  sd_tail_tq = gap_after(1'b1) / 2;
+  check(sd_tail_tq > win_tol_tq && gap_after(1'b1) - sd_tail_tq > win_tol_tq,
+        $sformatf("signal detect tail of %0d TQ is not between the limit and the next arrival", sd_tail_tq));
   windows = max_overheads ? 6 : 8;
   for (int w = 0; w < 2 * windows; w++) begin
     int lengths[$];
@@ -582,6 +612,8 @@ task automatic test_1g_gap();
   check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
                         sb.us_outstanding()));
   wait_cycles(20_000);
+  sd_tail_tq = 0;
+  check(sd_tails >= windows, $sformatf("signal detect held past %0d of %0d 1G bursts", sd_tails, windows));
 
   // Windows in arrival order, each against the one before it
   for (int r = 0; r < 2; r++)
@@ -616,8 +648,8 @@ task automatic test_1g_gap();
         $sformatf("%0d rate switches for %0d alternating windows, %0d without a pulse", rate_switches, 2 * windows,
                   rate_errors));
   check_clean(delta);
-  $display("RESULT: 1g_gap overheads=%s g_tq=%0d g1_tq=%0d windows=%0d at_least_gap=%0d", max_overheads ? "max" : "reset",
-           gap_after(1'b0), gap_after(1'b1), starts.size(), exact);
+  $display("RESULT: 1g_gap overheads=%s g_tq=%0d g1_tq=%0d windows=%0d at_least_gap=%0d sd_tails=%0d",
+           max_overheads ? "max" : "reset", gap_after(1'b0), gap_after(1'b1), starts.size(), exact, sd_tails);
 endtask
 
 // (e) DEREGISTRATION OF 1G LLIDS
