@@ -31,7 +31,7 @@ always @(posedge clk) begin
       rate_switches++;
       if (!(pma_rx_reset === 1'b1 && rate_reset_seen === 1'b0)) begin
         rate_errors++;
-        $error("o_pma_rx_rate went to %b in a cycle with no receiver reset pulse rising", pma_rx_rate);
+        $error("o_pma_rx_rate went to %b in cycle %0d with no receiver reset pulse rising", pma_rx_rate, cycle);
       end
     end
     rate_seen <= pma_rx_rate;
