@@ -223,6 +223,8 @@ module tb_stats
   int gap_us_deliver;
   int gap_us_1g;
   int lane_1g_code;  // coding drops sent on lane 3
+  int lane_1g_events;
+  bit share_code_links;  // lane 3 coding drops on the link of lane 0 in the same cycle
   int gap_sync[SYNC_LANES];
   llid_t few[2];
 
@@ -319,10 +321,12 @@ module tb_stats
     if (US1G_EN && gap_us_1g >= GAP_US_1G && rnd() % 100 < slow_pct) begin
       if (rnd() % 2 == 0) begin
         us_link[US_LANE_1G] = one(MIB_US_CODE_DROP, 1 + rnd() % 7);
+        if (share_code_links && us_link[US_LANE_CODE].valid) us_link[US_LANE_1G].link = us_link[US_LANE_CODE].link;
         lane_1g_code++;
       end else begin
         us_link[US_LANE_1G] = one(outcome[rnd()%9], 1);
       end
+      lane_1g_events++;
       gap_us_1g = 0;
     end
     for (int lane = 0; lane < SYNC_LANES; lane++) begin
@@ -689,6 +693,41 @@ module tb_stats
     end
   endtask
 
+  // The 1G lane at 1 in 8 cycles beside every other lane at its bound, its
+  // coding drops on the links of the 10G coding lane in the same cycles, under
+  // reads, snapshots and a clear, on all links and then on two
+  task automatic test_rate_1g();
+    logic [31:0] value;
+    longint asked;
+    if (!US1G_EN) begin
+      errors++;
+      $display("ERROR tb_stats: test rate_1g needs the 1G path built in");
+      return;
+    end
+    link_mode = LINKS_ALL;
+    fast_pct = 100;
+    slow_pct = 100;
+    share_code_links = 1'b1;
+    traffic_on = 1'b1;
+    repeat (2000) check_read_bounds(int'(rnd() % LLID_N), int'(rnd() % MIB_WORDS));
+    link_mode = LINKS_FEW;
+    repeat (600) begin
+      check_read_bounds(int'(few[rnd()%2]), MIB_US_CODE_DROP);
+      check_read_bounds(int'(few[rnd()%2]), int'(MIB_US_CRC8_DROP + rnd() % 10));
+      if (rnd() % 3 == 0) take_snapshot(int'(few[rnd()%2]), 1'b1);
+      if (rnd() % 4 == 0) mib_read(int'(few[rnd()%2]), int'(rnd() % MIB_WORDS), value, asked);
+    end
+    clear_all();
+    wait_clear_done();
+    repeat (300) check_read_bounds(int'(few[rnd()%2]), int'(rnd() % MIB_N));
+    final_check(0, LLID_N - 1);
+    $display("tb_stats: %0d events on the 1G lane, %0d of them coding drops", lane_1g_events, lane_1g_code);
+    if (lane_1g_events < 1000 || lane_1g_code < 300) begin
+      errors++;
+      $display("ERROR tb_stats: too few 1G lane events");
+    end
+  endtask
+
   initial begin
     longint seed;
     string name;
@@ -716,6 +755,8 @@ module tb_stats
     gap_us_deliver = 0;
     gap_us_1g = 0;
     lane_1g_code = 0;
+    lane_1g_events = 0;
+    share_code_links = 1'b0;
     for (int lane = 0; lane < SYNC_LANES; lane++) gap_sync[lane] = 0;
     few[0] = llid_t'(rnd());
     few[1] = few[0] + llid_t'(1 + rnd() % 255);
@@ -737,6 +778,7 @@ module tb_stats
       "clear":    test_clear();
       "reset":    test_reset();
       "sent_rate": test_sent_rate();
+      "rate_1g": test_rate_1g();
       default: begin
         errors++;
         $display("ERROR tb_stats: no test %s", name);
