@@ -712,6 +712,8 @@ task automatic test_1g_dereg();
 
   // MPCP timeout: the last ONU is no longer polled. It is deregistered
   // between ONU_TIMEOUT and ONU_TIMEOUT + 13,200 TQ after its last MPCPDU.
+  check(quiet_llid >= 0, "the fourth 1G ONU holds no LLID, so its MPCP timeout cannot be tested");
+  if (quiet_llid < 0) quiet_llid = 0;
   poll_llid[quiet_llid] = 1'b0;
   wait (!poll_busy);
   wait_cycles(5000);
