@@ -631,15 +631,21 @@ task automatic test_1g_line_errors();
   pma.clear_expect_1g();
   read_counters(first_counts);
   read_counters_1g(first_1g);
+  // The ONU sizes each burst for 600 TQ more than its grant, room for one
+  // more frame of 1,000 bytes (510 TQ) but never two, so that every frame
+  // starts inside the window. The other LLID gets no window meanwhile,
+  // because these bursts run on into the gap.
   pma.cut_check[plain_llid] = 1'b1;
-  bm_dpi_onu_overrun(0, 20);
+  poll_llid[fec_llid] = 1'b0;
+  bm_dpi_onu_overrun(0, 600);
   for (int round = 0; round < 6; round++) begin
-    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(0, 0, random_frame(400, 1200)));
+    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(0, 0, random_frame(996, 996)));
     wait_cycles(15_000);
   end
   bm_dpi_onu_overrun(0, 0);
   wait_upstream(300_000, done);
   pma.cut_check[plain_llid] = 1'b0;
+  poll_llid[fec_llid] = 1'b1;
   wait_cycles(10_000);
   read_counters(last_counts);
   read_counters_1g(last_1g);
@@ -877,14 +883,17 @@ task automatic test_1g_resets();
   read_counters(first_counts);
   queue_upstream_1g(20);
   wait (pma_rx_rate === 1'b1);
+  // No access of the bench may be in flight, because the reset would cut it
+  poll_on = 1'b0;
+  wait (!poll_busy);
   wait_cycles(rng.range(0, 300));
   presetn <= 1'b0;
-  apb.abandon();
   wait_cycles(3);
   presetn <= 1'b1;
   apb.read_status(A_LASER_ON_1G, value, error);
   check(!error && value == 40, $sformatf("LASER_ON_1G read in the first cycle after i_presetn: %0d, error %0b", value,
                                          error));
+  poll_on = 1'b1;
   wait_upstream(400_000, done);
   check(done, $sformatf("1G upstream not delivered across i_presetn: %0d queued, %0d in flight", onu_queued(),
                         sb.us_outstanding()));
@@ -918,15 +927,19 @@ task automatic test_1g_resets();
   check(counts_1g[0] == 0 && counts_1g[1] == 0 && counts_1g[4] == 0, $sformatf("1G counters after i_rst_n: %s",
                                                                                 counters_1g_text(counts_1g)));
   // Frames in the 1G path at the reset are lost without a count, and none
-  // may leave after the sweep
+  // may leave after the sweep. Bursts granted before the reset still land and
+  // are discarded as unexpected, so their frames are forgotten once more.
+  pma.links_reset();
   lost_in_reset = sb.us_settle();
   sb.us_skipped = 0;
   sb.us_matched = 0;
-  wait_cycles(5000);
-  check(sb.us_matched == 0 && sb.us_failures == 0,
-        $sformatf("%0d frames from before i_rst_n left after the sweep", sb.us_matched));
   cfg_onu_timeout = timeout;
   configure_timing();
+  wait_cycles(40_000);
+  check(sb.us_matched == 0 && sb.us_failures == 0,
+        $sformatf("%0d frames from before i_rst_n left after the sweep", sb.us_matched + sb.us_failures));
+  lost_in_reset += sb.us_settle();
+  sb.us_skipped = 0;
 
   // The ONUs time out and register again, and traffic resumes
   for (int k = 0; k < pma.onus; k++) begin
