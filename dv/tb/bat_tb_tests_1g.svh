@@ -868,7 +868,7 @@ task automatic test_1g_resets();
   logic [31:0] value;
   counters_t first_counts, last_counts, delta;
   counters_1g_t counts_1g;
-  int timeout, lost_in_reset, tries;
+  int timeout, lost_in_reset, tries, matched_before;
   set_limit(4_000_000);
   cfg_disc_period = 30_000;
   timeout = 60_000;
@@ -881,6 +881,7 @@ task automatic test_1g_resets();
 
   // i_presetn in mid-traffic, with an access in the first cycle after it
   read_counters(first_counts);
+  matched_before = sb.us_matched;
   queue_upstream_1g(20);
   wait (pma_rx_rate === 1'b1);
   // No access of the bench may be in flight, because the reset would cut it
@@ -900,9 +901,9 @@ task automatic test_1g_resets();
   wait_cycles(5000);
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
-  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched,
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched - matched_before,
         $sformatf("across i_presetn: %0d frames lost, US_FRAME %0d for %0d delivered", sb.us_skipped,
-                  delta[EV_US_FRAME], sb.us_matched));
+                  delta[EV_US_FRAME], sb.us_matched - matched_before));
   check(delta[EV_DEREG] == 0, "an LLID deregistered across i_presetn");
 
   // i_rst_n while 1G frames are on the line and in the path
@@ -955,7 +956,9 @@ task automatic test_1g_resets();
   wait_both_registered(1, 900_000, done);
   check(done, "1G ONUs not registered again after i_rst_n");
   apb.write(A_CTRL, ctrl_value(1'b0));
+  wait_cycles(5000);
   read_counters(first_counts);
+  matched_before = sb.us_matched;
   queue_upstream_1g(10);
   wait_upstream(400_000, done);
   check(done, $sformatf("1G upstream not delivered after i_rst_n: %0d queued, %0d in flight", onu_queued(),
@@ -964,9 +967,9 @@ task automatic test_1g_resets();
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
   print_counters("after i_rst_n", delta);
-  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched,
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched - matched_before,
         $sformatf("after i_rst_n: %0d frames lost, US_FRAME %0d for %0d delivered", sb.us_skipped,
-                  delta[EV_US_FRAME], sb.us_matched));
+                  delta[EV_US_FRAME], sb.us_matched - matched_before));
   check_ownership(1);
   poll_on = 1'b0;
   $display("RESULT: 1g_resets lost_in_reset=%0d delivered_after=%0d", lost_in_reset, sb.us_matched);
