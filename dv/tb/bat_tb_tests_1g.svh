@@ -631,15 +631,21 @@ task automatic test_1g_line_errors();
   pma.clear_expect_1g();
   read_counters(first_counts);
   read_counters_1g(first_1g);
+  // The ONU sizes each burst for 600 TQ more than its grant, room for one
+  // more frame of 1,000 bytes (510 TQ) but never two, so that every frame
+  // starts inside the window. The other LLID gets no window meanwhile,
+  // because these bursts run on into the gap.
   pma.cut_check[plain_llid] = 1'b1;
-  bm_dpi_onu_overrun(0, 20);
+  poll_llid[fec_llid] = 1'b0;
+  bm_dpi_onu_overrun(0, 600);
   for (int round = 0; round < 6; round++) begin
-    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(0, 0, random_frame(400, 1200)));
+    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(0, 0, random_frame(996, 996)));
     wait_cycles(15_000);
   end
   bm_dpi_onu_overrun(0, 0);
   wait_upstream(300_000, done);
   pma.cut_check[plain_llid] = 1'b0;
+  poll_llid[fec_llid] = 1'b1;
   wait_cycles(10_000);
   read_counters(last_counts);
   read_counters_1g(last_1g);
@@ -862,7 +868,7 @@ task automatic test_1g_resets();
   logic [31:0] value;
   counters_t first_counts, last_counts, delta;
   counters_1g_t counts_1g;
-  int timeout, lost_in_reset, tries;
+  int timeout, lost_in_reset, tries, matched_before;
   set_limit(4_000_000);
   cfg_disc_period = 30_000;
   timeout = 60_000;
@@ -875,25 +881,29 @@ task automatic test_1g_resets();
 
   // i_presetn in mid-traffic, with an access in the first cycle after it
   read_counters(first_counts);
+  matched_before = sb.us_matched;
   queue_upstream_1g(20);
   wait (pma_rx_rate === 1'b1);
+  // No access of the bench may be in flight, because the reset would cut it
+  poll_on = 1'b0;
+  wait (!poll_busy);
   wait_cycles(rng.range(0, 300));
   presetn <= 1'b0;
-  apb.abandon();
   wait_cycles(3);
   presetn <= 1'b1;
   apb.read_status(A_LASER_ON_1G, value, error);
   check(!error && value == 40, $sformatf("LASER_ON_1G read in the first cycle after i_presetn: %0d, error %0b", value,
                                          error));
+  poll_on = 1'b1;
   wait_upstream(400_000, done);
   check(done, $sformatf("1G upstream not delivered across i_presetn: %0d queued, %0d in flight", onu_queued(),
                         sb.us_outstanding()));
   wait_cycles(5000);
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
-  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched,
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched - matched_before,
         $sformatf("across i_presetn: %0d frames lost, US_FRAME %0d for %0d delivered", sb.us_skipped,
-                  delta[EV_US_FRAME], sb.us_matched));
+                  delta[EV_US_FRAME], sb.us_matched - matched_before));
   check(delta[EV_DEREG] == 0, "an LLID deregistered across i_presetn");
 
   // i_rst_n while 1G frames are on the line and in the path
@@ -918,15 +928,19 @@ task automatic test_1g_resets();
   check(counts_1g[0] == 0 && counts_1g[1] == 0 && counts_1g[4] == 0, $sformatf("1G counters after i_rst_n: %s",
                                                                                 counters_1g_text(counts_1g)));
   // Frames in the 1G path at the reset are lost without a count, and none
-  // may leave after the sweep
+  // may leave after the sweep. Bursts granted before the reset still land and
+  // are discarded as unexpected, so their frames are forgotten once more.
+  pma.links_reset();
   lost_in_reset = sb.us_settle();
   sb.us_skipped = 0;
   sb.us_matched = 0;
-  wait_cycles(5000);
-  check(sb.us_matched == 0 && sb.us_failures == 0,
-        $sformatf("%0d frames from before i_rst_n left after the sweep", sb.us_matched));
   cfg_onu_timeout = timeout;
   configure_timing();
+  wait_cycles(40_000);
+  check(sb.us_matched == 0 && sb.us_failures == 0,
+        $sformatf("%0d frames from before i_rst_n left after the sweep", sb.us_matched + sb.us_failures));
+  lost_in_reset += sb.us_settle();
+  sb.us_skipped = 0;
 
   // The ONUs time out and register again, and traffic resumes
   for (int k = 0; k < pma.onus; k++) begin
@@ -942,7 +956,9 @@ task automatic test_1g_resets();
   wait_both_registered(1, 900_000, done);
   check(done, "1G ONUs not registered again after i_rst_n");
   apb.write(A_CTRL, ctrl_value(1'b0));
+  wait_cycles(5000);
   read_counters(first_counts);
+  matched_before = sb.us_matched;
   queue_upstream_1g(10);
   wait_upstream(400_000, done);
   check(done, $sformatf("1G upstream not delivered after i_rst_n: %0d queued, %0d in flight", onu_queued(),
@@ -951,9 +967,9 @@ task automatic test_1g_resets();
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
   print_counters("after i_rst_n", delta);
-  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched,
+  check(sb.us_skipped == 0 && delta[EV_US_FRAME] == sb.us_matched - matched_before,
         $sformatf("after i_rst_n: %0d frames lost, US_FRAME %0d for %0d delivered", sb.us_skipped,
-                  delta[EV_US_FRAME], sb.us_matched));
+                  delta[EV_US_FRAME], sb.us_matched - matched_before));
   check_ownership(1);
   poll_on = 1'b0;
   $display("RESULT: 1g_resets lost_in_reset=%0d delivered_after=%0d", lost_in_reset, sb.us_matched);
