@@ -22,11 +22,12 @@ module bat_us1g_pcs
     output logic       [             1:0] o_code_err
 );
 
-  us1g_cg_t   [CG_PER_CYCLE-1:0] cg;
-  us1g_word_t                    cg_word;
-  us1g_dec_t  [CG_PER_CYCLE-1:0] dec;
-  us1g_word_t                    dec_word;
-  logic                          lost;
+  us1g_cg_t    [CG_PER_CYCLE-1:0] cg;
+  us1g_word_t                     cg_word;
+  us1g_dec_t   [CG_PER_CYCLE-1:0] dec;
+  us1g_out_t                      out;
+  us1g_early_t                    early;
+  logic                           lost;
 
   bat_us1g_pcs_align u_align (
       .i_clk     (i_clk),
@@ -36,27 +37,33 @@ module bat_us1g_pcs
       .i_rate1g  (i_rate1g),
       .i_rx_reset(i_rx_reset),
       .i_sd      (i_sd),
-      .i_arm1g   (i_arm1g),
       .i_lost    (lost),
       .o_cg      (cg),
       .o_word    (cg_word)
   );
 
   bat_us1g_pcs_dec u_dec (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_cg   (cg),
-      .i_word (cg_word),
-      .o_lost (lost),
-      .o_dec  (dec),
-      .o_word (dec_word)
+      .i_cg (cg),
+      .o_dec(dec)
   );
 
   bat_us1g_pcs_frame u_frame (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_dec  (dec),
+      .i_word (cg_word),
+      .o_lost (lost),
+      .o_out  (out),
+      .o_early(early)
+  );
+
+  bat_us1g_pcs_win u_win (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_dec     (dec),
-      .i_word    (dec_word),
+      .i_now     (i_now),
+      .i_arm1g   (i_arm1g),
+      .i_out     (out),
+      .i_early   (early),
       .o_evt1g   (o_evt1g),
       .o_byte    (o_byte),
       .o_ctx     (o_ctx),

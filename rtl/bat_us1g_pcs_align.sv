@@ -6,22 +6,19 @@ module bat_us1g_pcs_align
     input logic i_clk,
     input logic i_rst_n,
 
-    input time_t                       i_now,
-    input logic      [UI_PER_WORD-1:0] i_data,
-    input logic                        i_rate1g,
-    input logic                        i_rx_reset,
-    input logic                        i_sd,
-    input us1g_arm_t [            1:0] i_arm1g,
+    input time_t                   i_now,
+    input logic  [UI_PER_WORD-1:0] i_data,
+    input logic                    i_rate1g,
+    input logic                    i_rx_reset,
+    input logic                    i_sd,
 
-    input logic i_lost,  // the decoder lost lock in this cycle
+    input logic i_lost,  // lock was lost at the delineation stage
 
     output us1g_cg_t   [CG_PER_CYCLE-1:0] o_cg,
     output us1g_word_t                    o_word
 );
 
   localparam int W = UI_PER_WORD;
-  localparam int SPAN_MAX = 2 ** (SPAN_W - 1) - 1;
-  localparam int DIST_W = 21;  // TQ distances are clamped to this width
 
   localparam logic [CG_W-1:0] K28_5_N = cg_encode(K28_5, 1'b1, 1'b0);
   localparam logic [CG_W-1:0] K28_5_P = cg_encode(K28_5, 1'b1, 1'b1);
@@ -29,58 +26,10 @@ module bat_us1g_pcs_align
   localparam logic [CG_W-1:0] D16_2_N = cg_encode(8'h50, 1'b0, 1'b0);
   localparam logic [CG_W-1:0] D16_2_P = cg_encode(8'h50, 1'b0, 1'b1);
 
-  // WINDOW VIEW
-  // Each armed window is seen from the next word's bit 0, in UI. A window is
-  // taken one cycle before the word it serves, so a slot that closes at the
-  // end of a discovery window is still there for a start that arrived on time.
-  function automatic logic signed [DIST_W-1:0] tq_clamp(input tq_t a, input tq_t b);
-    logic signed [31:0] d;
-    d = tq_diff(a, b);
-    if (d > 32'sd1048575) return DIST_W'(1048575);
-    if (d < -32'sd1048575) return -DIST_W'(1048575);
-    return DIST_W'(d);
-  endfunction
-
-  function automatic logic signed [LIM_W-1:0] ui_from(input tq_t target, input time_t now);
-    logic signed [LIM_W-1:0] d;
-    d = LIM_W'(tq_clamp(target, now.tq));
-    return d * LIM_W'(UI_PER_TQ) - LIM_W'(32'(now.fifth) * UI_PER_FIFTH) - LIM_W'(W);
-  endfunction
-
-  function automatic logic signed [SPAN_W-1:0] span_clamp(input logic signed [LIM_W-1:0] ui);
-    if (ui > LIM_W'(SPAN_MAX)) return SPAN_W'(SPAN_MAX);
-    if (ui < -LIM_W'(SPAN_MAX + 1)) return SPAN_W'(-(SPAN_MAX + 1));
-    return SPAN_W'(ui);
-  endfunction
-
-  us1g_view_t [1:0] view;
-  us1g_view_t [1:0] view_r;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      view[s].valid     = i_arm1g[s].valid;
-      view[s].id        = i_arm1g[s].id;
-      view[s].llid      = i_arm1g[s].llid;
-      view[s].disc      = i_arm1g[s].disc;
-      view[s].cancelled = i_arm1g[s].cancelled;
-      view[s].accepted  = i_arm1g[s].accepted;
-      view[s].active    = i_arm1g[s].active;
-      view[s].lo        = span_clamp(ui_from(i_arm1g[s].acc_lo, i_now));
-      view[s].hi        = span_clamp(ui_from(i_arm1g[s].acc_hi, i_now));
-      view[s].lim       = ui_from(i_arm1g[s].close, i_now);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) view_r <= '0;
-    else view_r <= view;
-  end
-
   // INPUT
   logic [W-1:0] word0_r;
   logic [W-1:0] word1_r;
   time_t time0_r;
-  us1g_view_t [1:0] view0_r;
   logic examine0_r;  // examined and signal detect high
   logic examine1_r;
   logic on0_r;  // examined, whatever signal detect says
@@ -92,7 +41,6 @@ module bat_us1g_pcs_align
       word0_r    <= '0;
       word1_r    <= '0;
       time0_r    <= '0;
-      view0_r    <= '0;
       examine0_r <= 1'b0;
       examine1_r <= 1'b0;
       on0_r      <= 1'b0;
@@ -102,7 +50,6 @@ module bat_us1g_pcs_align
       word0_r    <= i_data;
       word1_r    <= word0_r;
       time0_r    <= i_now;
-      view0_r    <= view_r;
       examine0_r <= i_rate1g && !i_rx_reset && i_sd;
       examine1_r <= examine0_r;
       on0_r      <= i_rate1g && !i_rx_reset;
@@ -176,10 +123,20 @@ module bat_us1g_pcs_align
     end
   end
 
-  // Lowest position of the third K28.5
-  logic       lock_found;
-  logic [3:0] lock_pos;
-  logic       lock_rd;
+  // Lowest position of the third K28.5. A K28.5 that ends at bit 0 to 5
+  // leaves the next code-group whole in this word. That code-group is skipped,
+  // so the running disparity at the start is taken after it.
+  logic         lock_found;
+  logic [  3:0] lock_pos;
+  logic         lock_rd;
+  logic [W-1:0] rd_at;
+
+  always_comb begin
+    for (int q = 0; q < W; q++) begin
+      if (q <= 5) rd_at[q] = cg_rd(pair_wide[W+q+1+:CG_W], k_n[q]);
+      else rd_at[q] = k_n[q];
+    end
+  end
 
   always_comb begin
     lock_found = 1'b0;
@@ -189,7 +146,7 @@ module bat_us1g_pcs_align
       if (lock_at[q]) begin
         lock_found = 1'b1;
         lock_pos   = 4'(q);
-        lock_rd    = k_n[q];
+        lock_rd    = rd_at[q];
       end
     end
   end
@@ -266,16 +223,13 @@ module bat_us1g_pcs_align
   us1g_word_t word;
 
   always_comb begin
-    word = '0;
     word.start = start_r;
     word.rd = start_rd_r;
     word.finish = lock_r && !examine0_r;
     word.count = {take && two, take && !two};
     word.sd_rise = examine0_r && !sd1_r;
     word.sd_fall = on0_r && on1_r && sd1_r && !examine0_r;
-    word.sd_disc = view0_r[0].valid && view0_r[0].disc && view0_r[0].lo <= 0 && view0_r[0].lim >= 0;
     word.word_time = time0_r;
-    word.view = view0_r;
   end
 
   always_ff @(posedge i_clk) begin

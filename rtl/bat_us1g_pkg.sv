@@ -50,58 +50,98 @@ package bat_us1g_pkg;
   } cg_kind_e;
 
   // STAGES OF BAT_US1G_PCS
-  localparam int REL_W = 5;  // first UI of a code-group from bit 0 of the word holding its last
-  localparam int SPAN_W = 6;  // acceptance span in UI from a word's bit 0, clamped
-  localparam int LIM_W = 26;  // limit in UI from a word's bit 0
+  localparam int REL_W = 6;  // first UI of a code-group from bit 0 of a word
+  localparam int OFF_W = 5;  // whole TQ from the output cycle's localTime, clamped
+  localparam int DIST_W = 3;  // bit errors against a start code-group, held at 4
+  localparam int TERM_DIST_W = 2;  // bit errors against /T/ or /R/, held at 2
+
+  typedef logic signed [REL_W-1:0] rel_t;
+  typedef logic signed [OFF_W-1:0] off_t;
 
   // One code-group taken by the gearbox
   typedef struct packed {
-    logic                    valid;
-    logic [CG_W-1:0]         raw;
-    logic                    even;   // even position from the burst start
-    logic                    burst;  // toggles with each lock
-    logic signed [REL_W-1:0] rel;
+    logic            valid;
+    logic [CG_W-1:0] raw;
+    logic            even;   // even position from the burst start
+    logic            burst;  // toggles with each lock
+    rel_t            rel;
   } us1g_cg_t;
-
-  // An armed window as seen from one word
-  typedef struct packed {
-    logic                     valid;
-    logic [1:0]               id;
-    llid_t                    llid;
-    logic                     disc;
-    logic                     cancelled;
-    logic                     accepted;
-    logic                     active;
-    logic signed [SPAN_W-1:0] lo;
-    logic signed [SPAN_W-1:0] hi;
-    logic signed [LIM_W-1:0]  lim;
-  } us1g_view_t;
 
   // Per-word markers that travel with the code-groups
   typedef struct packed {
-    logic             start;      // a burst starts with this word
-    logic             rd;         // running disparity at that start
-    logic             finish;     // the burst ends after this word's code-groups
-    logic             lost;       // by lost lock
-    logic [1:0]       count;      // code-groups of the burst ending in this word
-    logic             sd_rise;    // first examined word with signal detect high
-    logic             sd_fall;    // first examined word with signal detect low after it
-    logic             sd_disc;    // in an open discovery window
-    time_t            word_time;  // localTime of bit 0
-    us1g_view_t [1:0] view;
+    logic       start;      // a burst starts with this word
+    logic       rd;         // running disparity at that start
+    logic       finish;     // the burst ends before this word
+    logic [1:0] count;      // code-groups taken from this word
+    logic       sd_rise;    // first examined word with signal detect high
+    logic       sd_fall;    // first word with signal detect low after it
+    time_t      word_time;  // localTime of bit 0
   } us1g_word_t;
 
-  // One decoded code-group
+  // One code-group looked up in both columns
   typedef struct packed {
-    logic                    valid;
-    logic [CG_W-1:0]         raw;
-    logic                    even;
-    logic                    burst;
-    logic signed [REL_W-1:0] rel;
-    cg_kind_e                kind;
-    logic                    comma;  // K28.5 in either column
-    logic [7:0]              data;   // the byte it stands for in a frame
+    logic                   valid;
+    logic                   even;
+    logic                   burst;
+    rel_t                   rel;
+    logic                   ok_n;      // valid at negative running disparity
+    logic                   ok_p;      // valid at positive running disparity
+    logic                   special;
+    logic [7:0]             value;     // table byte, the same in both columns
+    logic                   rd_n;      // running disparity after it, entered negative
+    logic                   rd_p;      // entered positive
+    logic                   comma;     // K28.5 in either column
+    logic [DIST_W-1:0]      d_start;   // against /S/ in the negative column
+    logic [DIST_W-1:0]      d_fstart;
+    logic [DIST_W-1:0]      d_d212;
+    logic [DIST_W-1:0]      d_d216;
+    logic [TERM_DIST_W-1:0] d_term_n;
+    logic [TERM_DIST_W-1:0] d_term_p;
+    logic [TERM_DIST_W-1:0] d_ext_n;
+    logic [TERM_DIST_W-1:0] d_ext_p;
   } us1g_dec_t;
+
+  typedef enum logic [1:0] {
+    ITEM_BYTE    = 2'd0,
+    ITEM_CARRIER = 2'd1,  // zero byte that carries last
+    ITEM_ORPHAN  = 2'd2
+  } item_kind_e;
+
+  // One output byte before the window checks
+  typedef struct packed {
+    logic       valid;
+    item_kind_e kind;
+    logic [7:0] data;
+    logic       first;
+    logic       data_last;
+    logic       parity;
+    logic       last;
+    logic       bad;
+    logic       invalid;    // counts in US1G_CODE_ERR
+    logic       coll_self;  // a collision of the code-group itself
+    logic       coll_end;   // a collision of the code-group that ends the frame
+    off_t       own;        // TQ of its first UI, rounded up
+    off_t       next;       // the same for the code-group that must follow within the limit
+  } us1g_item_t;
+
+  // One output cycle before the window checks
+  typedef struct packed {
+    us1g_item_t [1:0] item;
+    logic             new_burst;
+    ltime1g_t         start;      // the frame's start, with a first byte
+    off_t             start_lo;   // its TQ rounded down
+    off_t             start_hi;   // rounded up
+    logic             fec;
+  } us1g_out_t;
+
+  // Reports that leave one cycle ahead of the bytes
+  typedef struct packed {
+    logic  burst_end;
+    time_t end_time;
+    logic  sd_fall;    // signal detect fell with no start found since it rose
+    off_t  fall_lo;
+    off_t  fall_hi;
+  } us1g_early_t;
 
   // WINDOWS AND EVENTS
   // One armed 1G window, from bat_us_sync
@@ -114,7 +154,7 @@ package bat_us1g_pkg;
     tq_t        acc_lo;     // earliest first start accepted, whole TQ
     tq_t        acc_hi;     // latest first start accepted, on the TQ boundary
     tq_t        close;      // window end plus tolerance
-    logic       accepted;   // a burst has been accepted in it
+    logic       closed;     // kept after the close for the last decisions
     logic       active;     // its LLID is REGISTERING or REGISTERED
   } us1g_arm_t;
 

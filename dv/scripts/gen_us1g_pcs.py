@@ -16,6 +16,8 @@ FEC_BLOCK = 239
 OUT_LATENCY = 8  # bytes leave this many cycles after the word holding their last UI
 END_REPORT = 7  # the end of an accepted burst is reported this many cycles after its end cycle
 RESET_CYCLES = 8
+STRIKES_LOST = 4  # the fourth strike loses lock
+GOOD_RUN = 4  # valid code-groups that take one strike away
 
 # 8B/10B
 # Sub-blocks as the standard writes them, a first, negative running disparity
@@ -169,9 +171,16 @@ class Burst:
 
 
 # RECEIVER MODEL
-# A word-by-word model of the receiver as the interface specification states
-# it, with the pipeline timing of the unit notes: code-groups are taken from
-# a word in the cycle after it, and decoded one cycle later.
+# A word-by-word model of the receiver as the interface specification and the
+# unit notes state it. Word k is the receiver word of cycle k. A byte leaves in
+# cycle k + 8 for the word k that held its last UI, a burst end is reported in
+# the 7th cycle after its end cycle, and a first start is decided in the cycle
+# in which its preamble byte 1 leaves, from the slots armed in that cycle.
+PREAMBLE = (0x55, 0xD5, 0x55, 0x55)
+SD_DECIDE = 6  # the signal detect collision is decided this many cycles after the fall
+LOST_FEEDBACK = 6  # a lock lost at word k stops the gearbox at word k + 6
+
+
 class Receiver:
     def __init__(self, line, control, now0):
         self.line = line
@@ -180,9 +189,7 @@ class Receiver:
         self.cycles = len(line.sd)
 
     def now_ui(self, cycle):
-        # localTime of a cycle in UI
-        fifths = self.now0 + FIFTHS_PER_CYCLE * cycle
-        return fifths * UI_PER_FIFTH
+        return (self.now0 + FIFTHS_PER_CYCLE * cycle) * UI_PER_FIFTH
 
     def examined(self, k):
         rate, reset, _ = self.control[k]
@@ -192,400 +199,418 @@ class Receiver:
         rate, reset, _ = self.control[k]
         return rate and not reset
 
-    def view(self, k):
-        # Slots as armed one cycle before word k, in UI from its bit 0
-        _, _, arm = self.control[k - 1] if k > 0 else (0, 0, [None, None])
-        t = self.now_ui(k)
-        views = []
-        for slot in arm:
-            if slot is None:
-                views.append(None)
-                continue
-            views.append(dict(slot, lo=slot["acc_lo"] * UI_PER_TQ - t, hi=slot["acc_hi"] * UI_PER_TQ - t,
-                              lim=slot["close"] * UI_PER_TQ - t))
-        return views
-
     def window(self, start, word_ok):
         # 10 UI from an absolute index, or None when a word under it was not examined
         if start < 0 or not word_ok[start // WORD] or not word_ok[(start + 9) // WORD]:
             return None
         return self.line.ui[start:start + 10]
 
-    def run(self):
+    # ALIGNMENT AND GEARBOX
+    def gearbox(self, k):
         ui = self.line.ui
-        k_n, _ = encode(K28_5, True, 0)
-        k_p, _ = encode(K28_5, True, 1)
-        d56, _ = encode(0xC5, False, 0)
-        d162_n, _ = encode(0x50, False, 0)
-        d162_p, _ = encode(0x50, False, 1)
-        word_ok = [self.examined(k) for k in range(self.cycles)]
+        word_ok = self.word_ok
+        ex = word_ok[k]
+        lost_now = (k - LOST_FEEDBACK) in self.lost_words
+        take = self.lock and ex
+        groups = []
+        if take:
+            for n in range(2 if self.left >= 4 else 1):
+                first = WORD * k - self.left + 10 * n
+                raw = ui[first:first + 10]
+                groups.append({"raw": raw, "even": self.even if n == 0 else not self.even, "burst": self.burst,
+                               "rel": -self.left + 10 * n, "word": k})
+        record = {"k": k, "start": self.start_pending, "rd": self.start_rd, "finish": self.lock and not ex,
+                  "sd_rise": bool(ex and not (k > 0 and word_ok[k - 1])),
+                  "sd_fall": bool(self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex),
+                  "groups": groups}
+        self.start_pending = False
 
-        words = []
-        lock = False
-        left = 0
-        even = False
-        burst = 0
-        start_pending = False
-        start_rd = 0
-        rd = 0
-        strikes = 0
-        good = 0
-        kill = False
-        lost_prev = False
-        pending_groups = None  # groups extracted from the previous word, decoded now
-
-        for k in range(self.cycles):
-            # Decoder on the previous word
-            if pending_groups is not None:
-                record, groups = pending_groups
-                lost = False
-                if record["start"]:
-                    rd, strikes, good = record["rd"], 0, 0
-                if kill:
-                    groups = []
-                    record["finish"] = False
-                kept = []
-                for g in groups:
-                    entry = TABLE.get(to_int(g["raw"]))
-                    columns = entry[2] if entry else set()
-                    valid = rd in columns
-                    other = (1 - rd) in columns
-                    g["comma"] = bool(entry and entry[1] and entry[0] == K28_5)
-                    if not valid:
-                        g["kind"] = "invalid"
-                        g["data"] = entry[0] if other and not entry[1] else 0
-                    elif entry[1]:
-                        g["kind"] = "invalid" if entry[0] == K28_5 and not g["even"] else entry[0]
-                        g["data"] = 0
-                    else:
-                        g["kind"] = "data"
-                        g["data"] = entry[0]
-                    kept.append(g)
-                    rd = rd_after(g["raw"], rd)
-                    if g["kind"] == "invalid":
-                        strikes += 1
-                        good = 0
-                    elif strikes:
-                        good += 1
-                        if good == 4:
-                            strikes -= 1
-                            good = 0
-                    if strikes == 4:
-                        lost = True
-                        record["finish"] = True
-                        record["lost"] = True
-                        strikes = good = 0
-                        break
-                record["groups"] = kept
-                words.append(record)
-                kill = lost
-                lost_prev = lost
-            else:
-                lost_prev = False
-
-            # Gearbox and comma search on word k
-            ex = word_ok[k]
-            take = lock and ex
-            groups = []
-            if take:
-                for n in range(2 if left >= 4 else 1):
-                    first = WORD * k - left + 10 * n
-                    groups.append({"raw": ui[first:first + 10], "even": even if n == 0 else not even,
-                                   "burst": burst, "rel": -left + 10 * n, "word": k, "first_ui": first})
-            record = {"k": k, "start": start_pending, "rd": start_rd, "finish": lock and not ex, "lost": False,
-                      "sd_rise": ex and not (k > 0 and word_ok[k - 1]),
-                      "sd_fall": self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex,
-                      "view": self.view(k)}
-            v0 = record["view"][0]
-            record["sd_disc"] = bool(v0 and v0["disc"] and v0["lo"] <= 0 and v0["lim"] >= 0)
-            start_pending = False
-
-            found = None
-            if ex:
-                for q in range(WORD):
-                    p = WORD * k + q
-                    k3, d2, k2, d1, k1 = (self.window(p - 9 - 10 * i, word_ok) for i in range(5))
-                    if None in (k3, d2, k2, d1, k1):
-                        continue
-
-                    def unit(kk, dd):
-                        return (kk == k_n and dd in (d56, d162_p)) or (kk == k_p and dd in (d56, d162_n))
-
-                    if unit(k2, d2) and unit(k1, d1) and k3 in (k_n, k_p):
-                        found = (q, 1 if k3 == k_n else 0)
-                        break
-
-            if lost_prev or (lock and not ex):
-                lock = False
-            elif not lock and found:
-                q, start_rd = found
-                lock = True
-                start_pending = True
-                burst += 1
-                if q <= 5:
-                    left, even = 5 - q, True
-                else:
-                    left, even = 15 - q, False
-            elif take:
-                if left >= 4:
-                    left -= 4
-                else:
-                    left += 6
-                    even = not even
-            pending_groups = (record, groups)
-        self.words = words
-        return self.delineate()
-
-    def delineate(self):
-        """Frame rules over the decoded code-groups; returns the expected outputs by cycle."""
-        out = {}
-        sequence = []
-        for record in self.words:
-            for g in record["groups"]:
-                sequence.append(g)
-        for index, g in enumerate(sequence):
-            g["index"] = index
-
-        def follower(g, n):
-            i = g["index"] + n
-            if i >= len(sequence) or sequence[i]["burst"] != g["burst"]:
-                return None
-            return sequence[i]
-
-        def start_kind(g):
-            if g is None or not g["even"]:
-                return None
-            chain = [g] + [follower(g, n) for n in range(1, 5)]
-            if None in chain:
-                return None
-            bits = sum((c["raw"] for c in chain), [])
-            if distance(bits, PLAIN_START) <= START_TOL:
-                return "plain"
-            if distance(bits, FEC_START) <= START_TOL:
-                return "fec"
-            return None
-
-        def term(g):
-            n = follower(g, 1) if g else None
-            if n is None:
-                return False
-            pair = g["raw"] + n["raw"]
-            return distance(pair, TERM_EXTEND) <= END_TOL or distance(pair, flip(TERM_EXTEND)) <= END_TOL
-
-        def cycle_out(c):
-            return out.setdefault(c, {"bytes": [], "ctx": None, "evt": {}, "code_err": 0})
-
-        st = {"burst": False, "verdict": "undecided", "accepted": False, "frame": "out", "keep": False,
-              "run": 0, "orphan": False, "seen": False, "pending": False, "lim": 0}
-
-        def t_abs(record):
-            return self.now_ui(record["k"])
-
-        for record in self.words:
-            k = record["k"]
-            c = k + OUT_LATENCY
-            o = cycle_out(c)
-            slots = []
-            latest = None
-            frame_first = False
-            orphan_ctx = None
-
-            if record["sd_rise"]:
-                st["seen"] = False
-            if record["start"]:
-                st.update(burst=True, verdict="undecided", accepted=False, frame="out", keep=False, run=0,
-                          orphan=False, pending=False)
-
-            for g in record["groups"]:
-                base = t_abs(record)
-                off = g["rel"]
-                y = follower(g, 1)
-                x_past = base + off > st["close_ui"] if st["verdict"] == "accepted" else False
-                y_past = (y is not None and st["verdict"] == "accepted"
-                          and self.now_ui(y["word"]) + y["rel"] > st["close_ui"])
-                slot_index = len(slots)
-                slots.append(None)  # the code-group's own slot, filled or left empty
-                kind = start_kind(g)
-                comma_even = g["comma"] and g["even"]
-
-                def finish_frame():
-                    nonlocal frame_first
-                    if latest is not None:
-                        slots[latest]["last"] = 1
-                        slots[latest]["bad"] = 1
-                    else:
-                        slots[slot_index] = {"data": 0, "first": int(not st["sent"]), "data_last": 0, "parity": 0,
-                                             "last": 1, "bad": 1}
-                        frame_first = frame_first or not st["sent"]
-
-                def cut():
-                    o["evt"]["cut"] = (st["id"], st["llid"])
-                    st["verdict"] = "discarded"
-                    finish_frame()
-                    st["frame"] = "out"
-
-                if not st["burst"] or st["verdict"] == "discarded":
+        found = None
+        if ex:
+            for q in range(WORD):
+                p = WORD * k + q
+                k3, d2, k2, d1, k1 = (self.window(p - 9 - 10 * i, word_ok) for i in range(5))
+                if None in (k3, d2, k2, d1, k1):
                     continue
-                if st["frame"] == "out":
-                    if kind:
-                        st["seen"] = True
-                        st.update(keep=False, run=0, orphan=False)
-                        if st["verdict"] == "undecided":
-                            views = record["view"]
-                            hit = [v is not None and v["valid"] and v["lo"] <= off <= v["hi"] for v in views]
-                            v = views[0] if hit[0] else views[1]
-                            if not any(hit):
-                                o["evt"]["unexpected"] = True
-                                st["verdict"] = "discarded"
-                            elif not v["disc"] and not v["active"]:
-                                o["evt"]["dereg"] = (v["id"], v["llid"])
-                                st["verdict"] = "discarded"
-                            elif v["cancelled"] or (not v["disc"] and v["accepted"]):
-                                o["evt"]["unexpected"] = True
-                                st["verdict"] = "discarded"
-                            else:
-                                st.update(verdict="accepted", accepted=True, id=v["id"], llid=v["llid"],
-                                          disc=v["disc"], close_ui=v["close"] * UI_PER_TQ, pending=True,
-                                          arrival=base + off)
-                        elif base + off > st["close_ui"]:
-                            o["evt"]["cut"] = (st["id"], st["llid"])
-                            st["verdict"] = "discarded"
-                        if st["verdict"] == "accepted":
-                            st.update(frame="fec_data" if kind == "fec" else "plain", bad=False, coll=False,
-                                      sent=False, count=0, block=0, blocks=0)
-                            st["ctx"] = (st["llid"], int(st["disc"]), base + off, int(kind == "fec"))
-                    elif comma_even:
-                        st.update(keep=False, run=0, orphan=False)
-                    elif not st["keep"]:
-                        if g["kind"] == "data":
-                            st["run"] = min(st["run"] + 1, ORPHAN_RUN)
-                            if st["run"] == ORPHAN_RUN:
-                                st["orphan"] = True
-                        else:
-                            st["run"] = 0
-                    if (st["frame"] == "out" and st["verdict"] != "discarded" and st["orphan"] and y is not None
-                            and (start_kind(y) or (y["comma"] and y["even"]))):
-                        slots[slot_index] = {"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1}
-                        acc = st["verdict"] == "accepted"
-                        orphan_ctx = (st["llid"] if acc else 0, int(st["disc"]) if acc else 1, 0, 0)
-                        st.update(orphan=False, run=0)
-                elif st["frame"] == "plain":
-                    if x_past or comma_even or g["kind"] == K29_7:
-                        if x_past:
-                            o["evt"]["cut"] = (st["id"], st["llid"])
-                            st["verdict"] = "discarded"
-                        elif comma_even and st["disc"] and not st["coll"]:
-                            o["evt"]["collision"] = True
-                            st["coll"] = True
-                        finish_frame()
-                        st.update(frame="out", keep=False)
+                unit = lambda kk, dd: ((kk == self.k_n and dd in (self.d56, self.d162_p))
+                                       or (kk == self.k_p and dd in (self.d56, self.d162_n)))
+                if unit(k2, d2) and unit(k1, d1) and k3 in (self.k_n, self.k_p):
+                    found = q
+                    break
+
+        if lost_now or (self.lock and not ex):
+            self.lock = False
+        elif not self.lock and found is not None:
+            q = found
+            p = WORD * k + q
+            rd = 1 if ui[p - 9:p + 1] == self.k_n else 0
+            self.lock = True
+            self.start_pending = True
+            self.burst ^= 1
+            if q <= 5:
+                # the idle code-group after the third K28.5 is skipped but
+                # still moves the running disparity
+                rd = rd_after(ui[p + 1:p + 11], rd)
+                self.left, self.even = 5 - q, True
+            else:
+                self.left, self.even = 15 - q, False
+            self.start_rd = rd
+        elif take:
+            if self.left >= 4:
+                self.left -= 4
+            else:
+                self.left += 6
+                self.even = not self.even
+        for g in groups:
+            g["index"] = len(self.sequence)
+            self.sequence.append(g)
+        return record
+
+    def follower(self, g, n):
+        i = g["index"] + n
+        if i >= len(self.sequence) or self.sequence[i]["burst"] != g["burst"]:
+            return None
+        return self.sequence[i]
+
+    def start_kind(self, g):
+        if g is None or not g["even"]:
+            return None
+        chain = [g] + [self.follower(g, n) for n in range(1, 5)]
+        if None in chain:
+            return None
+        bits = sum((c["raw"] for c in chain), [])
+        if distance(bits, PLAIN_START) <= START_TOL:
+            return "plain"
+        if distance(bits, FEC_START) <= START_TOL:
+            return "fec"
+        return None
+
+    def term(self, g):
+        n = self.follower(g, 1) if g else None
+        if n is None:
+            return False
+        pair = g["raw"] + n["raw"]
+        return distance(pair, TERM_EXTEND) <= END_TOL or distance(pair, flip(TERM_EXTEND)) <= END_TOL
+
+    @staticmethod
+    def classify(g, rd):
+        entry = TABLE.get(to_int(g["raw"]))
+        columns = entry[2] if entry else set()
+        if rd not in columns:
+            other = (1 - rd) in columns
+            return "invalid", (entry[0] if other and not entry[1] else 0)
+        if entry[1]:
+            if entry[0] == K28_5 and not g["even"]:
+                return "invalid", 0
+            return entry[0], 0
+        return "data", entry[0]
+
+    @staticmethod
+    def is_comma(g):
+        entry = TABLE.get(to_int(g["raw"]))
+        return bool(entry and entry[1] and entry[0] == K28_5)
+
+    def run(self):
+        self.word_ok = [self.examined(k) for k in range(self.cycles)]
+        self.k_n = encode(K28_5, True, 0)[0]
+        self.k_p = encode(K28_5, True, 1)[0]
+        self.d56 = encode(0xC5, False, 0)[0]
+        self.d162_n = encode(0x50, False, 0)[0]
+        self.d162_p = encode(0x50, False, 1)[0]
+        self.lock = False
+        self.left = 0
+        self.even = False
+        self.burst = 0
+        self.start_pending = False
+        self.start_rd = 0
+        self.lost_words = set()
+        self.sequence = []
+        self.words = {}
+        self.cells = {}  # per output cycle: items and markers for the output stage
+        self.st = {"alive": False, "rd": 0, "strikes": 0, "good": 0, "frame": "out", "keep": False, "run": 0,
+                   "orphan": False, "seen": False}
+        for k in range(self.cycles + 5):
+            if k < self.cycles:
+                self.words[k] = self.gearbox(k)
+            if 0 <= k - 4 < self.cycles:
+                self.delineate(self.words[k - 4])
+        return self.output()
+
+    # DELINEATION
+    def cell(self, c):
+        return self.cells.setdefault(c, {"items": [], "new_burst": False, "burst_end": None, "sd_fall": None})
+
+    def delineate(self, record):
+        st = self.st
+        k = record["k"]
+        cell = self.cell(k + OUT_LATENCY)
+        items = cell["items"]
+        base = self.now_ui(k)
+        if record["sd_rise"]:
+            st["seen"] = False
+        if record["start"]:
+            st.update(alive=True, rd=record["rd"], strikes=0, good=0, frame="out", keep=False, run=0, orphan=False)
+            cell["new_burst"] = True
+        latest = None  # item of this word holding the open frame's latest byte
+
+        def byte_item(g, data, **flags):
+            nonlocal latest
+            own = base + g["rel"]
+            item = {"kind": "byte", "data": data, "first": 0, "data_last": 0, "parity": 0, "last": 0, "bad": 0,
+                    "invalid": 0, "coll": 0, "own": own, "next": own + 10}
+            item.update(flags)
+            items.append(item)
+            latest = item
+            return item
+
+        def end_frame(coll, here=None):
+            # last with bad on the latest byte of this cycle, else on a zero byte
+            if latest is not None:
+                latest.update(last=1, bad=1)
+                if coll:
+                    latest["coll"] = "self" if latest is here else "end"
+            else:
+                items.append({"kind": "carrier", "data": 0, "first": 0, "data_last": 0, "parity": 0, "last": 1,
+                              "bad": 1, "invalid": 0, "coll": "end" if coll else 0})
+            st["frame"] = "out"
+
+        def end_orphan(previous):
+            # the run's byte leaves with its last code-group
+            item = {"kind": "orphan", "data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1,
+                    "invalid": 0, "coll": 0}
+            if previous is not None and previous["word"] != k:
+                self.cell(previous["word"] + OUT_LATENCY)["items"].append(item)
+            else:
+                items.append(item)
+            st.update(orphan=False, run=0)
+
+        def burst_over(lost, here=None):
+            if st["frame"] != "out":
+                end_frame(lost and not st["coll"], here)
+            elif st["orphan"]:
+                end_orphan(None)
+            st.update(alive=False, frame="out", keep=False, run=0, orphan=False)
+            self.cell(k + END_REPORT)["burst_end"] = base
+
+        for g in record["groups"]:
+            if not st["alive"]:
+                break
+            previous = self.sequence[g["index"] - 1] if g["index"] > 0 else None
+            kind = self.start_kind(g) if st["frame"] == "out" else None
+            if kind:
+                if st["orphan"]:
+                    end_orphan(previous)
+                st.update(frame="start", left=4, fec=kind == "fec", start=base + g["rel"], seen=True, keep=False,
+                          run=0, count=0, block=0, blocks=0, bad=False, coll=False, sent=False)
+                self.strike(False)
+                continue
+            if st["frame"] == "start":
+                index = 4 - st["left"]
+                item = byte_item(g, PREAMBLE[index], first=int(index == 0))
+                if index == 0:
+                    item.update(start=st["start"], fec=int(st["fec"]))
+                st["count"] += 1
+                st["block"] += 1
+                st["left"] -= 1
+                self.strike(False)
+                if st["left"] == 0:
+                    st["rd"] = 1 if st["fec"] else 0
+                    st["frame"] = "fec_data" if st["fec"] else "plain"
+                    self.look_ahead(g, item)
+                continue
+
+            kind, data = self.classify(g, st["rd"])
+            st["rd"] = rd_after(g["raw"], st["rd"])
+            lost = self.strike(kind == "invalid")
+            comma_even = self.is_comma(g) and g["even"]
+            frame = st["frame"]
+            latest_before = latest
+            if frame == "out":
+                if comma_even:
+                    if st["orphan"]:
+                        end_orphan(previous)
+                    st.update(keep=False, run=0)
+                elif not st["keep"]:
+                    if kind == "data":
+                        st["run"] = min(st["run"] + 1, ORPHAN_RUN)
+                        if st["run"] == ORPHAN_RUN:
+                            st["orphan"] = True
                     else:
-                        st["count"] += 1
-                        if g["kind"] != "data":
-                            st["bad"] = True
-                            if st["disc"] and not st["coll"]:
-                                o["evt"]["collision"] = True
-                                st["coll"] = True
-                        if g["kind"] == "invalid":
-                            o["code_err"] += 1
-                        b = {"data": g["data"], "first": int(not st["sent"]), "data_last": 0, "parity": 0, "last": 0,
-                             "bad": 0}
-                        slots[slot_index] = b
-                        frame_first = frame_first or not st["sent"]
-                        st["sent"] = True
-                        latest = slot_index
-                        if st["count"] == FRAME_CAP:
-                            b.update(last=1, bad=1)
-                            st.update(frame="out", keep=True)
-                        elif y is not None and y["kind"] == K29_7 and not y_past:
-                            b.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
-                            st["frame"] = "out"
+                        st["run"] = 0
+            elif frame == "plain":
+                if comma_even:
+                    end_frame(not st["coll"])
+                    st["coll"] = True
+                    st.update(keep=False, run=0)
+                elif kind == K29_7:
+                    st["frame"] = "out"
                 else:
-                    if x_past:
-                        cut()
-                    elif st["frame"] == "fec_extend":
-                        st["frame"] = "fec_parity"
-                    elif st["frame"] == "fec_data" and st["count"] and term(g):
-                        st["frame"] = "fec_extend"
-                        st["parity"] = 16 * (st["blocks"] + (st["block"] != 0))
+                    st["count"] += 1
+                    coll = 0
+                    if kind != "data":
+                        st["bad"] = True
+                        coll = 0 if st["coll"] else "self"
+                        st["coll"] = True
+                    item = byte_item(g, data, invalid=int(kind == "invalid"), coll=coll)
+                    if st["count"] == FRAME_CAP:
+                        item.update(last=1, bad=1, next=item["own"])
+                        st.update(frame="out", keep=True)
                     else:
-                        if g["kind"] == K30_7:
-                            st["bad"] = True
-                        if g["kind"] == "invalid":
-                            o["code_err"] += 1
-                        b = {"data": g["data"], "first": int(not st["sent"]), "data_last": 0,
-                             "parity": int(st["frame"] == "fec_parity"), "last": 0, "bad": 0}
-                        slots[slot_index] = b
-                        frame_first = frame_first or not st["sent"]
-                        st["sent"] = True
-                        latest = slot_index
-                        if st["frame"] == "fec_parity":
-                            st["parity"] -= 1
-                            if st["parity"] == 0:
-                                b.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
-                                st["frame"] = "out"
-                        else:
-                            st["count"] += 1
-                            st["block"] += 1
-                            if st["block"] == FEC_BLOCK:
-                                st["block"] = 0
-                                st["blocks"] += 1
-                            if st["count"] == FRAME_CAP:
-                                b.update(last=1, bad=1)
-                                st.update(frame="out", keep=True)
-                            elif y is not None and term(y):
-                                b["data_last"] = 1
-
-            spare = max(len(record["groups"]) - 1, 0)
-            while len(slots) <= spare:
-                slots.append(None)
-            if record["finish"] and st["burst"]:
-                if st["verdict"] != "discarded" and st["frame"] != "out":
-                    if record["lost"] and st["disc"] and not st["coll"]:
-                        o["evt"]["collision"] = True
-                    if latest is not None:
-                        slots[latest].update(last=1, bad=1)
+                        self.look_ahead(g, item)
+            elif frame == "fec_data":
+                if self.term(g):
+                    st["frame"] = "fec_ext"
+                    st["parity"] = 16 * (st["blocks"] + (st["block"] != 0))
+                else:
+                    if kind == K30_7:
+                        st["bad"] = True
+                    item = byte_item(g, data, invalid=int(kind == "invalid"))
+                    st["count"] += 1
+                    st["block"] += 1
+                    if st["block"] == FEC_BLOCK:
+                        st["block"] = 0
+                        st["blocks"] += 1
+                    if st["count"] == FRAME_CAP:
+                        item.update(last=1, bad=1, next=item["own"])
+                        st.update(frame="out", keep=True)
                     else:
-                        slots[spare] = {"data": 0, "first": int(not st["sent"]), "data_last": 0, "parity": 0,
-                                        "last": 1, "bad": 1}
-                        frame_first = frame_first or not st["sent"]
-                elif st["verdict"] != "discarded" and st["orphan"]:
-                    slots[spare] = {"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1}
-                    acc = st["verdict"] == "accepted"
-                    orphan_ctx = (st["llid"] if acc else 0, int(st["disc"]) if acc else 1, 0, 0)
-                st.update(burst=False, verdict="undecided", accepted=False, frame="out", keep=False, run=0,
-                          orphan=False, pending=False)
-            if record["sd_fall"] and record["sd_disc"] and not st["seen"]:
-                o["evt"]["collision"] = True
+                        self.look_ahead(g, item)
+            elif frame == "fec_ext":
+                st["frame"] = "fec_par"
+            else:
+                item = byte_item(g, data, parity=1, invalid=int(kind == "invalid"))
+                st["parity"] -= 1
+                if st["parity"] == 0:
+                    item.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN), next=item["own"])
+                    st["frame"] = "out"
+            if lost:
+                self.lost_words.add(k)
+                burst_over(True, latest if latest is not latest_before else None)
+                break
 
-            if frame_first:
-                o["ctx"] = st["ctx"]
-                if st["pending"]:
-                    o["evt"]["accept"] = (st["id"], st["llid"], st["arrival"])
-                    st["pending"] = False
-            elif orphan_ctx:
-                o["ctx"] = orphan_ctx
-            o["bytes"] = [s for s in slots if s is not None]
-            assert len(o["bytes"]) <= 2
+        if record["finish"] and st["alive"]:
+            burst_over(False)
+        if record["sd_fall"]:
+            self.cell(k + SD_DECIDE)["sd_fall"] = (base, not st["seen"])
+
+    def strike(self, invalid):
+        st = self.st
+        if invalid:
+            st["strikes"] += 1
+            st["good"] = 0
+        elif st["strikes"]:
+            st["good"] += 1
+            if st["good"] == GOOD_RUN:
+                st["strikes"] -= 1
+                st["good"] = 0
+        if st["strikes"] == STRIKES_LOST:
+            st["strikes"] = st["good"] = 0
+            return True
+        return False
+
+    def look_ahead(self, g, item):
+        """Marks the byte that the next code-group ends: /T/ after a plain frame's
+        last byte, /T/ /R/ after an FEC frame's data."""
+        st = self.st
+        y = self.follower(g, 1)
+        if y is None:
+            return
+        if st["frame"] == "plain":
+            if self.classify(y, st["rd"])[0] == K29_7:
+                item.update(last=1, data_last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
+        elif self.term(y):
+            item.update(data_last=1, next=item["own"] + 30)
+
+    # OUTPUT STAGE
+    def output(self):
+        out = {}
+        flags = [False] * 4
+        gate = {"verdict": "none", "accepted": False}
+        for c in range(self.cycles):
+            cell = self.cells.get(c)
+            slots = self.control[c][2]
+            o = {"bytes": [], "ctx": None, "evt": {}, "code_err": 0}
+            if cell:
+                self.output_cycle(c, cell, slots, gate, flags, o)
+            ids = {s["id"] for s in slots if s is not None}
+            flags = [flags[i] and i in ids for i in range(4)]
+            if o["bytes"] or o["evt"] or o["code_err"]:
+                out[c] = o
         return out
 
-
-def expected_end_reports(receiver, out):
-    """Adds burst_end reports: the finish word of a burst with an accept, END_REPORT cycles after it."""
-    accepted = False
-    for record in receiver.words:
-        k = record["k"]
-        if record["start"]:
-            accepted = False
-        c = k + OUT_LATENCY
-        evt = out.get(c, {}).get("evt", {})
-        if "accept" in evt:
-            accepted = True
-        if record["finish"] and not record["start"] and accepted:
-            o = out.setdefault(k + END_REPORT, {"bytes": [], "ctx": None, "evt": {}, "code_err": 0})
-            o["evt"]["burst_end"] = receiver.now_ui(k)
-        if record["finish"]:
-            accepted = False
+    def output_cycle(self, c, cell, slots, gate, flags, o):
+        if cell["new_burst"]:
+            gate.update(verdict="undecided", accepted=False)
+        if cell["burst_end"] is not None and gate["accepted"]:
+            o["evt"]["burst_end"] = cell["burst_end"]
+        if cell["sd_fall"] is not None:
+            fall, unseen = cell["sd_fall"]
+            for s in slots:
+                if (s is not None and unseen and s["disc"] and s["acc_lo"] * UI_PER_TQ <= fall
+                        and fall <= s["close"] * UI_PER_TQ):
+                    o["evt"]["collision"] = True
+        for item in cell["items"]:
+            if gate["verdict"] == "discarded":
+                break
+            if item["kind"] == "orphan":
+                acc = gate["verdict"] == "accepted"
+                o["bytes"].append(item)
+                o["ctx"] = (gate["llid"] if acc else 0, int(gate["disc"]) if acc else 1, 0, 0)
+                continue
+            if gate["verdict"] == "undecided" and item["first"]:
+                start = item["start"]
+                match = None
+                for s in slots:
+                    if (s is not None and s["acc_lo"] * UI_PER_TQ <= start <= s["acc_hi"] * UI_PER_TQ
+                            and start <= s["close"] * UI_PER_TQ):
+                        match = s
+                if match is None:
+                    o["evt"]["unexpected"] = True
+                    gate["verdict"] = "discarded"
+                elif not match["disc"] and not match["active"]:
+                    o["evt"]["dereg"] = (match["id"], match["llid"])
+                    gate["verdict"] = "discarded"
+                elif match["cancelled"] or (not match["disc"] and flags[match["id"]]):
+                    o["evt"]["unexpected"] = True
+                    gate["verdict"] = "discarded"
+                else:
+                    o["evt"]["accept"] = (match["id"], match["llid"], start)
+                    if not match["disc"]:
+                        flags[match["id"]] = True
+                    gate.update(verdict="accepted", accepted=True, id=match["id"], llid=match["llid"],
+                                disc=match["disc"], limit=match["close"] * UI_PER_TQ)
+                if gate["verdict"] != "accepted":
+                    break
+            if gate["verdict"] != "accepted":
+                continue
+            limit = gate["limit"]
+            if item["first"] and item["start"] > limit:
+                o["evt"]["cut"] = (gate["id"], gate["llid"])
+                gate["verdict"] = "discarded"
+                break
+            if item["kind"] == "byte" and item["own"] > limit:
+                # a frame whose start is within the limit and preamble byte 1 is not
+                assert item["first"]
+                o["bytes"].append({"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1})
+                o["ctx"] = (gate["llid"], int(gate["disc"]), item["start"], item["fec"])
+                o["evt"]["cut"] = (gate["id"], gate["llid"])
+                gate["verdict"] = "discarded"
+                break
+            b = {key: item[key] for key in ("data", "first", "data_last", "parity", "last", "bad")}
+            cut = item["kind"] == "byte" and item["next"] > limit
+            if cut:
+                b.update(last=1, bad=1)
+            o["bytes"].append(b)
+            if item["first"]:
+                o["ctx"] = (gate["llid"], int(gate["disc"]), item["start"], item["fec"])
+            o["code_err"] += item["invalid"]
+            if gate["disc"] and (item["coll"] == "self" or (item["coll"] == "end" and not cut)):
+                o["evt"]["collision"] = True
+            if cut:
+                o["evt"]["cut"] = (gate["id"], gate["llid"])
+                gate["verdict"] = "discarded"
+                break
+        assert len(o["bytes"]) <= 2, f"cycle {c}: {len(o['bytes'])} bytes"
 
 
 # SCENARIOS
@@ -611,11 +636,12 @@ class Bench:
     def ui_of_tq(self, tq):
         return tq * UI_PER_TQ - self.now0 * UI_PER_FIFTH  # index into the line
 
-    def window(self, start, length, llid=1, disc=False, cancelled=False, accepted=False, active=True, pulse=True):
+    def window(self, start, length, llid=1, disc=False, cancelled=False, active=True, pulse=True,
+               inactive_from=None):
         bd = start + self.laser_on + self.sync_time
         stop = start + length
         w = {"start": start, "stop": stop, "bd": bd, "llid": llid, "disc": disc, "cancelled": cancelled,
-             "accepted": accepted, "active": active, "id": len(self.windows) % 4,
+             "active": active, "inactive_from": inactive_from, "id": len(self.windows) % 4,
              "acc_lo": (start if disc else bd) - self.win_tol, "acc_hi": (stop if disc else bd) + self.win_tol,
              "close": stop + self.win_tol}
         self.windows.append(w)
@@ -656,17 +682,19 @@ class Bench:
         return {"frames": sent, "first_idle": first_idle, "end": end, "sd_off": sd_off, "burst": b}
 
     def control(self):
-        """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them."""
+        """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them: from the pop up to the
+        9th cycle after the first cycle past the limit, marked closed in the last 5 of them."""
         rows = []
         for c in range(self.cycles):
             now_fifths = self.now0 + FIFTHS_PER_CYCLE * c
-            tq, fifth = divmod(now_fifths, 5)
+            tq = now_fifths // 5
             slots = []
             for w in self.windows:
                 armed = tq >= w["acc_lo"] - 4 - self.win_tol
-                closed = tq > w["close"] or (tq == w["close"] and fifth)
-                if armed and not closed:
-                    slots.append(dict(w, valid=1))
+                past = (w["close"] * 5 - self.now0 + FIFTHS_PER_CYCLE) // FIFTHS_PER_CYCLE  # first cycle past
+                if armed and c <= past + 9:
+                    active = w["active"] and (w["inactive_from"] is None or c < w["inactive_from"])
+                    slots.append(dict(w, valid=1, closed=int(c >= past + 5), active=active))
             slots = (slots + [None, None])[:2]
             rows.append((self.rate[c], self.reset[c], slots))
         return rows
@@ -686,7 +714,7 @@ def write(folder, bench, out):
                 else:
                     fields += [str(x) for x in (1, s["id"], s["llid"], int(s["disc"]), int(s["cancelled"]),
                                                 s["acc_lo"] % 2**32, s["acc_hi"] % 2**32, s["close"] % 2**32,
-                                                int(s["accepted"]), int(s["active"]))]
+                                                s["closed"], int(s["active"]))]
             f.write(" ".join(fields) + "\n")
 
     def lt(ui):
@@ -987,8 +1015,8 @@ def mode_timing(rng, bench):
         w = plan.window(frame_tq([(64, False)]) + 6 + 3, llid=20)
         r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
         (good if abs(skew) <= tol else lost).extend(r["frames"])
-    # Inactive LLID, cancelled window, window that has accepted a burst
-    for options in ({"active": False}, {"cancelled": True}, {"accepted": True}, {"active": False, "disc": True}):
+    # Inactive LLID, cancelled window, inactive LLID in a discovery window
+    for options in ({"active": False}, {"cancelled": True}, {"active": False, "disc": True}):
         w = plan.window(frame_tq([(64, True)]) + 6, llid=21, **options)
         r = bench.burst(w, skew=3, frames=[(64, True, 6)])
         (good if options.get("disc") else lost).extend(r["frames"])
@@ -1062,7 +1090,6 @@ def main():
     sent = mode(rng, bench)
     receiver = Receiver(bench.line, bench.control(), bench.now0)
     out = receiver.run()
-    expected_end_reports(receiver, out)
     good, lost = sent
     check_line(out, good, lost, options.mode, exact=clean)
     os.makedirs(options.out, exist_ok=True)

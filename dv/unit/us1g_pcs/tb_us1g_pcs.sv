@@ -100,7 +100,7 @@ module tb_us1g_pcs;
       arm[s].acc_lo = tq_t'(field[5]);
       arm[s].acc_hi = tq_t'(field[6]);
       arm[s].close = tq_t'(field[7]);
-      arm[s].accepted = (field[8] != 0);
+      arm[s].closed = (field[8] != 0);
       arm[s].active = (field[9] != 0);
     end
   endfunction
