@@ -540,7 +540,7 @@ module bat_us1g_pcs_frame
       state.orphan = 1'b0;
       state.strikes = '0;
       state.good = '0;
-      early.burst_end = 1'b1;
+      early.burst_end = !word.start;
       early.end_time = word.word_time;
     end
 

@@ -95,7 +95,7 @@ module bat_us1g_pcs_win
     item = '0;
 
     // Reports of the words one cycle behind the bytes
-    if (i_early.burst_end && accepted_r) begin
+    if (i_early.burst_end && accepted) begin
       evt.burst_end = 1'b1;
       evt.end_time  = i_early.end_time;
     end

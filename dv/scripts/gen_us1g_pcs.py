@@ -390,7 +390,9 @@ class Receiver:
             elif st["orphan"]:
                 end_orphan(None)
             st.update(alive=False, frame="out", keep=False, run=0, orphan=False)
-            self.cell(k + END_REPORT)["burst_end"] = base
+            # a burst that ends in the word it starts with has nothing to report
+            if not record["start"]:
+                self.cell(k + END_REPORT)["burst_end"] = base
 
         for g in record["groups"]:
             if not st["alive"]:
@@ -630,20 +632,22 @@ class Bench:
         self.windows = []
         self.rate = [1] * cycles
         self.reset = [0] * cycles
-        self.checks = []  # (frame as sent, arrival UI of its start, expected outcome)
-        self.notes = []
+        self.expected = []  # (line UI of a first start, event, present)
+        self.spans = []
 
     def ui_of_tq(self, tq):
         return tq * UI_PER_TQ - self.now0 * UI_PER_FIFTH  # index into the line
 
     def window(self, start, length, llid=1, disc=False, cancelled=False, active=True, pulse=True,
-               inactive_from=None):
-        bd = start + self.laser_on + self.sync_time
+               inactive_from=None, tol=None, sync=None):
+        tol = self.win_tol if tol is None else tol
+        sync = self.sync_time if sync is None else sync
+        bd = start + self.laser_on + sync
         stop = start + length
         w = {"start": start, "stop": stop, "bd": bd, "llid": llid, "disc": disc, "cancelled": cancelled,
-             "active": active, "inactive_from": inactive_from, "id": len(self.windows) % 4,
-             "acc_lo": (start if disc else bd) - self.win_tol, "acc_hi": (stop if disc else bd) + self.win_tol,
-             "close": stop + self.win_tol}
+             "active": active, "inactive_from": inactive_from, "id": len(self.windows) % 4, "tol": tol,
+             "sync": sync, "acc_lo": (start if disc else bd) - tol, "acc_hi": (stop if disc else bd) + tol,
+             "close": stop + tol}
         self.windows.append(w)
         if pulse:
             c = self.ui_of_tq(start - self.lead) // WORD
@@ -651,13 +655,34 @@ class Bench:
                 self.reset[i] = 1
         return w
 
+    def expect(self, start_ui, event, present=True):
+        """An outcome that the specification gives for the first start at line UI start_ui: it is
+        decided in the cycle in which its preamble byte 1 leaves."""
+        self.expected.append((start_ui, event, present))
+
+    def expect_span(self, first_cycle, last_cycle, event, present=True):
+        """An event that must come, or must not, in a span of cycles."""
+        self.spans.append((first_cycle, last_cycle, event, present))
+
+    def check_expected(self, out, label):
+        for first_cycle, last_cycle, event, present in self.spans:
+            got = any(event in out.get(c, {"evt": {}})["evt"] for c in range(first_cycle, last_cycle + 1))
+            assert got == present, f"{label}: {event} {'missing' if present else 'unexpected'} in cycles " \
+                f"{first_cycle} to {last_cycle}"
+        for start_ui, event, present in self.expected:
+            c = (start_ui + 19) // WORD + OUT_LATENCY
+            assert c - start_ui // WORD <= 10, f"{label}: a decision later than 10 cycles"
+            got = event in out.get(c, {"evt": {}})["evt"]
+            assert got == present, f"{label}: {event} {'missing' if present else 'unexpected'} in cycle {c}"
+
     def burst(self, w, skew=0, frames=(), errors=(), sd_after=3, dark_after=True, tail=None, start_ui=None):
         """A burst for window w whose first start arrives skew UI after the expected one. frames holds
         (length, fec, gap) or callables; errors are UI offsets from the first /I/ that are flipped."""
-        first_idle = (self.ui_of_tq(w["bd"] - self.sync_time) + skew) if start_ui is None else start_ui
+        sync = w["sync"] if w else self.sync_time
+        first_idle = (self.ui_of_tq(w["bd"] - sync) + skew) if start_ui is None else start_ui
         laser = first_idle - self.laser_on * UI_PER_TQ
         b = Burst()
-        b.idle(self.sync_time)
+        b.idle(sync)
         sent = []
         for spec in frames:
             if callable(spec):
@@ -679,7 +704,9 @@ class Bench:
             self.line.sd[c] = 1
         for f in sent:
             f["arrival"] = first_idle + f["index"] * 10 + self.now0 * UI_PER_FIFTH
-        return {"frames": sent, "first_idle": first_idle, "end": end, "sd_off": sd_off, "burst": b}
+        first = first_idle + sent[0]["index"] * 10 if sent else None
+        return {"frames": sent, "first_idle": first_idle, "end": end, "sd_off": sd_off, "burst": b,
+                "first": first}
 
     def control(self):
         """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them: from the pop up to the
@@ -690,7 +717,7 @@ class Bench:
             tq = now_fifths // 5
             slots = []
             for w in self.windows:
-                armed = tq >= w["acc_lo"] - 4 - self.win_tol
+                armed = tq >= w["acc_lo"] - 4 - w["tol"]
                 past = (w["close"] * 5 - self.now0 + FIFTHS_PER_CYCLE) // FIFTHS_PER_CYCLE  # first cycle past
                 if armed and c <= past + 9:
                     active = w["active"] and (w["inactive_from"] is None or c < w["inactive_from"])
@@ -775,10 +802,15 @@ def delivered(out):
     return frames
 
 
-def check_line(out, good, lost, label, exact=False):
+def check_line(out, good, lost, label, exact=False, kept=()):
     """Frames of the line model that must leave whole and good with their start time, and frames that
-    must not leave good. With exact set, nothing else may leave good."""
+    must not leave good. With exact set, nothing else may leave good. Kept frames carry code errors
+    that only the decoder sees, so they must leave, not bad, with their length."""
     got = {f["ctx"][2]: f for f in delivered(out) if not f["bad"]}
+    for s in kept:
+        g = got.get(s["arrival"])
+        assert g is not None, f"{label}: frame starting at UI {s['arrival']} did not leave"
+        assert len(g["data"]) == len(s["data"]), f"{label}: length differs in the frame at UI {s['arrival']}"
     for s in good:
         g = got.get(s["arrival"])
         assert g is not None, f"{label}: frame starting at UI {s['arrival']} did not leave good"
@@ -815,9 +847,12 @@ class Plan:
         self.gap = gap
 
     def window(self, frame_tq, **options):
-        length = self.bench.laser_on + self.bench.sync_time + frame_tq
+        sync = options.get("sync") or self.bench.sync_time
+        return self.window_length(self.bench.laser_on + sync + frame_tq, **options)
+
+    def window_length(self, length, **options):
         w = self.bench.window(self.next, length, **options)
-        self.next += length + self.gap
+        self.next += max(length, 0) + self.gap + 4 * max(options.get("tol") or 0, 0)
         return w
 
 
@@ -918,6 +953,17 @@ def mode_lock(rng, bench):
     clean += r["frames"]
     r2 = bench.burst(w, start_ui=r["end"] + 40 * UI_PER_TQ + 7, frames=[(80, True, 6)])
     clean += r2["frames"]
+    # Lock at every bit of the word, then three violations right before the
+    # first start. A strike from the idle code-group that a lock at bit 0 to 5
+    # skips would make them four, and the burst would lose its first frame.
+    for phase in range(WORD):
+        w = plan.window(frame_tq([(64, False)]) + 4, sync=5, llid=40 + phase)
+        skew = (phase - 49 - bench.ui_of_tq(w["bd"] - 5)) % WORD
+        r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+        for group in (7, 8, 9):
+            violate(bench, r, group)
+        clean += r["frames"]
+        bench.expect(r["first"], "accept")
     # Code violations and disparity errors in gaps and frames
     for fec in (False, True):
         w = plan.window(frame_tq([(120, fec)] * 3) + 8, llid=9)
@@ -932,7 +978,28 @@ def mode_lock(rng, bench):
 
 def mode_delimiters(rng, bench):
     plan = Plan(bench)
-    good, lost = [], []
+    good, lost, kept = [], [], []
+    # Every single bit error in the 50 UI of each start, then random patterns of
+    # two and three. The errored start is the burst's first. An FEC frame then
+    # takes three code violations right after its start, which one strike from
+    # the start would turn into lost lock.
+    for fec in (False, True):
+        cases = [[at] for at in range(50)] + [rng.sample(range(50), n) for n in (2, 3) for _ in range(10)]
+        for errors in cases:
+            w = plan.window(frame_tq([(64, fec)] * 2) + 6)
+            r = bench.burst(w, skew=rng.randrange(-20, 21), frames=[(64, fec, 6)] * 2)
+            f = r["frames"][0]
+            for at in errors:
+                bench.line.ui[r["first"] + at] ^= 1
+            if fec:
+                for group in range(5, 8):
+                    violate(bench, r, f["index"] + group)
+                kept.append(f)
+            else:
+                good.append(f)
+            good.append(r["frames"][1])
+            bench.expect(r["first"], "accept")
+    # Starts of later frames with 0 to 4 bit errors
     for fec in (False, True):
         for errors in range(5):
             for trial in range(3):
@@ -941,13 +1008,8 @@ def mode_delimiters(rng, bench):
                 f = r["frames"][1]
                 for at in rng.sample(range(10 if trial == 0 else 50), errors):
                     bench.line.ui[r["first_idle"] + f["index"] * 10 + at] ^= 1
-                # Errors can also shift the running disparity into more strikes and a lost
-                # lock, so only the frame before them is sure to leave good
                 good.append(r["frames"][0])
-                if errors == 4:
-                    lost.append(f)
-                elif errors == 0:
-                    good.append(f)
+                (lost if errors == 4 else good).append(f)
     # End of the data with each single bit error in /T/ /R/ and with two
     for at in list(range(20)) + [(0, 11), (5, 15), (2, 3)]:
         w = plan.window(frame_tq([(70, True)] * 3) + 6)
@@ -958,7 +1020,7 @@ def mode_delimiters(rng, bench):
             bench.line.ui[end + bit] ^= 1
         (lost if isinstance(at, tuple) else good).append(f)
         good.append(r["frames"][2])
-    return good, lost
+    return good, lost, kept
 
 
 def mode_start(rng, bench):
@@ -1056,7 +1118,106 @@ def mode_timing(rng, bench):
         w = plan.window(frame_tq([(64, phase % 2 == 1)]) + 6, llid=30 + phase)
         r = bench.burst(w, skew=skew_for_phase(bench, w, phase), frames=[(64, phase % 2 == 1, 6)])
         good += r["frames"]
+    timing_windows(rng, bench, plan, good, lost)
     return good, lost
+
+
+def limit_window(bench, plan, group, delta, frames, **options):
+    """A unicast window whose limit lies delta UI before the first UI of the code-group that is group
+    code-groups after the burst's first start."""
+    skew = (delta - 10 * group) % UI_PER_TQ
+    whole = (skew + 10 * group - delta) // UI_PER_TQ
+    w = plan.window_length(whole - bench.win_tol + bench.laser_on + bench.sync_time, **options)
+    r = bench.burst(w, skew=skew, frames=frames)
+    assert bench.ui_of_tq(w["close"]) == r["first"] + 10 * group - delta
+    return w, r
+
+
+def timing_windows(rng, bench, plan, good, lost):
+    # On-time first starts at tolerances 0 to 3, at every bit of the word that
+    # a TQ boundary reaches, and within the tolerance at the others
+    for tol in range(4):
+        for phase in range(WORD):
+            skew = 0
+            if phase % 4 == 0:
+                while bench.ui_of_tq(plan.next + bench.laser_on + bench.sync_time) % WORD != phase:
+                    plan.next += 1
+            elif tol == 0:
+                continue
+            w = plan.window(frame_tq([(64, False)]) + 6, tol=tol, llid=50 + phase)
+            if phase % 4:
+                skew = skew_for_phase(bench, w, phase)
+            r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+            good += r["frames"]
+            bench.expect(r["first"], "accept")
+
+    # Both edges of a discovery span, whose upper edge is its limit. A start at
+    # the limit has no byte of its own, one 10 UI before has only preamble byte 1.
+    for where, offset, event in (("acc_lo", -1, "unexpected"), ("acc_lo", 0, "accept"),
+                                 ("close", -10, "accept"), ("close", 0, "accept"), ("close", 1, "unexpected")):
+        w = plan.window(frame_tq([(64, False)]) + 20, disc=True, llid=61, pulse=False)
+        first = bench.ui_of_tq(w[where]) + offset
+        r = bench.burst(w, start_ui=first - bench.sync_time * UI_PER_TQ, frames=[(64, False, 6)])
+        (good if where == "acc_lo" and offset == 0 else lost).extend(r["frames"])
+        bench.expect(r["first"], event)
+        bench.expect(r["first"], "cut", present=where == "close" and offset <= 0)
+
+    # The limit at each UI around the ends of frames of both kinds: the /T/ of
+    # a plain frame, the first and the 16th parity byte of an FEC frame with
+    # one block, and preamble byte 1 and the start of a first frame
+    cases = [(False, 72, delta) for delta in range(21)]
+    cases += [(True, 89, delta) for delta in range(21)]
+    cases += [(True, 74, delta) for delta in range(31)]
+    cases += [(False, 1, delta) for delta in range(11)]
+    cases += [(False, 0, delta) for delta in (0, 1)]
+    for fec, group, delta in cases:
+        w, r = limit_window(bench, plan, group, delta, [(64, fec, 6)], llid=62)
+        f = r["frames"][0]
+        complete = group != 0 and delta == 0 and group in (72, 89)
+        (good if complete else lost).append(f)
+        decided = "unexpected" if group == 0 and delta > 0 else "accept"
+        bench.expect(r["first"], decided)
+        c = (r["first"] + 10 * group) // WORD
+        bench.expect_span(c - 4, c + OUT_LATENCY + 1, "cut", present=not complete and decided == "accept")
+
+    # An LLID deregistered in each cycle around the decision
+    for d in (-2, -1, 0, 1, 2):
+        w = plan.window(frame_tq([(64, False)]) + 6, llid=63)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[(64, False, 6)])
+        w["inactive_from"] = (r["first"] + 19) // WORD + OUT_LATENCY + d
+        (lost if d <= 0 else good).extend(r["frames"])
+        bench.expect(r["first"], "dereg" if d <= 0 else "accept")
+
+    # Signal detect seen low in each cycle from the start to preamble byte 5.
+    # A start counts only with all of its 50 UI before the fall.
+    for phase in (0, 12, 13, 15):
+        for disc in (False, True):
+            w0 = plan.window(frame_tq([(64, False)]) + 6, disc=disc, llid=64)
+            first = bench.ui_of_tq(w0["bd"]) + skew_for_phase(bench, w0, phase)
+            for c in range(first // WORD, (first + 59) // WORD + 1):
+                w = w0 if c == first // WORD else plan.window(frame_tq([(64, False)]) + 6, disc=disc, llid=64)
+                skew = skew_for_phase(bench, w, phase)
+                r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+                c = c - first // WORD + r["first"] // WORD
+                for i in range(c, r["sd_off"]):
+                    bench.line.sd[i] = 0
+                counted = (r["first"] + 49) // WORD < c
+                lost += r["frames"]
+                bench.expect(r["first"], "accept", present=counted)
+                if disc:
+                    bench.expect_span(c, c + OUT_LATENCY, "collision", present=not counted)
+
+    # A second burst in a unicast window that accepted one, after a signal
+    # detect dip a few code-groups into the first frame
+    w = plan.window(frame_tq([(64, False)] * 2) + 30, tol=20, llid=65)
+    r = bench.burst(w, frames=[(64, False, 6)])
+    dip = (r["first"] + 60) // WORD + 1
+    r2 = bench.burst(w, start_ui=(dip + 2) * WORD + 3, frames=[(64, False, 6)])
+    for i in (dip, dip + 1):
+        bench.line.sd[i] = 0
+    lost += r["frames"] + r2["frames"]
+    bench.expect(r["first"], "accept")
+    bench.expect(r2["first"], "unexpected")
 
 
 MODES = {
@@ -1090,8 +1251,12 @@ def main():
     sent = mode(rng, bench)
     receiver = Receiver(bench.line, bench.control(), bench.now0)
     out = receiver.run()
-    good, lost = sent
-    check_line(out, good, lost, options.mode, exact=clean)
+    good, lost = sent[:2]
+    check_line(out, good, lost, options.mode, exact=clean, kept=sent[2] if len(sent) > 2 else ())
+    bench.check_expected(out, options.mode)
+    for c, o in out.items():
+        if "accept" in o["evt"]:
+            assert "burst_end" not in o["evt"], f"cycle {c}: a burst ends with its accept"
     os.makedirs(options.out, exist_ok=True)
     active = write(options.out, bench, out)
     frames = delivered(out)
