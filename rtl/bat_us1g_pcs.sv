@@ -76,9 +76,11 @@ module bat_us1g_pcs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_byte[1].valid |-> o_byte[0].valid)
   else $error("bat_us1g_pcs: second byte slot used alone");
 
+  // A frame that a fall of the rate ends gets its zero byte in the 8th cycle
+  // after the fall, so the check starts in the 10th.
   a_quiet_off_rate :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_rate1g [* 9] |-> !o_byte[0].valid && !o_evt1g.accept)
+      !i_rate1g [* 10] |-> !o_byte[0].valid && !o_evt1g.accept)
   else $error("bat_us1g_pcs: output while the receiver runs at 10 Gb/s");
 `endif
 

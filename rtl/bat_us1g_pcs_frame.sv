@@ -76,18 +76,18 @@ module bat_us1g_pcs_frame
     return OFF_W'(tq - shift);
   endfunction
 
-  // Arrival of a UI at the pins from a word's localTime
-  function automatic ltime1g_t arrive(input time_t t, input logic signed [UI_W-1:0] ui);
+  // Arrival of a UI at the pins from a word's TQ
+  function automatic ltime1g_t arrive(input tq_t tq, input logic signed [UI_W-1:0] ui);
     ltime1g_t a;
-    logic signed [UI_W-1:0] rest;
-    a.tq = t.tq;
-    rest = ui;
+    logic [4:0] rest;
+    a.tq = tq;
+    rest = 5'(ui);
     if (ui < 0) begin
-      a.tq = t.tq - 1'b1;
-      rest = ui + UI_W'(UI_PER_TQ);
+      a.tq = tq - 1'b1;
+      rest = 5'(ui + UI_W'(UI_PER_TQ));
     end else if (ui >= UI_W'(UI_PER_TQ)) begin
-      a.tq = t.tq + 1'b1;
-      rest = ui - UI_W'(UI_PER_TQ);
+      a.tq = tq + 1'b1;
+      rest = 5'(ui - UI_W'(UI_PER_TQ));
     end
     a.fifth = fifth_t'(rest[4:2]);
     a.ui = rest[1:0];
@@ -95,61 +95,85 @@ module bat_us1g_pcs_frame
   endfunction
 
   // HISTORY
+  // The pattern flags are worked out as the code-groups enter and shift with
+  // them, so that the delineation reads them from flops.
   us1g_dec_t  [ HIST-1:0] hist_r;
+  us1g_dec_t  [ HIST-1:0] hist_nxt;
   us1g_word_t [WORDS-1:0] word_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      hist_r <= '0;
-      word_r <= '0;
-    end else begin
-      case (i_word.count)
-        2'd2: hist_r <= {hist_r[HIST-3:0], i_dec[0], i_dec[1]};
-        2'd1: hist_r <= {hist_r[HIST-2:0], i_dec[0]};
-        default: ;
-      endcase
-      word_r <= {word_r[WORDS-2:0], i_word};
-    end
+  always_comb begin
+    case (i_word.count)
+      2'd2: hist_nxt = {hist_r[HIST-3:0], i_dec[0], i_dec[1]};
+      2'd1: hist_nxt = {hist_r[HIST-2:0], i_dec[0]};
+      default: hist_nxt = hist_r;
+    endcase
   end
 
   // START AND END PATTERNS
   // A start needs its four followers in the history and in its own burst
-  logic [HIST-1:0] plain_at;
-  logic [HIST-1:0] fec_at;
-  logic [HIST-1:0] term_at;
-  logic [HIST-1:0] follows;  // the next code-group is in the history and the same burst
+  logic [HIST-1:0] plain_nxt;
+  logic [HIST-1:0] fec_nxt;
+  logic [HIST-1:0] term_nxt;
+  logic [HIST-1:0] follows_nxt;  // the next code-group is in the history and the same burst
 
   always_comb begin
     logic [5:0] sum_plain;
     logic [5:0] sum_fec;
     logic [5:0] tail;
     logic       same;
-    plain_at = '0;
-    fec_at   = '0;
-    term_at  = '0;
-    follows  = '0;
+    plain_nxt   = '0;
+    fec_nxt     = '0;
+    term_nxt    = '0;
+    follows_nxt = '0;
     for (int p = 1; p < HIST; p++) begin
-      follows[p] = hist_r[p].valid && hist_r[p-1].valid && hist_r[p-1].burst == hist_r[p].burst;
+      follows_nxt[p] = hist_nxt[p].valid && hist_nxt[p-1].valid
+          && hist_nxt[p-1].burst == hist_nxt[p].burst;
     end
     for (int p = 4; p < HIST; p++) begin
-      same = follows[p] && follows[p-1] && follows[p-2] && follows[p-3];
-      tail = 6'(hist_r[p-1].d_d212) + 6'(hist_r[p-2].d_d216) + 6'(hist_r[p-3].d_d212)
-          + 6'(hist_r[p-4].d_d212);
-      sum_plain = 6'(hist_r[p].d_start) + tail;
-      sum_fec = 6'(hist_r[p].d_fstart) + tail;
-      plain_at[p] = same && hist_r[p].even && sum_plain <= 6'(START_TOL);
-      fec_at[p] = same && hist_r[p].even && sum_fec <= 6'(START_TOL);
+      same = follows_nxt[p] && follows_nxt[p-1] && follows_nxt[p-2] && follows_nxt[p-3];
+      tail = 6'(hist_nxt[p-1].d_d212) + 6'(hist_nxt[p-2].d_d216) + 6'(hist_nxt[p-3].d_d212)
+          + 6'(hist_nxt[p-4].d_d212);
+      sum_plain = 6'(hist_nxt[p].d_start) + tail;
+      sum_fec = 6'(hist_nxt[p].d_fstart) + tail;
+      plain_nxt[p] = same && hist_nxt[p].even && sum_plain <= 6'(START_TOL);
+      fec_nxt[p] = same && hist_nxt[p].even && sum_fec <= 6'(START_TOL);
     end
     for (int p = 1; p < HIST; p++) begin
-      term_at[p] = follows[p]
-          && (3'(hist_r[p].d_term_n) + 3'(hist_r[p-1].d_ext_n) <= 3'(END_TOL)
-          || 3'(hist_r[p].d_term_p) + 3'(hist_r[p-1].d_ext_p) <= 3'(END_TOL));
+      term_nxt[p] = follows_nxt[p]
+          && (3'(hist_nxt[p].d_term_n) + 3'(hist_nxt[p-1].d_ext_n) <= 3'(END_TOL)
+          || 3'(hist_nxt[p].d_term_p) + 3'(hist_nxt[p-1].d_ext_p) <= 3'(END_TOL));
+    end
+  end
+
+  logic [HIST-1:0] plain_at;
+  logic [HIST-1:0] fec_at;
+  logic [HIST-1:0] term_at;
+  logic [HIST-1:0] follows;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hist_r   <= '0;
+      word_r   <= '0;
+      plain_at <= '0;
+      fec_at   <= '0;
+      term_at  <= '0;
+      follows  <= '0;
+    end else begin
+      hist_r   <= hist_nxt;
+      word_r   <= {word_r[WORDS-2:0], i_word};
+      plain_at <= plain_nxt;
+      fec_at   <= fec_nxt;
+      term_at  <= term_nxt;
+      follows  <= follows_nxt;
     end
   end
 
   // DELINEATION
+  // Each word and code-group is read for the fields its step needs
+  /* verilator lint_off UNUSEDSIGNAL */
   us1g_word_t word;
   us1g_word_t word_next;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [3:0] ahead;  // code-groups of the three words after it
 
   assign word = word_r[DELIN];
@@ -164,8 +188,10 @@ module bat_us1g_pcs_frame
   logic patch;  // an orphan run ended at the word's first code-group
 
   always_comb begin
+    /* verilator lint_off UNUSEDSIGNAL */
     us1g_dec_t x;
     us1g_dec_t y;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [2:0] at;
     logic x_start;
     logic x_fec;
@@ -292,7 +318,7 @@ module bat_us1g_pcs_frame
           state.frame = START;
           state.preamble = '0;
           state.fec = x_fec;
-          state.start = arrive(word.word_time, ui);
+          state.start = arrive(word.word_time.tq, ui);
           state.seen = 1'b1;
           state.keep = 1'b0;
           state.run = '0;

@@ -5,7 +5,9 @@ module bat_us1g_pcs_win
 (
     input logic  i_clk,
     input logic  i_rst_n,
-    input time_t i_now,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input time_t i_now,    // whole TQ only
+    /* verilator lint_on UNUSEDSIGNAL */
 
     input us1g_arm_t   [1:0] i_arm1g,
     input us1g_out_t         i_out,

@@ -1207,6 +1207,17 @@ def timing_windows(rng, bench, plan, good, lost):
                 if disc:
                     bench.expect_span(c, c + OUT_LATENCY, "collision", present=not counted)
 
+    # The rate falls in the middle of a frame of each kind
+    for fec in (False, True):
+        w = plan.window(frame_tq([(200, fec)]) + 6, llid=66)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[(200, fec, 6)])
+        fall = (r["first"] + 600) // WORD
+        for i in range(fall, r["sd_off"] + 4):
+            bench.rate[i] = 0
+        lost += r["frames"]
+        bench.expect(r["first"], "accept")
+        bench.expect_span(fall + END_REPORT, fall + END_REPORT, "burst_end")
+
     # A second burst in a unicast window that accepted one, after a signal
     # detect dip a few code-groups into the first frame
     w = plan.window(frame_tq([(64, False)] * 2) + 30, tol=20, llid=65)
