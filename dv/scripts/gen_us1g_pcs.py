@@ -838,6 +838,18 @@ def tricky(rng, length):
     return payload[:length]
 
 
+def near_starts(r):
+    """Even positions inside the frames of a burst whose 50 UI lie within the start tolerance."""
+    groups = [bits for bits, _ in r["burst"].groups]
+    count = 0
+    for f in r["frames"]:
+        for p in range(f["index"] + 6, f["index"] + len(f["data"]) - 4, 2):
+            bits = sum(groups[p:p + 5], [])
+            if min(distance(bits, PLAIN_START), distance(bits, FEC_START)) <= START_TOL:
+                count += 1
+    return count
+
+
 class Plan:
     """Windows laid out one after another."""
 
@@ -873,6 +885,7 @@ def skew_for_phase(bench, w, phase):
 def mode_payload(rng, bench):
     plan = Plan(bench)
     sent = []
+    near = 0
     for phase in range(WORD):
         for fec in (False, True):
             lengths = [rng.choice([64, 65, 100, 232, 233, 300]) for _ in range(2)]
@@ -880,6 +893,10 @@ def mode_payload(rng, bench):
             frames = [lambda b, n=n, fec=fec: b.frame(tricky(rng, n), fec, 5, rng=rng) for n in lengths]
             r = bench.burst(w, skew=skew_for_phase(bench, w, phase), frames=frames)
             sent += r["frames"]
+            near += near_starts(r)
+    # The payloads must hold the case of the review, data within the start
+    # tolerance at even positions inside frames
+    assert near >= 2 * WORD, f"payload: only {near} start patterns in payload"
     for fec in (False, True):
         w = plan.window(frame_tq([(2000, fec), (64, fec)]) + 4, llid=77)
         r = bench.burst(w, skew=-7, frames=[(2000, fec, 5), (64, fec, 9)])
@@ -1206,6 +1223,32 @@ def timing_windows(rng, bench, plan, good, lost):
                 bench.expect(r["first"], "accept", present=counted)
                 if disc:
                     bench.expect_span(c, c + OUT_LATENCY, "collision", present=not counted)
+
+    # Signal detect with no start falling in the cycles around both edges of a
+    # discovery window, one of them at the edge itself
+    for where in ("acc_lo", "close"):
+        for step in (-1, 0, 1):
+            offset = -bench.win_tol if where == "acc_lo" else 40 + bench.win_tol
+            while bench.ui_of_tq(plan.next + offset) % WORD:
+                plan.next += 1
+            w = plan.window_length(40, disc=True, llid=67, pulse=False)
+            fall = bench.ui_of_tq(w[where]) // WORD + step
+            for i in range(fall - 20, fall):
+                bench.line.sd[i] = 1
+            inside = bench.ui_of_tq(w["acc_lo"]) <= fall * WORD <= bench.ui_of_tq(w["close"])
+            bench.expect_span(fall + SD_DECIDE, fall + SD_DECIDE, "collision", present=inside)
+
+    # A K28.5 ends a discovery frame early at the limit and just past it. Past
+    # the limit it is no part of the frame, which is cut with no collision.
+    for delta, align in ((d, a) for d in (0, 1, 5, 10) for a in range(0, WORD, 4)):
+        while bench.ui_of_tq(plan.next) % WORD != align:
+            plan.next += 1
+        w, r = limit_window(bench, plan, 30, delta, [(64, False, 6)], disc=True, llid=68)
+        bench.line.put(r["first"] + 300, encode(K28_5, True, 0)[0])
+        lost += r["frames"]
+        c = (r["first"] + 300) // WORD
+        bench.expect_span(c - 2, c + OUT_LATENCY + 2, "collision", present=delta == 0)
+        bench.expect_span(c - 2, c + OUT_LATENCY + 2, "cut", present=delta > 0)
 
     # The rate falls in the middle of a frame of each kind
     for fec in (False, True):
