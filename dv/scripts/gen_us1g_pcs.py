@@ -634,6 +634,7 @@ class Bench:
         self.reset = [0] * cycles
         self.expected = []  # (line UI of a first start, event, present)
         self.spans = []
+        self.orphans = []
 
     def ui_of_tq(self, tq):
         return tq * UI_PER_TQ - self.now0 * UI_PER_FIFTH  # index into the line
@@ -664,7 +665,16 @@ class Bench:
         """An event that must come, or must not, in a span of cycles."""
         self.spans.append((first_cycle, last_cycle, event, present))
 
+    def expect_orphan(self, first_cycle, last_cycle, present=True):
+        """The byte of an orphan run, which has no start time, must leave in a span of cycles, or not."""
+        self.orphans.append((first_cycle, last_cycle, present))
+
     def check_expected(self, out, label):
+        for first_cycle, last_cycle, present in self.orphans:
+            got = any(b["first"] and b["last"] and b["bad"] and out[c]["ctx"][2] == 0
+                      for c in range(first_cycle, last_cycle + 1) if c in out for b in out[c]["bytes"])
+            assert got == present, f"{label}: orphan run {'missing' if present else 'unexpected'} in cycles " \
+                f"{first_cycle} to {last_cycle}"
         for first_cycle, last_cycle, event, present in self.spans:
             got = any(event in out.get(c, {"evt": {}})["evt"] for c in range(first_cycle, last_cycle + 1))
             assert got == present, f"{label}: {event} {'missing' if present else 'unexpected'} in cycles " \
@@ -1070,6 +1080,25 @@ def mode_start(rng, bench):
     f = r["frames"][1]
     for g in range(f["index"] + 75, f["index"] + 84, 2):
         bench.line.ui[r["first_idle"] + g * 10 + 2] ^= 1
+    # Runs of 15 and 16 data code-groups in a gap, only the second an orphan run
+    for count in (15, 16):
+        def gap_run(b, count=count):
+            f = b.frame([rng.getrandbits(8) for _ in range(64)], False, 2, llid=12)
+            b.special(K23_7)
+            b.special(K23_7)
+            for _ in range(count):
+                b.byte(rng.getrandbits(8))
+            if len(b.groups) % 2:
+                b.special(K23_7)
+            b.idle(4)
+            return f
+        w = plan.window(frame_tq([(64, False)] * 2) + 20, llid=12)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[gap_run, (64, False, 6)])
+        good += r["frames"]
+        bench.expect(r["first"], "accept")
+        second = r["first"] + 10 * (r["frames"][1]["index"] - r["frames"][0]["index"])
+        bench.expect_orphan(r["first"] // WORD, second // WORD + OUT_LATENCY, present=count == ORPHAN_RUN)
+
     # Frames past the length limit, short and longest frames
     for fec in (False, True):
         w = plan.window(frame_tq([(2001, fec), (63, fec), (2000, fec)]) + 8, llid=10)
@@ -1187,6 +1216,17 @@ def timing_windows(rng, bench, plan, good, lost):
     cases += [(True, 74, delta) for delta in range(31)]
     cases += [(False, 1, delta) for delta in range(11)]
     cases += [(False, 0, delta) for delta in (0, 1)]
+    # The start of a second frame at the limit and 1 UI past it
+    for fec in (False, True):
+        for delta in (0, 1):
+            second = 104 if fec else 86
+            w, r = limit_window(bench, plan, second, delta, [(64, fec, 6)] * 2, llid=62)
+            assert r["frames"][1]["index"] - r["frames"][0]["index"] == second
+            good.append(r["frames"][0])
+            lost.append(r["frames"][1])
+            bench.expect(r["first"], "accept")
+            c = (r["first"] + 10 * second) // WORD
+            bench.expect_span(c, c + OUT_LATENCY + 3, "cut")
     for fec, group, delta in cases:
         w, r = limit_window(bench, plan, group, delta, [(64, fec, 6)], llid=62)
         f = r["frames"][0]
