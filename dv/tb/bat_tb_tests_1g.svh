@@ -255,8 +255,17 @@ task automatic test_1g_ranging();
   cfg_disc_period = 20_000;
   start_up_1g(200_000);
   poll_on = 1'b1;
-  // The fiber model draws each delay to the line bit, about an eighth of a UI
-  bring_up_1g(8, 1, 0, 20_000, 600, 2_000_000, done);
+  // Nine ONUs from 0 to 20 km, whose round trips fall on each line bit of
+  // one UI (a UI is 8.25 line bits)
+  for (int k = 0; k < 9; k++) begin
+    int distance = 20_000 * k / 8;
+    longint one_way = longint'(distance) * 165 * 3125 / 10000 / 33 * 33;
+    int onu = pma.add_onu_1g(distance, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 600);
+    pma.set_fiber(onu, one_way, one_way + k);
+  end
+  apb.write(A_CTRL, ctrl_value(1'b1));
+  wait_both_registered(1, 2_000_000, done);
+  check(done, "1G ONUs from 0 to 20 km not registered");
   apb.write(A_CTRL, 32'h0);
   wait_cycles(20_000);
   read_counters(counts);
