@@ -684,6 +684,7 @@ task automatic test_1g_dereg();
   bit done;
   logic [31:0] value;
   int llids[3], quiet, quiet_llid;
+  logic [15:0] seen_unit;
   longint last_heard, dereg_cycle, age_tq;
   counters_t first_counts, last_counts, delta;
   set_limit(3_000_000);
@@ -702,7 +703,10 @@ task automatic test_1g_dereg();
   wait (!poll_busy);
   wait_cycles(20_000);
   read_counters(first_counts);
-  queue_upstream_1g(3);
+  // Frames only behind the three grants in flight; the fourth ONU is polled
+  // and sends its REPORTs alone
+  for (int k = 0; k < 3; k++)
+    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(k, 0, random_frame()));
 
   host_grant(llids[0], 3000);
   apb.write(A_DEREG, llids[0]);
@@ -734,23 +738,34 @@ task automatic test_1g_dereg();
   check(delta[EV_US_FRAME] == 0, "a frame was delivered from a deregistered 1G LLID");
 
   // MPCP timeout: the last ONU is no longer polled. It is deregistered
-  // between ONU_TIMEOUT and ONU_TIMEOUT + 13,200 TQ after its last MPCPDU.
+  // between ONU_TIMEOUT and ONU_TIMEOUT + 13,200 TQ after its last MPCPDU,
+  // which LAST_SEEN gives to its 4,096-TQ unit.
   check(quiet_llid >= 0, "the fourth 1G ONU holds no LLID, so its MPCP timeout cannot be tested");
   if (quiet_llid < 0) quiet_llid = 0;
   poll_llid[quiet_llid] = 1'b0;
   wait (!poll_busy);
   wait_cycles(5000);
   last_heard = pma.llid_burst_cycle[quiet_llid];
+  apb.read(A_LAST_SEEN + 16'(4 * quiet_llid), value);
+  seen_unit = value[15:0];
+  check(seen_unit == 16'(local_tq() >> 12) || seen_unit == 16'((local_tq() >> 12) - 1) ||
+            seen_unit == 16'((local_tq() >> 12) - 2),
+        $sformatf("LAST_SEEN[%0d] unit %0d, localTime unit %0d after its last poll", quiet_llid, seen_unit,
+                  local_tq() >> 12));
   dereg_cycle = -1;
   while (dereg_cycle < 0 && cycle - last_heard < (longint'(cfg_onu_timeout) + 3 * DEADLINE_SWEEP_TQ) * 5 / 4) begin
     apb.read(A_LLID_STATE + 16'(4 * quiet_llid), value);
     if (value[1:0] != LLID_REGISTERED) dereg_cycle = cycle;
     else wait_cycles(200);
   end
-  age_tq = cycles_to_tq(dereg_cycle - last_heard);
   check(dereg_cycle >= 0, $sformatf("silent 1G LLID %0d not deregistered", quiet_llid));
-  check(age_tq >= cfg_onu_timeout && age_tq <= cfg_onu_timeout + DEADLINE_SWEEP_TQ + 20_000,
-        $sformatf("silent 1G LLID deregistered %0d TQ after its last burst, ONU_TIMEOUT %0d", age_tq, cfg_onu_timeout));
+  // Age from the start of the LAST_SEEN unit: at least ONU_TIMEOUT, and at
+  // most a unit, 13,200 TQ and the polling of LLID_STATE (200 cycles) more
+  age_tq = (longint'(local_tq() - 32'(cycles_to_tq(cycle - dereg_cycle))) - longint'({seen_unit, 12'd0})) &
+      ((longint'(1) << 28) - 1);
+  check(age_tq >= cfg_onu_timeout && age_tq <= cfg_onu_timeout + 4096 + DEADLINE_SWEEP_TQ + 200,
+        $sformatf("silent 1G LLID deregistered %0d TQ after the start of its LAST_SEEN unit, ONU_TIMEOUT %0d", age_tq,
+                  cfg_onu_timeout));
   check(value[1:0] == LLID_QUARANTINE && value[LLID_STATE_1G], $sformatf("LLID_STATE[%0d] = 0x%0h after its timeout",
                                                                          quiet_llid, value));
 
