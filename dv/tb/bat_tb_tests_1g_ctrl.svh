@@ -662,6 +662,13 @@ task automatic test_1g_gap();
   read_counters(counts);
   counter_delta(counts, start_counts, delta);
   print_counters("counters", delta);
+  for (int r = 0; r < 2; r++) begin
+    logic [31:0] frames_word, fcs_word;
+    apb.read(A_MIB + 16'(128 * llids[r] + 4 * MIB_US_FRAMES), frames_word);
+    apb.read(A_MIB + 16'(128 * llids[r] + 4 * MIB_US_FCS_DROP), fcs_word);
+    $display("RESULT: 1g_gap %s llid=%0d us_frames=%0d us_fcs_drop=%0d", r ? "1G" : "10G", llids[r], frames_word,
+             fcs_word);
+  end
   check(delta[EV_BURST_OK] == 2 * windows && delta[EV_BURST_MISSED] == 0 && delta[EV_BURST_UNEXPECTED] == 0,
         $sformatf("BURST_OK %0d, BURST_MISSED %0d and BURST_UNEXPECTED %0d for %0d windows", delta[EV_BURST_OK],
                   delta[EV_BURST_MISSED], delta[EV_BURST_UNEXPECTED], 2 * windows));
@@ -685,6 +692,7 @@ task automatic test_1g_dereg();
   logic [31:0] value;
   int llids[3], quiet, quiet_llid;
   logic [15:0] seen_unit;
+  logic [31:0] missed_before, missed_after, dereg_before, dereg_after;
   longint last_heard, dereg_cycle, age_tq;
   counters_t first_counts, last_counts, delta;
   set_limit(3_000_000);
@@ -714,6 +722,8 @@ task automatic test_1g_dereg();
   host_grant(llids[1], 3000);
   wait (pma.gate_seen[llids[1]]);
   apb.write(A_DEREG, llids[1]);
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_MISSED), missed_before);
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_DEREG), dereg_before);
   pma.llid_burst_cycle[llids[2]] = 0;
   host_grant(llids[2], 3000);
   wait (pma.llid_burst_cycle[llids[2]] != 0);
@@ -735,6 +745,12 @@ task automatic test_1g_dereg();
         $sformatf("GATE_CANCEL %0d, BURST_MISSED %0d and BURST_DEREG %0d for three grants in flight",
                   delta[EV_DS_GATE_CANCEL], delta[EV_BURST_MISSED], delta[EV_BURST_DEREG]));
   check(delta[EV_BURST_DEREG] >= 1, "the 1G burst already on the fiber was not discarded as BURST_DEREG");
+  // That window had a burst, so it is not a missed window
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_MISSED), missed_after);
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_DEREG), dereg_after);
+  check(dereg_after - dereg_before == 1 && missed_after == missed_before,
+        $sformatf("LLID %0d, whose burst was on the fiber at DEREG: BURST_DEREG +%0d and BURST_MISSED +%0d, expected +1 and +0",
+                  llids[2], dereg_after - dereg_before, missed_after - missed_before));
   check(delta[EV_US_FRAME] == 0, "a frame was delivered from a deregistered 1G LLID");
 
   // MPCP timeout: the last ONU is no longer polled. It is deregistered
