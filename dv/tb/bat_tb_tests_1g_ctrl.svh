@@ -130,6 +130,19 @@ task automatic check_llid_rate(int onu, int link, bit is_1g, bit fec, string wha
                   bm_dpi_onu_link_fec(onu, link), fec));
 endtask
 
+// Host polls for every link that the model holds registered, with its rate,
+// as wait_registered() sets them, for steps that leave some ONU waiting
+function automatic void poll_registered();
+  for (int k = 0; k < pma.onus; k++)
+    for (int l = 0; l < 2; l++)
+      if (bm_dpi_onu_link_state(k, l) == 2) begin
+        int llid = bm_dpi_onu_link_llid(k, l);
+        poll_llid[llid] = 1'b1;
+        llid_1g[llid] = bm_dpi_onu_rate_1g(k) != 0;
+        llid_fec[llid] = bm_dpi_onu_link_fec(k, l) != 0;
+      end
+endfunction
+
 // Waits for a number of discovery GATEs more than the given count
 task automatic wait_disc_gates(int after, int more, int limit_cycles);
   int waited = 0;
@@ -272,6 +285,7 @@ task automatic test_1g_disc();
   apb.write(A_CTRL, ctrl_value(1'b1));
   wait_disc_gates(gates, 4, 400_000);
   check(bm_dpi_onu_link_state(ten, 0) == 2, "the 10G ONU did not register in 10G windows");
+  poll_registered();
   check(bm_dpi_onu_count(one, ONU_DISC_SENT) == 0,
         $sformatf("the 1G ONU answered %0d 10G discovery windows", bm_dpi_onu_count(one, ONU_DISC_SENT)));
   check_disc_gates(first, DISC_RATE_10G, count_10g, count_1g);
@@ -287,6 +301,7 @@ task automatic test_1g_disc();
   gates = pma.gates_disc;
   wait_disc_gates(gates, 4, 400_000);
   check(bm_dpi_onu_link_state(one, 0) == 2, "the 1G ONU did not register in 1G windows");
+  poll_registered();
   check(bm_dpi_onu_count(late_ten, ONU_DISC_SENT) == 0,
         $sformatf("a 10G ONU answered %0d 1G discovery windows", bm_dpi_onu_count(late_ten, ONU_DISC_SENT)));
   check_disc_gates(first, DISC_RATE_1G, count_10g, count_1g);
@@ -519,14 +534,22 @@ task automatic test_1g_ack();
     end
     if (before_index >= 0) gap = int'($signed(ack_at - end_before));
   end
+  // The RTT registers are read after the run and can each differ by 1 TQ
+  // from the RTT that placed the window, so the gap is known to 2 TQ
   check(ack_index >= 0 && before_index >= 0, "no REGISTER_ACK window of the late ONU behind a busy window");
-  check(gap >= gap_after(1'b1), $sformatf("REGISTER_ACK window %0d TQ after a 1G window, gap G1 is %0d", gap,
-                                          gap_after(1'b1)));
-  check(gap == gap_after(1'b1) && pma.grant_log[busy_llid][before_index].used &&
+  check(gap >= gap_after(1'b1) - 2 && gap <= gap_after(1'b1) + 2 && pma.grant_log[busy_llid][before_index].used &&
             pma.grant_log[busy_llid][before_index].frames == frame_lengths.size(),
         $sformatf("the REGISTER_ACK window is %0d TQ after a window of %0d frames, expected G1 = %0d after %0d frames",
                   gap, before_index >= 0 ? pma.grant_log[busy_llid][before_index].frames : -1, gap_after(1'b1),
                   frame_lengths.size()));
+  for (int k = 0; k < pma.onus; k++) begin
+    int llid = bm_dpi_onu_link_llid(k, 0);
+    int unused = 0;
+    if (llid < 0) continue;
+    foreach (pma.grant_log[llid][g]) unused += !pma.grant_log[llid][g].used;
+    $display("RESULT: 1g_ack onu=%0d llid=%0d windows=%0d without_burst=%0d", k, llid, pma.grant_log[llid].size(),
+             unused);
+  end
 
   wait_cycles(20_000);
   read_counters(counts);
@@ -639,6 +662,13 @@ task automatic test_1g_gap();
   read_counters(counts);
   counter_delta(counts, start_counts, delta);
   print_counters("counters", delta);
+  for (int r = 0; r < 2; r++) begin
+    logic [31:0] frames_word, fcs_word;
+    apb.read(A_MIB + 16'(128 * llids[r] + 4 * MIB_US_FRAMES), frames_word);
+    apb.read(A_MIB + 16'(128 * llids[r] + 4 * MIB_US_FCS_DROP), fcs_word);
+    $display("RESULT: 1g_gap %s llid=%0d us_frames=%0d us_fcs_drop=%0d", r ? "1G" : "10G", llids[r], frames_word,
+             fcs_word);
+  end
   check(delta[EV_BURST_OK] == 2 * windows && delta[EV_BURST_MISSED] == 0 && delta[EV_BURST_UNEXPECTED] == 0,
         $sformatf("BURST_OK %0d, BURST_MISSED %0d and BURST_UNEXPECTED %0d for %0d windows", delta[EV_BURST_OK],
                   delta[EV_BURST_MISSED], delta[EV_BURST_UNEXPECTED], 2 * windows));
@@ -661,6 +691,8 @@ task automatic test_1g_dereg();
   bit done;
   logic [31:0] value;
   int llids[3], quiet, quiet_llid;
+  logic [15:0] seen_unit;
+  logic [31:0] missed_before, missed_after, dereg_before, dereg_after;
   longint last_heard, dereg_cycle, age_tq;
   counters_t first_counts, last_counts, delta;
   set_limit(3_000_000);
@@ -679,7 +711,10 @@ task automatic test_1g_dereg();
   wait (!poll_busy);
   wait_cycles(20_000);
   read_counters(first_counts);
-  queue_upstream_1g(3);
+  // Frames only behind the three grants in flight; the fourth ONU is polled
+  // and sends its REPORTs alone
+  for (int k = 0; k < 3; k++)
+    for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(k, 0, random_frame()));
 
   host_grant(llids[0], 3000);
   apb.write(A_DEREG, llids[0]);
@@ -687,6 +722,8 @@ task automatic test_1g_dereg();
   host_grant(llids[1], 3000);
   wait (pma.gate_seen[llids[1]]);
   apb.write(A_DEREG, llids[1]);
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_MISSED), missed_before);
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_DEREG), dereg_before);
   pma.llid_burst_cycle[llids[2]] = 0;
   host_grant(llids[2], 3000);
   wait (pma.llid_burst_cycle[llids[2]] != 0);
@@ -708,26 +745,43 @@ task automatic test_1g_dereg();
         $sformatf("GATE_CANCEL %0d, BURST_MISSED %0d and BURST_DEREG %0d for three grants in flight",
                   delta[EV_DS_GATE_CANCEL], delta[EV_BURST_MISSED], delta[EV_BURST_DEREG]));
   check(delta[EV_BURST_DEREG] >= 1, "the 1G burst already on the fiber was not discarded as BURST_DEREG");
+  // That window had a burst, so it is not a missed window
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_MISSED), missed_after);
+  apb.read(A_MIB + 16'(128 * llids[2] + 4 * MIB_BURST_DEREG), dereg_after);
+  check(dereg_after - dereg_before == 1 && missed_after == missed_before,
+        $sformatf("LLID %0d, whose burst was on the fiber at DEREG: BURST_DEREG +%0d and BURST_MISSED +%0d, expected +1 and +0",
+                  llids[2], dereg_after - dereg_before, missed_after - missed_before));
   check(delta[EV_US_FRAME] == 0, "a frame was delivered from a deregistered 1G LLID");
 
   // MPCP timeout: the last ONU is no longer polled. It is deregistered
-  // between ONU_TIMEOUT and ONU_TIMEOUT + 13,200 TQ after its last MPCPDU.
+  // between ONU_TIMEOUT and ONU_TIMEOUT + 13,200 TQ after its last MPCPDU,
+  // which LAST_SEEN gives to its 4,096-TQ unit.
   check(quiet_llid >= 0, "the fourth 1G ONU holds no LLID, so its MPCP timeout cannot be tested");
   if (quiet_llid < 0) quiet_llid = 0;
   poll_llid[quiet_llid] = 1'b0;
   wait (!poll_busy);
   wait_cycles(5000);
   last_heard = pma.llid_burst_cycle[quiet_llid];
+  apb.read(A_LAST_SEEN + 16'(4 * quiet_llid), value);
+  seen_unit = value[15:0];
+  check(seen_unit == 16'(local_tq() >> 12) || seen_unit == 16'((local_tq() >> 12) - 1) ||
+            seen_unit == 16'((local_tq() >> 12) - 2),
+        $sformatf("LAST_SEEN[%0d] unit %0d, localTime unit %0d after its last poll", quiet_llid, seen_unit,
+                  local_tq() >> 12));
   dereg_cycle = -1;
   while (dereg_cycle < 0 && cycle - last_heard < (longint'(cfg_onu_timeout) + 3 * DEADLINE_SWEEP_TQ) * 5 / 4) begin
     apb.read(A_LLID_STATE + 16'(4 * quiet_llid), value);
     if (value[1:0] != LLID_REGISTERED) dereg_cycle = cycle;
     else wait_cycles(200);
   end
-  age_tq = cycles_to_tq(dereg_cycle - last_heard);
   check(dereg_cycle >= 0, $sformatf("silent 1G LLID %0d not deregistered", quiet_llid));
-  check(age_tq >= cfg_onu_timeout && age_tq <= cfg_onu_timeout + DEADLINE_SWEEP_TQ + 20_000,
-        $sformatf("silent 1G LLID deregistered %0d TQ after its last burst, ONU_TIMEOUT %0d", age_tq, cfg_onu_timeout));
+  // Age from the start of the LAST_SEEN unit: at least ONU_TIMEOUT, and at
+  // most a unit, 13,200 TQ and the polling of LLID_STATE (200 cycles) more
+  age_tq = (longint'(local_tq() - 32'(cycles_to_tq(cycle - dereg_cycle))) - longint'({seen_unit, 12'd0})) &
+      ((longint'(1) << 28) - 1);
+  check(age_tq >= cfg_onu_timeout && age_tq <= cfg_onu_timeout + 4096 + DEADLINE_SWEEP_TQ + 200,
+        $sformatf("silent 1G LLID deregistered %0d TQ after the start of its LAST_SEEN unit, ONU_TIMEOUT %0d", age_tq,
+                  cfg_onu_timeout));
   check(value[1:0] == LLID_QUARANTINE && value[LLID_STATE_1G], $sformatf("LLID_STATE[%0d] = 0x%0h after its timeout",
                                                                          quiet_llid, value));
 
