@@ -5,7 +5,9 @@ We prove with SymbiYosys the two invariants of the requirements that random
 simulation is least likely to break: the downstream FEC buffer never holds more
 than the bound MAC Control computed, and placed upstream windows never overlap.
 Two more proofs show that ``bat_disc`` never hands out an LLID twice or loses
-one, and that ``bat_stats`` counts every event exactly once.
+one, and that ``bat_stats`` counts every event exactly once. A bounded proof
+shows that the 1G frame buffer delivers every frame once, in order and with
+its own context.
 Each proof is a harness in ``formal/`` that instantiates the unit, constrains
 its inputs with assumptions and binds a checker module into it. ``make formal``
 runs every ``formal/*.sby`` in ``build/formal``, with each proof's log in
@@ -178,8 +180,9 @@ harness then leaves the LLID rate vector and the rate of each discovery
 request free, so that any sequence of 10G and 1G windows is placed, and
 ``a_no_overlap`` takes the gap of the previous window's own rate, ``G`` or
 ``G1``. ``G1`` is at most 131,070 TQ like ``G``, so the bound on a listed
-window above is unchanged. The list RAM grows to 512 x 106. This extension
-has not been run yet.
+window above is unchanged. The list RAM grows to 512 x 106. The checker
+keeps the configuration each window was placed with, so the gap and the
+first-arrival offset are those of the window's own rate.
 
 .. list-table::
    :header-rows: 1
@@ -207,10 +210,49 @@ has not been run yet.
      - lemmas: ``next_free`` is never behind ``localTime`` nor more than 2^28
        TQ ahead, is the latest window's end plus gap, and the stage 2 earliest
        arrival and spans are in range
+   * - ``a_arrivals_apart``
+     - a window appended to the list starts no earlier than the previous
+       window's end plus the gap of that window's rate, ``G`` after a 10G
+       window and ``G1`` after a 1G one
+   * - ``a_entry_rate``
+     - the listed rate is the discovery request's own, or the LLID's bit of
+       the rate vector in the cycle the request was taken
+   * - ``a_entry_first_arrival``
+     - the entry's ``bd`` is its start plus ``LASER_ON + SYNC_TIME`` for a
+       10G window and ``LASER_ON_1G + SYNC_TIME_1G`` for a 1G one
+   * - ``a_prev_end``
+     - lemma: the checker's record of the previous window's end and rate
+       agrees with the unit's ``next_free``
 
 The cover task reaches a window placed exactly at the previous end plus gap, a
-discovery window placed behind an earlier window, and the whole GATE FIFO
-credit in use.
+discovery window placed behind an earlier window, the whole GATE FIFO credit
+in use, a 1G window right behind a 10G one and a 10G window right behind a 1G
+one, each at the exact gap, and a 1G discovery window.
+
+1G frame buffer
+---------------
+
+``us1g_fec_order.sby`` takes ``bat_us1g_fec`` with a frame buffer of 4 words
+(8 bytes) and a frame queue of 2, so that a short frame wraps the buffer
+pointers and a third frame finds the queue full. The checker
+(``formal/bat_fv_us1g_fec_chk.sv``) watches one frame, picked by any ordinal
+among committed frames and held from reset, and one byte of it. It proves
+that frames start only once committed, that bytes leave inside a frame from
+first to last, and that the watched frame leaves with the context it arrived
+with, its own length and the watched byte unchanged. With plain frames only
+it also proves that the read never idles with a frame committed.
+
+The environment keeps to the contract of ``bat_us1g_pcs``: packed slots,
+``first`` in slot 0, one frame a cycle, each frame from ``first`` to ``last``,
+and a cycle without bytes after a frame that ends good. Frames are plain,
+because an FEC frame's readout waits for the decoder core, whose solver takes
+some 90 cycles a codeword and is far beyond the depth. The FEC readout is
+covered in simulation, where the same checker is bound into the unit bench
+(``dv/unit/us1g_fec``) at full size and follows every frame of 64 ordinals.
+
+This is a bounded proof of 16 cycles, which is deep enough to reach a
+roll-back, a buffer drop, a wrap of the buffer pointers and a third frame out
+(the cover task). It does not show the property for longer runs.
 
 LLID ownership
 --------------
@@ -489,7 +531,7 @@ The other files that the proofs use still have them, so the scripts read them
 as a separate compilation unit with ``SYNTHESIS`` defined (``ds_rtl.units``,
 ``grant_rtl.units``), which drops all their assertions. For the RAM wrappers
 this would select SRAM macros above 4,096 bits, so the expected-arrival list
-RAM is read on its own at 512 x 105 with assertions ignored, and the grant
+RAM is read on its own at 512 x 106 with assertions ignored, and the grant
 harness stops at elaboration if the list entry width changes. Once those files
 guard their assertions the same way, these steps go and the units' own
 one-expression assertions join the proofs.
@@ -618,13 +660,13 @@ average about 12 on 8 cores), which took 1 min 52 s:
      - smtbmc bitwuzla
      - k-induction, 8
      - PASS
-     - 29
+     - 64
    * - ``grant_overlap``
      - cover
      - smtbmc bitwuzla
      - 20
-     - PASS, 3 of 3 reached
-     - 5
+     - PASS, 6 of 6 reached
+     - 
 
 The ``ds_mac_side`` prove task took between 51 s and 101 s in six runs on the
 same loaded machine. With yices the induction step of an earlier lemma set had
@@ -697,6 +739,9 @@ harness, and each run failed:
   induction fails on ``a_free_ahead``, which is the 2^32 wrap.
 - The placement taking the earlier of ``next_free`` and the earliest arrival:
   ``a_not_in_past`` fails at step 5.
+- The 10G gap used after a 1G window, the 1G gap without its laser-off
+  term, the 10G first-arrival offset on a 1G window, and the unicast rate
+  forced to 10G: each fails the ``grant_overlap`` proof.
 
 Equivalent mutants
 ------------------
