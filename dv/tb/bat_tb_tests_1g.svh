@@ -314,7 +314,9 @@ task automatic test_1g_alternate();
   cfg_laser_off_1g = 60;
   start_up(300_000);
   poll_on = 1'b1;
-  bring_up_mixed(1, 1, 1, 4000, 16_000, 1000, 1_200_000, done);
+  // Both ONUs at one distance, so that the second window of each pair is
+  // placed by the gap and not by its own RTT
+  bring_up_mixed(1, 1, 1, 8000, 8000, 1000, 1_200_000, done);
   apb.write(A_CTRL, 32'h0);
   llid_10g = bm_dpi_onu_link_llid(0, 0);
   llid_1g_link = bm_dpi_onu_link_llid(1, 0);
