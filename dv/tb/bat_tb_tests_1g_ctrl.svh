@@ -545,10 +545,12 @@ task automatic test_1g_ack();
   for (int k = 0; k < pma.onus; k++) begin
     int llid = bm_dpi_onu_link_llid(k, 0);
     int unused = 0;
+    logic [31:0] missed;
     if (llid < 0) continue;
     foreach (pma.grant_log[llid][g]) unused += !pma.grant_log[llid][g].used;
-    $display("RESULT: 1g_ack onu=%0d llid=%0d windows=%0d without_burst=%0d", k, llid, pma.grant_log[llid].size(),
-             unused);
+    apb.read(A_MIB + 16'(128 * llid + 4 * MIB_BURST_MISSED), missed);
+    $display("RESULT: 1g_ack onu=%0d llid=%0d windows=%0d without_burst=%0d burst_missed=%0d", k, llid,
+             pma.grant_log[llid].size(), unused, missed);
   end
 
   wait_cycles(20_000);
