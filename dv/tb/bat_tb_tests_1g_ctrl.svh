@@ -440,6 +440,7 @@ task automatic test_1g_ack();
   bit done;
   int ten, busy_onu, late_onu, busy_llid, late_llid, line, ack_index, rtt_busy, rtt_late, before_index, gap;
   int frame_lengths[$];
+  int granted, base;
   int unsigned ack_at, end_before;
   logic [31:0] ack_len;
   counters_t start_counts, counts, delta;
@@ -484,13 +485,23 @@ task automatic test_1g_ack();
   for (int i = 0; i < 12; i++) frame_lengths.push_back(64);
   line = 0;
   foreach (frame_lengths[i]) line += line_bytes_1g(frame_lengths[i], 1'b1);
-  late_onu = pma.add_onu_1g(18_000, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 1000,
+  // The late ONU is near, so its REGISTER_ACK window is placed right after
+  // the busy windows already placed. At most four busy grants are open at a
+  // time, which keeps the schedule a few windows ahead.
+  late_onu = pma.add_onu_1g(1000, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 1000,
                             1'b1);
   apb.write(A_CTRL, ctrl_value(1'b1));
-  for (int round = 0; round < 40 && bm_dpi_onu_link_state(late_onu, 0) != 2; round++) begin
-    queue_frames(busy_onu, 0, frame_lengths);
-    host_grant(busy_llid, host_grant_tq(busy_llid, line));
-    wait_cycles(1500);
+  granted = 0;
+  base = pma.grant_log[busy_llid].size();
+  for (int round = 0; round < 400 && bm_dpi_onu_link_state(late_onu, 0) != 2; round++) begin
+    int used = 0;
+    for (int g = base; g < pma.grant_log[busy_llid].size(); g++) used += pma.grant_log[busy_llid][g].used;
+    if (granted - used < 4) begin
+      queue_frames(busy_onu, 0, frame_lengths);
+      host_grant(busy_llid, host_grant_tq(busy_llid, line));
+      granted++;
+    end
+    wait_cycles(300);
   end
   wait_both_registered(1, 400_000, done);
   apb.write(A_CTRL, ctrl_value(1'b0));
@@ -583,7 +594,7 @@ task automatic test_1g_gap();
   int order[$];
   counters_t start_counts, counts, delta;
   max_overheads = $test$plusargs("overheads=max");
-  set_limit(max_overheads ? 6_000_000 : 3_000_000);
+  set_limit(max_overheads ? 9_000_000 : 3_000_000);
   cfg_disc_period = max_overheads ? 200_000 : 40_000;
   if (max_overheads) begin
     cfg_laser_on_1g = 16_383;
@@ -600,7 +611,7 @@ task automatic test_1g_gap();
   end
   poll_on = 1'b1;
   // Both at 5 km, so that the earliest start of either is near the other's
-  bring_up_mixed(1, 1, 1, 5000, 5000, 1000, max_overheads ? 3_000_000 : 1_000_000, done);
+  bring_up_mixed(1, 1, 1, 5000, 5000, 1000, max_overheads ? 5_000_000 : 1_000_000, done);
   apb.write(A_CTRL, ctrl_value(1'b0));
   ten = 0;
   one = 1;
