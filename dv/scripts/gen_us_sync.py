@@ -226,10 +226,12 @@ class Line:
     # WINDOWS
 
     def window(self, length, llid, disc=False, cancelled=False, gap=0, lead=None, span=DISC_SPAN, append=None,
-               rate_1g=False):
+               rate_1g=False, overhead=None):
         cfg = self.cfg
         start = self.cursor + gap
-        if rate_1g:
+        if overhead is not None:
+            bd = start + overhead
+        elif rate_1g:
             bd = start + LASER_ON_1G + SYNC_TIME_1G
         else:
             bd = start + cfg["laser_on"] + cfg["sync_time"]
@@ -992,6 +994,25 @@ def smoke_1g(line, rng, window):
     tenth = window(window_length(line, 12), 93)
     tenth["pulse"]["rise"] = limit_cycle(placed) + HOLD_LIMIT_1G + 1
     line.missed(tenth)
+
+    # A first start that lands while the pulse of its window waits behind the burst before leaves that pulse out
+    # only when the window has the rate in use. Each window here starts where the one before ends and expects its
+    # first start at once, so the start comes 11 cycles before the earlier burst's hold ends.
+    for same_rate in (False, True):
+        line.gap(30)
+        if same_rate:
+            before = window1g(overhead + 20, 96)
+            line.accept_1g(before, line.first_start(before["bd"], 4))
+        else:
+            before = window(window_length(line, 20), 94)
+            burst = line.burst(unicast_offset(line, before, rng), 40, 0, 0)
+            line.expect_burst(before, burst, cut_at=line.bit_at(before["stop"] + tol),
+                              ebd_guard=len(burst["blocks"]), want=("limit", None))
+        line.cursor = before["stop"]
+        placed = window(30, 95 + 2 * int(same_rate), rate_1g=True, overhead=0)
+        line.expect_slot(placed)
+        start = line.first_start(placed["bd"] - tol, 3)
+        line.accept_1g(placed, start, end_report=start["decide"] + 20)
 
 
 def plan_smoke(line, rng, args):
