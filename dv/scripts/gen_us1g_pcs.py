@@ -931,11 +931,12 @@ def violate(bench, r, group):
 def mode_lock(rng, bench):
     plan = Plan(bench)
     clean = []
-    # Single errors at every UI of a gap of /I/, three strikes that heal
-    for position in range(0, 40, 3):
+    # Single errors at every UI of a gap from the /R/ after /T/ to the next
+    # start, and three strikes that heal
+    for position in range(0, 130):
         w = plan.window(frame_tq([(64, False), (64, True)]) + 4)
         r = bench.burst(w, skew=position % 7, frames=[(64, False, 6), (64, True, 6)])
-        gap = r["frames"][0]["index"] + 74
+        gap = r["frames"][0]["index"] + 73
         bench.line.ui[r["first_idle"] + gap * 10 + position] ^= 1
         clean += r["frames"]
     for spacing in (0, 3, 8):
@@ -1351,6 +1352,8 @@ def main():
     for c, o in out.items():
         if "accept" in o["evt"]:
             assert "burst_end" not in o["evt"], f"cycle {c}: a burst ends with its accept"
+            first_word = (o["evt"]["accept"][2] - bench.now0 * UI_PER_FIFTH) // WORD
+            assert 9 <= c - first_word <= 10, f"cycle {c}: accept {c - first_word} cycles after its start"
     os.makedirs(options.out, exist_ok=True)
     active = write(options.out, bench, out)
     frames = delivered(out)
