@@ -236,11 +236,12 @@ module bat_us1g_pcs_win
   end
 
   // OUTPUT
-  // Slot 1 never passes without slot 0, so the slots stay packed
-  assign o_evt1g = evt;
-  assign o_byte = slot;
-  assign o_ctx = ctx;
-  assign o_code_err = code_err;
+  // Slot 1 never passes without slot 0, so the slots stay packed. Nothing
+  // leaves in a cycle of i_rst_n, also in its first, before the flops clear.
+  assign o_evt1g = i_rst_n ? evt : '0;
+  assign o_byte = i_rst_n ? slot : '0;
+  assign o_ctx = i_rst_n ? ctx : '0;
+  assign o_code_err = i_rst_n ? code_err : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS

@@ -192,12 +192,25 @@ class Receiver:
         return (self.now0 + FIFTHS_PER_CYCLE * cycle) * UI_PER_FIFTH
 
     def examined(self, k):
-        rate, reset, _ = self.control[k]
-        return rate and not reset and self.line.sd[k]
+        rate, reset, _, sweep = self.control[k]
+        return rate and not reset and not sweep and self.line.sd[k]
 
     def on(self, k):
-        rate, reset, _ = self.control[k]
-        return rate and not reset
+        rate, reset, _, sweep = self.control[k]
+        return rate and not reset and not sweep
+
+    def swept(self, first, last):
+        """i_rst_n is low in a cycle from first to last."""
+        return any(self.control[c][3] for c in range(max(first, 0), min(last + 1, self.cycles)))
+
+    def clear_align(self):
+        self.lock = False
+        self.left = 0
+        self.even = False
+        self.burst = 0
+        self.start_pending = False
+        self.start_rd = 0
+        self.epoch += 1
 
     def window(self, start, word_ok):
         # 10 UI from an absolute index, or None when a word under it was not examined
@@ -207,6 +220,19 @@ class Receiver:
 
     # ALIGNMENT AND GEARBOX
     def gearbox(self, k):
+        # i_rst_n clears the stage in the cycle that reads a word and in the
+        # cycle that takes its code-groups
+        if self.swept(k, k):
+            self.clear_align()
+        record = self.gearbox_word(k)
+        if self.swept(k + 1, k + 1):
+            self.clear_align()
+            for _ in record["groups"]:
+                self.sequence.pop()
+            record.update(start=False, finish=False, sd_rise=False, sd_fall=False, groups=[])
+        return record
+
+    def gearbox_word(self, k):
         ui = self.line.ui
         word_ok = self.word_ok
         ex = word_ok[k]
@@ -263,6 +289,7 @@ class Receiver:
                 self.even = not self.even
         for g in groups:
             g["index"] = len(self.sequence)
+            g["burst"] = (self.epoch, g["burst"])
             self.sequence.append(g)
         return record
 
@@ -317,12 +344,8 @@ class Receiver:
         self.d56 = encode(0xC5, False, 0)[0]
         self.d162_n = encode(0x50, False, 0)[0]
         self.d162_p = encode(0x50, False, 1)[0]
-        self.lock = False
-        self.left = 0
-        self.even = False
-        self.burst = 0
-        self.start_pending = False
-        self.start_rd = 0
+        self.epoch = 0
+        self.clear_align()
         self.lost_words = set()
         self.sequence = []
         self.words = {}
@@ -343,7 +366,15 @@ class Receiver:
     def delineate(self, record):
         st = self.st
         k = record["k"]
-        cell = self.cell(k + OUT_LATENCY)
+        if self.swept(k, k + 6):
+            # the word never reaches the delineation, whose state i_rst_n clears
+            st.update(alive=False, rd=0, strikes=0, good=0, frame="out", keep=False, run=0, orphan=False,
+                      seen=False)
+            return
+        if self.swept(k + 7, k + OUT_LATENCY):
+            cell = {"items": [], "new_burst": False, "burst_end": None, "sd_fall": None}
+        else:
+            cell = self.cell(k + OUT_LATENCY)
         items = cell["items"]
         base = self.now_ui(k)
         if record["sd_rise"]:
@@ -391,7 +422,7 @@ class Receiver:
                 end_orphan(None)
             st.update(alive=False, frame="out", keep=False, run=0, orphan=False)
             # a burst that ends in the word it starts with has nothing to report
-            if not record["start"]:
+            if not record["start"] and not self.swept(k + END_REPORT, k + END_REPORT):
                 self.cell(k + END_REPORT)["burst_end"] = base
 
         for g in record["groups"]:
@@ -492,7 +523,7 @@ class Receiver:
 
         if record["finish"] and st["alive"]:
             burst_over(False)
-        if record["sd_fall"]:
+        if record["sd_fall"] and not self.swept(k - 1, k + SD_DECIDE):
             self.cell(k + SD_DECIDE)["sd_fall"] = (base, not st["seen"])
 
     def strike(self, invalid):
@@ -532,6 +563,10 @@ class Receiver:
             cell = self.cells.get(c)
             slots = self.control[c][2]
             o = {"bytes": [], "ctx": None, "evt": {}, "code_err": 0}
+            if self.swept(c, c):
+                gate = {"verdict": "none", "accepted": False}
+                flags = [False] * 4
+                continue
             if cell:
                 self.output_cycle(c, cell, slots, gate, flags, o)
             ids = {s["id"] for s in slots if s is not None}
@@ -632,6 +667,7 @@ class Bench:
         self.windows = []
         self.rate = [1] * cycles
         self.reset = [0] * cycles
+        self.sweep = [0] * cycles  # i_rst_n low
         self.expected = []  # (line UI of a first start, event, present)
         self.spans = []
         self.orphans = []
@@ -722,18 +758,26 @@ class Bench:
         """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them: from the pop up to the
         9th cycle after the first cycle past the limit, marked closed in the last 5 of them."""
         rows = []
+        swept = [0]  # cycles of i_rst_n before each cycle
+        for value in self.sweep:
+            swept.append(swept[-1] + value)
         for c in range(self.cycles):
             now_fifths = self.now0 + FIFTHS_PER_CYCLE * c
             tq = now_fifths // 5
             slots = []
             for w in self.windows:
-                armed = tq >= w["acc_lo"] - 4 - w["tol"]
+                armed = tq >= w["acc_lo"] - 4 - w["tol"] and c >= w.get("arm_from", 0)
                 past = (w["close"] * 5 - self.now0 + FIFTHS_PER_CYCLE) // FIFTHS_PER_CYCLE  # first cycle past
-                if armed and c <= past + 9:
-                    active = w["active"] and (w["inactive_from"] is None or c < w["inactive_from"])
-                    slots.append(dict(w, valid=1, closed=int(c >= past + 5), active=active))
+                # i_rst_n empties the window list too
+                if not armed or c > past + 9:
+                    continue
+                w.setdefault("armed", c)
+                if swept[c + 1] != swept[w["armed"]]:
+                    continue
+                active = w["active"] and (w["inactive_from"] is None or c < w["inactive_from"])
+                slots.append(dict(w, valid=1, closed=int(c >= past + 5), active=active))
             slots = (slots + [None, None])[:2]
-            rows.append((self.rate[c], self.reset[c], slots))
+            rows.append((self.rate[c], self.reset[c], slots, self.sweep[c]))
         return rows
 
 
@@ -743,8 +787,8 @@ def write(folder, bench, out):
         f.write(f"{bench.cycles} {(bench.now0 // 5) % 2**32} {bench.now0 % 5}\n")
         for c in range(bench.cycles):
             word = to_int(bench.line.ui[c * WORD:(c + 1) * WORD])
-            rate, reset, slots = control[c]
-            fields = [f"{word:04x}", str(rate), str(reset), str(bench.line.sd[c])]
+            rate, reset, slots, sweep = control[c]
+            fields = [f"{word:04x}", str(rate), str(reset), str(bench.line.sd[c]), str(sweep)]
             for s in slots:
                 if s is None:
                     fields += ["0"] * 10
@@ -1315,12 +1359,63 @@ def timing_windows(rng, bench, plan, good, lost):
     bench.expect(r2["first"], "unexpected")
 
 
+def mode_reset(rng, bench):
+    plan = Plan(bench)
+    good, lost = [], []
+
+    def sweep(first, count):
+        for c in range(first, first + count):
+            bench.sweep[c] = 1
+
+    # i_rst_n in the sync time after the lock, inside the first frame, in the
+    # cycle of the first decision, and in a long gap after the first frame. What
+    # follows is a new burst whose first start comes late.
+    for where, count in (("sync", 1), ("frame", 3), ("frame", 9), ("decision", 1), ("gap", 2)):
+        for fec in (False, True):
+            gap = 20 if where == "gap" else 6
+            w = plan.window(frame_tq([(200, fec)] * 2) + gap, llid=80)
+            r = bench.burst(w, skew=rng.randrange(WORD), frames=[(200, fec, gap)] * 2)
+            f0, f1 = r["frames"]
+            if where == "sync":
+                at = (r["first"] - 20) // WORD
+            elif where == "frame":
+                at = (r["first"] + 10 * rng.randrange(20, 150)) // WORD
+            elif where == "decision":
+                at = (r["first"] + 19) // WORD + OUT_LATENCY
+            else:
+                at = (r["first"] + 10 * (f1["index"] - f0["index"] - 20)) // WORD
+            sweep(at, count)
+            (good if where == "gap" else lost).append(f0)
+            lost.append(f1)
+            bench.expect(r["first"], "accept", present=where in ("frame", "gap"))
+            bench.expect(r["first"] + 10 * (f1["index"] - f0["index"]), "unexpected")
+
+    # A window armed after i_rst_n whose sync time starts in the first cycle
+    # after it, then an ordinary window
+    for fec in (False, True):
+        w = plan.window(frame_tq([(64, fec)] * 2) + 6, llid=81)
+        first_idle = bench.ui_of_tq(w["bd"] - bench.sync_time)
+        skew = -(first_idle % WORD)
+        end = (first_idle + skew) // WORD
+        sweep(end - 4, 4)
+        w["arm_from"] = end
+        r = bench.burst(w, skew=skew, frames=[(64, fec, 6)] * 2)
+        good += r["frames"]
+        bench.expect(r["first"], "accept")
+        w = plan.window(frame_tq([(64, fec)] * 2) + 6, llid=82)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[(64, fec, 6)] * 2)
+        good += r["frames"]
+        bench.expect(r["first"], "accept")
+    return good, lost
+
+
 MODES = {
     "payload": (mode_payload, 1),
     "lock": (mode_lock, 0),
     "delimiters": (mode_delimiters, 0),
     "start": (mode_start, 0),
     "timing": (mode_timing, 0),
+    "reset": (mode_reset, 0),
 }
 
 
