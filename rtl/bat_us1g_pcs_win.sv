@@ -9,9 +9,9 @@ module bat_us1g_pcs_win
     input time_t i_now,    // whole TQ only
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input us1g_arm_t   [1:0] i_arm1g,
-    input us1g_out_t         i_out,
-    input us1g_early_t       i_early,
+    input us1g_arm_t       [1:0] i_arm1g,
+    input us1g_pcs_out_t         i_out,
+    input us1g_pcs_early_t       i_early,
 
     output us1g_pcs_evt_t                    o_evt1g,
     output us1g_byte_t    [CG_PER_CYCLE-1:0] o_byte,
@@ -77,7 +77,7 @@ module bat_us1g_pcs_win
     off_t limit_now;
     logic pass;
     logic cut;
-    us1g_item_t item;
+    us1g_pcs_item_t item;
 
     verdict = i_out.new_burst ? UNDECIDED : verdict_r;
     accepted = i_out.new_burst ? 1'b0 : accepted_r;

@@ -122,17 +122,17 @@ package bat_us1g_pkg;
     logic       coll_end;   // a collision of the code-group that ends the frame
     off_t       own;        // TQ of its first UI, rounded up
     off_t       next;       // the same for the code-group that must follow within the limit
-  } us1g_item_t;
+  } us1g_pcs_item_t;
 
   // One output cycle before the window checks
   typedef struct packed {
-    us1g_item_t [1:0] item;
-    logic             new_burst;
-    ltime1g_t         start;      // the frame's start, with a first byte
-    off_t             start_lo;   // its TQ rounded down
-    off_t             start_hi;   // rounded up
-    logic             fec;
-  } us1g_out_t;
+    us1g_pcs_item_t [1:0] item;
+    logic                 new_burst;
+    ltime1g_t             start;      // the frame's start, with a first byte
+    off_t                 start_lo;   // its TQ rounded down
+    off_t                 start_hi;   // rounded up
+    logic                 fec;
+  } us1g_pcs_out_t;
 
   // Reports that leave one cycle ahead of the bytes
   typedef struct packed {
@@ -141,7 +141,7 @@ package bat_us1g_pkg;
     logic  sd_fall;    // signal detect fell with no start found since it rose
     off_t  fall_lo;
     off_t  fall_hi;
-  } us1g_early_t;
+  } us1g_pcs_early_t;
 
   // WINDOWS AND EVENTS
   // One armed 1G window, from bat_us_sync
