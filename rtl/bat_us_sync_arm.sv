@@ -45,6 +45,7 @@ module bat_us_sync_arm
   // A slot stays up to the 9th cycle after the first cycle past its limit,
   // and the limit ends an accepted burst's hold after the 7th
   localparam int OVER_LEAVE = 9;
+  localparam int OVER_CLOSED = 5;
   localparam int OVER_HOLD_END = 7;
   localparam int OVER_W = 4;
   // UI from the first UI of a first start to the localTime of its report
@@ -87,6 +88,7 @@ module bat_us_sync_arm
   always_comb begin
     for (int e = 0; e < 2; e++) begin
       o_arm1g[e] = entry_r[e].arm;
+      o_arm1g[e].closed = is_past[e] && entry_r[e].over >= OVER_W'(OVER_CLOSED);
       o_arm1g[e].active = entry_r[e].arm.valid && i_llid_active[entry_r[e].arm.llid];
     end
   end
@@ -110,17 +112,14 @@ module bat_us_sync_arm
     incoming.arm.acc_lo = i_win.disc ? i_win.start - tol : i_win.bd - tol;
     incoming.arm.acc_hi = i_win.disc ? i_win.stop + tol : i_win.bd + tol;
     incoming.arm.close = i_win.stop + tol;
-    incoming.arm.accepted = 1'b0;
+    incoming.arm.closed = 1'b0;
     incoming.arm.active = 1'b0;
     incoming.got_accept = 1'b0;
     incoming.over = '0;
 
     for (int e = 0; e < 2; e++) begin
       entry_nxt[e] = entry_r[e];
-      if (accept_hit[e]) begin
-        entry_nxt[e].got_accept   = 1'b1;
-        entry_nxt[e].arm.accepted = !entry_r[e].arm.disc;
-      end
+      if (accept_hit[e]) entry_nxt[e].got_accept = 1'b1;
       if (!is_past[e]) entry_nxt[e].over = '0;
       else if (entry_r[e].over != '1) entry_nxt[e].over = entry_r[e].over + 1'b1;
     end

@@ -488,7 +488,7 @@ module tb_us_sync;
     if (rx_rate !== exp_rate) fail($sformatf("o_pma_rx_rate is %b, expected %b", rx_rate, exp_rate));
   endfunction
 
-  function automatic bit arm_shown(us1g_arm_t want);
+  function automatic bit arm_shown(us1g_arm_t want, int closed_from);
     for (int s = 0; s < 2; s++) begin
       if (arm1g[s].valid === 1'b1 && arm1g[s].id == want.id && arm1g[s].close == want.close) begin
         if (arm1g[s].llid !== want.llid || arm1g[s].disc !== want.disc || arm1g[s].cancelled !== want.cancelled
@@ -498,6 +498,8 @@ module tb_us_sync;
                          want.llid, want.disc, want.cancelled, want.acc_lo, want.acc_hi));
         if (!want.disc && arm1g[s].active !== llid_active[want.llid])
           fail($sformatf("1G slot %0d active is %b", want.id, arm1g[s].active));
+        if (arm1g[s].closed !== (cycle >= closed_from))
+          fail($sformatf("1G slot %0d closed is %b, expected from cycle %0d", want.id, arm1g[s].closed, closed_from));
         return 1'b1;
       end
     end
@@ -514,11 +516,11 @@ module tb_us_sync;
     if (arm1g[1].valid === 1'b1 && arm1g[0].valid !== 1'b1) fail("o_arm1g[1] valid without o_arm1g[0]");
     foreach (exp_arms[i]) begin
       if (exp_arms[i].lo <= cycle && cycle <= exp_arms[i].hi) begin
-        if (!arm_shown(exp_arms[i].arm))
+        if (!arm_shown(exp_arms[i].arm, exp_arms[i].hi - 4))
           fail($sformatf("1G slot %0d (limit %0d) is not on o_arm1g, expected in cycles %0d to %0d", exp_arms[i].arm.id,
                          exp_arms[i].arm.close, exp_arms[i].lo, exp_arms[i].hi));
         else arms_checked++;
-      end else if (cycle == exp_arms[i].hi + 1 && arm_shown(exp_arms[i].arm)) begin
+      end else if (cycle == exp_arms[i].hi + 1 && arm_shown(exp_arms[i].arm, exp_arms[i].hi - 4)) begin
         fail($sformatf("1G slot %0d (limit %0d) is still on o_arm1g after cycle %0d", exp_arms[i].arm.id,
                        exp_arms[i].arm.close, exp_arms[i].hi));
       end
