@@ -9,9 +9,9 @@ module bat_us1g_pcs_win
     input time_t i_now,    // whole TQ only
     /* verilator lint_on UNUSEDSIGNAL */
 
-    input us1g_arm_t   [1:0] i_arm1g,
-    input us1g_out_t         i_out,
-    input us1g_early_t       i_early,
+    input us1g_arm_t       [1:0] i_arm1g,
+    input us1g_pcs_out_t         i_out,
+    input us1g_pcs_early_t       i_early,
 
     output us1g_pcs_evt_t                    o_evt1g,
     output us1g_byte_t    [CG_PER_CYCLE-1:0] o_byte,
@@ -77,7 +77,7 @@ module bat_us1g_pcs_win
     off_t limit_now;
     logic pass;
     logic cut;
-    us1g_item_t item;
+    us1g_pcs_item_t item;
 
     verdict = i_out.new_burst ? UNDECIDED : verdict_r;
     accepted = i_out.new_burst ? 1'b0 : accepted_r;
@@ -236,11 +236,12 @@ module bat_us1g_pcs_win
   end
 
   // OUTPUT
-  // Slot 1 never passes without slot 0, so the slots stay packed
-  assign o_evt1g = evt;
-  assign o_byte = slot;
-  assign o_ctx = ctx;
-  assign o_code_err = code_err;
+  // Slot 1 never passes without slot 0, so the slots stay packed. Nothing
+  // leaves in a cycle of i_rst_n, also in its first, before the flops clear.
+  assign o_evt1g = i_rst_n ? evt : '0;
+  assign o_byte = i_rst_n ? slot : '0;
+  assign o_ctx = i_rst_n ? ctx : '0;
+  assign o_code_err = i_rst_n ? code_err : '0;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
