@@ -1,7 +1,6 @@
 // CONTROL-PLANE TESTS OF MIXED-RATE UPSTREAM
 `define BAT_TB_1G_CTRL
 
-localparam int DISC_SPAN_1G_TQ = 12_512;
 localparam int DEADLINE_SWEEP_TQ = 13_200;  // MPCP timeout rule: up to this far past ONU_TIMEOUT
 
 int win_tol_tq = 2;
