@@ -268,6 +268,9 @@ task automatic test_1g_ranging();
   check(done, "1G ONUs from 0 to 20 km not registered");
   apb.write(A_CTRL, 32'h0);
   wait_cycles(20_000);
+  // Every burst launched has arrived before the RTT registers are read
+  poll_on = 1'b0;
+  wait_cycles(20_000);
   read_counters(counts);
   print_counters("counters", counts);
   check_ownership(1);
@@ -283,7 +286,6 @@ task automatic test_1g_ranging();
                     pma.measured_rtt[llid]));
   end
   check_clean(counts);
-  poll_on = 1'b0;
   $display("RESULT: 1g_ranging rtt_worst_error_tq=%0.3f rtt_mean_error_tq=%0.3f", rtt_worst, rtt_mean_error);
 endtask
 
