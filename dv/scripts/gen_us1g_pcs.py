@@ -16,6 +16,8 @@ FEC_BLOCK = 239
 OUT_LATENCY = 8  # bytes leave this many cycles after the word holding their last UI
 END_REPORT = 7  # the end of an accepted burst is reported this many cycles after its end cycle
 RESET_CYCLES = 8
+STRIKES_LOST = 4  # the fourth strike loses lock
+GOOD_RUN = 4  # valid code-groups that take one strike away
 
 # 8B/10B
 # Sub-blocks as the standard writes them, a first, negative running disparity
@@ -169,9 +171,16 @@ class Burst:
 
 
 # RECEIVER MODEL
-# A word-by-word model of the receiver as the interface specification states
-# it, with the pipeline timing of the unit notes: code-groups are taken from
-# a word in the cycle after it, and decoded one cycle later.
+# A word-by-word model of the receiver as the interface specification and the
+# unit notes state it. Word k is the receiver word of cycle k. A byte leaves in
+# cycle k + 8 for the word k that held its last UI, a burst end is reported in
+# the 7th cycle after its end cycle, and a first start is decided in the cycle
+# in which its preamble byte 1 leaves, from the slots armed in that cycle.
+PREAMBLE = (0x55, 0xD5, 0x55, 0x55)
+SD_DECIDE = 6  # the signal detect collision is decided this many cycles after the fall
+LOST_FEEDBACK = 6  # a lock lost at word k stops the gearbox at word k + 6
+
+
 class Receiver:
     def __init__(self, line, control, now0):
         self.line = line
@@ -180,30 +189,28 @@ class Receiver:
         self.cycles = len(line.sd)
 
     def now_ui(self, cycle):
-        # localTime of a cycle in UI
-        fifths = self.now0 + FIFTHS_PER_CYCLE * cycle
-        return fifths * UI_PER_FIFTH
+        return (self.now0 + FIFTHS_PER_CYCLE * cycle) * UI_PER_FIFTH
 
     def examined(self, k):
-        rate, reset, _ = self.control[k]
-        return rate and not reset and self.line.sd[k]
+        rate, reset, _, sweep = self.control[k]
+        return rate and not reset and not sweep and self.line.sd[k]
 
     def on(self, k):
-        rate, reset, _ = self.control[k]
-        return rate and not reset
+        rate, reset, _, sweep = self.control[k]
+        return rate and not reset and not sweep
 
-    def view(self, k):
-        # Slots as armed one cycle before word k, in UI from its bit 0
-        _, _, arm = self.control[k - 1] if k > 0 else (0, 0, [None, None])
-        t = self.now_ui(k)
-        views = []
-        for slot in arm:
-            if slot is None:
-                views.append(None)
-                continue
-            views.append(dict(slot, lo=slot["acc_lo"] * UI_PER_TQ - t, hi=slot["acc_hi"] * UI_PER_TQ - t,
-                              lim=slot["close"] * UI_PER_TQ - t))
-        return views
+    def swept(self, first, last):
+        """i_rst_n is low in a cycle from first to last."""
+        return any(self.control[c][3] for c in range(max(first, 0), min(last + 1, self.cycles)))
+
+    def clear_align(self):
+        self.lock = False
+        self.left = 0
+        self.even = False
+        self.burst = 0
+        self.start_pending = False
+        self.start_rd = 0
+        self.epoch += 1
 
     def window(self, start, word_ok):
         # 10 UI from an absolute index, or None when a word under it was not examined
@@ -211,381 +218,436 @@ class Receiver:
             return None
         return self.line.ui[start:start + 10]
 
-    def run(self):
+    # ALIGNMENT AND GEARBOX
+    def gearbox(self, k):
+        # i_rst_n clears the stage in the cycle that reads a word and in the
+        # cycle that takes its code-groups
+        if self.swept(k, k):
+            self.clear_align()
+        record = self.gearbox_word(k)
+        if self.swept(k + 1, k + 1):
+            self.clear_align()
+            for _ in record["groups"]:
+                self.sequence.pop()
+            record.update(start=False, finish=False, sd_rise=False, sd_fall=False, groups=[])
+        return record
+
+    def gearbox_word(self, k):
         ui = self.line.ui
-        k_n, _ = encode(K28_5, True, 0)
-        k_p, _ = encode(K28_5, True, 1)
-        d56, _ = encode(0xC5, False, 0)
-        d162_n, _ = encode(0x50, False, 0)
-        d162_p, _ = encode(0x50, False, 1)
-        word_ok = [self.examined(k) for k in range(self.cycles)]
+        word_ok = self.word_ok
+        ex = word_ok[k]
+        lost_now = (k - LOST_FEEDBACK) in self.lost_words
+        take = self.lock and ex
+        groups = []
+        if take:
+            for n in range(2 if self.left >= 4 else 1):
+                first = WORD * k - self.left + 10 * n
+                raw = ui[first:first + 10]
+                groups.append({"raw": raw, "even": self.even if n == 0 else not self.even, "burst": self.burst,
+                               "rel": -self.left + 10 * n, "word": k})
+        record = {"k": k, "start": self.start_pending, "rd": self.start_rd, "finish": self.lock and not ex,
+                  "sd_rise": bool(ex and not (k > 0 and word_ok[k - 1])),
+                  "sd_fall": bool(self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex),
+                  "groups": groups}
+        self.start_pending = False
 
-        words = []
-        lock = False
-        left = 0
-        even = False
-        burst = 0
-        start_pending = False
-        start_rd = 0
-        rd = 0
-        strikes = 0
-        good = 0
-        kill = False
-        lost_prev = False
-        pending_groups = None  # groups extracted from the previous word, decoded now
-
-        for k in range(self.cycles):
-            # Decoder on the previous word
-            if pending_groups is not None:
-                record, groups = pending_groups
-                lost = False
-                if record["start"]:
-                    rd, strikes, good = record["rd"], 0, 0
-                if kill:
-                    groups = []
-                    record["finish"] = False
-                kept = []
-                for g in groups:
-                    entry = TABLE.get(to_int(g["raw"]))
-                    columns = entry[2] if entry else set()
-                    valid = rd in columns
-                    other = (1 - rd) in columns
-                    g["comma"] = bool(entry and entry[1] and entry[0] == K28_5)
-                    if not valid:
-                        g["kind"] = "invalid"
-                        g["data"] = entry[0] if other and not entry[1] else 0
-                    elif entry[1]:
-                        g["kind"] = "invalid" if entry[0] == K28_5 and not g["even"] else entry[0]
-                        g["data"] = 0
-                    else:
-                        g["kind"] = "data"
-                        g["data"] = entry[0]
-                    kept.append(g)
-                    rd = rd_after(g["raw"], rd)
-                    if g["kind"] == "invalid":
-                        strikes += 1
-                        good = 0
-                    elif strikes:
-                        good += 1
-                        if good == 4:
-                            strikes -= 1
-                            good = 0
-                    if strikes == 4:
-                        lost = True
-                        record["finish"] = True
-                        record["lost"] = True
-                        strikes = good = 0
-                        break
-                record["groups"] = kept
-                words.append(record)
-                kill = lost
-                lost_prev = lost
-            else:
-                lost_prev = False
-
-            # Gearbox and comma search on word k
-            ex = word_ok[k]
-            take = lock and ex
-            groups = []
-            if take:
-                for n in range(2 if left >= 4 else 1):
-                    first = WORD * k - left + 10 * n
-                    groups.append({"raw": ui[first:first + 10], "even": even if n == 0 else not even,
-                                   "burst": burst, "rel": -left + 10 * n, "word": k, "first_ui": first})
-            record = {"k": k, "start": start_pending, "rd": start_rd, "finish": lock and not ex, "lost": False,
-                      "sd_rise": ex and not (k > 0 and word_ok[k - 1]),
-                      "sd_fall": self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex,
-                      "view": self.view(k)}
-            v0 = record["view"][0]
-            record["sd_disc"] = bool(v0 and v0["disc"] and v0["lo"] <= 0 and v0["lim"] >= 0)
-            start_pending = False
-
-            found = None
-            if ex:
-                for q in range(WORD):
-                    p = WORD * k + q
-                    k3, d2, k2, d1, k1 = (self.window(p - 9 - 10 * i, word_ok) for i in range(5))
-                    if None in (k3, d2, k2, d1, k1):
-                        continue
-
-                    def unit(kk, dd):
-                        return (kk == k_n and dd in (d56, d162_p)) or (kk == k_p and dd in (d56, d162_n))
-
-                    if unit(k2, d2) and unit(k1, d1) and k3 in (k_n, k_p):
-                        found = (q, 1 if k3 == k_n else 0)
-                        break
-
-            if lost_prev or (lock and not ex):
-                lock = False
-            elif not lock and found:
-                q, start_rd = found
-                lock = True
-                start_pending = True
-                burst += 1
-                if q <= 5:
-                    left, even = 5 - q, True
-                else:
-                    left, even = 15 - q, False
-            elif take:
-                if left >= 4:
-                    left -= 4
-                else:
-                    left += 6
-                    even = not even
-            pending_groups = (record, groups)
-        self.words = words
-        return self.delineate()
-
-    def delineate(self):
-        """Frame rules over the decoded code-groups; returns the expected outputs by cycle."""
-        out = {}
-        sequence = []
-        for record in self.words:
-            for g in record["groups"]:
-                sequence.append(g)
-        for index, g in enumerate(sequence):
-            g["index"] = index
-
-        def follower(g, n):
-            i = g["index"] + n
-            if i >= len(sequence) or sequence[i]["burst"] != g["burst"]:
-                return None
-            return sequence[i]
-
-        def start_kind(g):
-            if g is None or not g["even"]:
-                return None
-            chain = [g] + [follower(g, n) for n in range(1, 5)]
-            if None in chain:
-                return None
-            bits = sum((c["raw"] for c in chain), [])
-            if distance(bits, PLAIN_START) <= START_TOL:
-                return "plain"
-            if distance(bits, FEC_START) <= START_TOL:
-                return "fec"
-            return None
-
-        def term(g):
-            n = follower(g, 1) if g else None
-            if n is None:
-                return False
-            pair = g["raw"] + n["raw"]
-            return distance(pair, TERM_EXTEND) <= END_TOL or distance(pair, flip(TERM_EXTEND)) <= END_TOL
-
-        def cycle_out(c):
-            return out.setdefault(c, {"bytes": [], "ctx": None, "evt": {}, "code_err": 0})
-
-        st = {"burst": False, "verdict": "undecided", "accepted": False, "frame": "out", "keep": False,
-              "run": 0, "orphan": False, "seen": False, "pending": False, "lim": 0}
-
-        def t_abs(record):
-            return self.now_ui(record["k"])
-
-        for record in self.words:
-            k = record["k"]
-            c = k + OUT_LATENCY
-            o = cycle_out(c)
-            slots = []
-            latest = None
-            frame_first = False
-            orphan_ctx = None
-
-            if record["sd_rise"]:
-                st["seen"] = False
-            if record["start"]:
-                st.update(burst=True, verdict="undecided", accepted=False, frame="out", keep=False, run=0,
-                          orphan=False, pending=False)
-
-            for g in record["groups"]:
-                base = t_abs(record)
-                off = g["rel"]
-                y = follower(g, 1)
-                x_past = base + off > st["close_ui"] if st["verdict"] == "accepted" else False
-                y_past = (y is not None and st["verdict"] == "accepted"
-                          and self.now_ui(y["word"]) + y["rel"] > st["close_ui"])
-                slot_index = len(slots)
-                slots.append(None)  # the code-group's own slot, filled or left empty
-                kind = start_kind(g)
-                comma_even = g["comma"] and g["even"]
-
-                def finish_frame():
-                    nonlocal frame_first
-                    if latest is not None:
-                        slots[latest]["last"] = 1
-                        slots[latest]["bad"] = 1
-                    else:
-                        slots[slot_index] = {"data": 0, "first": int(not st["sent"]), "data_last": 0, "parity": 0,
-                                             "last": 1, "bad": 1}
-                        frame_first = frame_first or not st["sent"]
-
-                def cut():
-                    o["evt"]["cut"] = (st["id"], st["llid"])
-                    st["verdict"] = "discarded"
-                    finish_frame()
-                    st["frame"] = "out"
-
-                if not st["burst"] or st["verdict"] == "discarded":
+        found = None
+        if ex:
+            for q in range(WORD):
+                p = WORD * k + q
+                k3, d2, k2, d1, k1 = (self.window(p - 9 - 10 * i, word_ok) for i in range(5))
+                if None in (k3, d2, k2, d1, k1):
                     continue
-                if st["frame"] == "out":
-                    if kind:
-                        st["seen"] = True
-                        st.update(keep=False, run=0, orphan=False)
-                        if st["verdict"] == "undecided":
-                            views = record["view"]
-                            hit = [v is not None and v["valid"] and v["lo"] <= off <= v["hi"] for v in views]
-                            v = views[0] if hit[0] else views[1]
-                            if not any(hit):
-                                o["evt"]["unexpected"] = True
-                                st["verdict"] = "discarded"
-                            elif not v["disc"] and not v["active"]:
-                                o["evt"]["dereg"] = (v["id"], v["llid"])
-                                st["verdict"] = "discarded"
-                            elif v["cancelled"] or (not v["disc"] and v["accepted"]):
-                                o["evt"]["unexpected"] = True
-                                st["verdict"] = "discarded"
-                            else:
-                                st.update(verdict="accepted", accepted=True, id=v["id"], llid=v["llid"],
-                                          disc=v["disc"], close_ui=v["close"] * UI_PER_TQ, pending=True,
-                                          arrival=base + off)
-                        elif base + off > st["close_ui"]:
-                            o["evt"]["cut"] = (st["id"], st["llid"])
-                            st["verdict"] = "discarded"
-                        if st["verdict"] == "accepted":
-                            st.update(frame="fec_data" if kind == "fec" else "plain", bad=False, coll=False,
-                                      sent=False, count=0, block=0, blocks=0)
-                            st["ctx"] = (st["llid"], int(st["disc"]), base + off, int(kind == "fec"))
-                    elif comma_even:
-                        st.update(keep=False, run=0, orphan=False)
-                    elif not st["keep"]:
-                        if g["kind"] == "data":
-                            st["run"] = min(st["run"] + 1, ORPHAN_RUN)
-                            if st["run"] == ORPHAN_RUN:
-                                st["orphan"] = True
-                        else:
-                            st["run"] = 0
-                    if (st["frame"] == "out" and st["verdict"] != "discarded" and st["orphan"] and y is not None
-                            and (start_kind(y) or (y["comma"] and y["even"]))):
-                        slots[slot_index] = {"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1}
-                        acc = st["verdict"] == "accepted"
-                        orphan_ctx = (st["llid"] if acc else 0, int(st["disc"]) if acc else 1, 0, 0)
-                        st.update(orphan=False, run=0)
-                elif st["frame"] == "plain":
-                    if x_past or comma_even or g["kind"] == K29_7:
-                        if x_past:
-                            o["evt"]["cut"] = (st["id"], st["llid"])
-                            st["verdict"] = "discarded"
-                        elif comma_even and st["disc"] and not st["coll"]:
-                            o["evt"]["collision"] = True
-                            st["coll"] = True
-                        finish_frame()
-                        st.update(frame="out", keep=False)
+                unit = lambda kk, dd: ((kk == self.k_n and dd in (self.d56, self.d162_p))
+                                       or (kk == self.k_p and dd in (self.d56, self.d162_n)))
+                if unit(k2, d2) and unit(k1, d1) and k3 in (self.k_n, self.k_p):
+                    found = q
+                    break
+
+        if lost_now or (self.lock and not ex):
+            self.lock = False
+        elif not self.lock and found is not None:
+            q = found
+            p = WORD * k + q
+            rd = 1 if ui[p - 9:p + 1] == self.k_n else 0
+            self.lock = True
+            self.start_pending = True
+            self.burst ^= 1
+            if q <= 5:
+                # the idle code-group after the third K28.5 is skipped but
+                # still moves the running disparity
+                rd = rd_after(ui[p + 1:p + 11], rd)
+                self.left, self.even = 5 - q, True
+            else:
+                self.left, self.even = 15 - q, False
+            self.start_rd = rd
+        elif take:
+            if self.left >= 4:
+                self.left -= 4
+            else:
+                self.left += 6
+                self.even = not self.even
+        for g in groups:
+            g["index"] = len(self.sequence)
+            g["burst"] = (self.epoch, g["burst"])
+            self.sequence.append(g)
+        return record
+
+    def follower(self, g, n):
+        i = g["index"] + n
+        if i >= len(self.sequence) or self.sequence[i]["burst"] != g["burst"]:
+            return None
+        return self.sequence[i]
+
+    def start_kind(self, g):
+        if g is None or not g["even"]:
+            return None
+        chain = [g] + [self.follower(g, n) for n in range(1, 5)]
+        if None in chain:
+            return None
+        bits = sum((c["raw"] for c in chain), [])
+        if distance(bits, PLAIN_START) <= START_TOL:
+            return "plain"
+        if distance(bits, FEC_START) <= START_TOL:
+            return "fec"
+        return None
+
+    def term(self, g):
+        n = self.follower(g, 1) if g else None
+        if n is None:
+            return False
+        pair = g["raw"] + n["raw"]
+        return distance(pair, TERM_EXTEND) <= END_TOL or distance(pair, flip(TERM_EXTEND)) <= END_TOL
+
+    @staticmethod
+    def classify(g, rd):
+        entry = TABLE.get(to_int(g["raw"]))
+        columns = entry[2] if entry else set()
+        if rd not in columns:
+            other = (1 - rd) in columns
+            return "invalid", (entry[0] if other and not entry[1] else 0)
+        if entry[1]:
+            if entry[0] == K28_5 and not g["even"]:
+                return "invalid", 0
+            return entry[0], 0
+        return "data", entry[0]
+
+    @staticmethod
+    def is_comma(g):
+        entry = TABLE.get(to_int(g["raw"]))
+        return bool(entry and entry[1] and entry[0] == K28_5)
+
+    def run(self):
+        self.word_ok = [self.examined(k) for k in range(self.cycles)]
+        self.k_n = encode(K28_5, True, 0)[0]
+        self.k_p = encode(K28_5, True, 1)[0]
+        self.d56 = encode(0xC5, False, 0)[0]
+        self.d162_n = encode(0x50, False, 0)[0]
+        self.d162_p = encode(0x50, False, 1)[0]
+        self.epoch = 0
+        self.clear_align()
+        self.lost_words = set()
+        self.sequence = []
+        self.words = {}
+        self.cells = {}  # per output cycle: items and markers for the output stage
+        self.st = {"alive": False, "rd": 0, "strikes": 0, "good": 0, "frame": "out", "keep": False, "run": 0,
+                   "orphan": False, "seen": False}
+        for k in range(self.cycles + 5):
+            if k < self.cycles:
+                self.words[k] = self.gearbox(k)
+            if 0 <= k - 4 < self.cycles:
+                self.delineate(self.words[k - 4])
+        return self.output()
+
+    # DELINEATION
+    def cell(self, c):
+        return self.cells.setdefault(c, {"items": [], "new_burst": False, "burst_end": None, "sd_fall": None})
+
+    def delineate(self, record):
+        st = self.st
+        k = record["k"]
+        if self.swept(k, k + 6):
+            # the word never reaches the delineation, whose state i_rst_n clears
+            st.update(alive=False, rd=0, strikes=0, good=0, frame="out", keep=False, run=0, orphan=False,
+                      seen=False)
+            return
+        if self.swept(k + 7, k + OUT_LATENCY):
+            cell = {"items": [], "new_burst": False, "burst_end": None, "sd_fall": None}
+        else:
+            cell = self.cell(k + OUT_LATENCY)
+        items = cell["items"]
+        base = self.now_ui(k)
+        if record["sd_rise"]:
+            st["seen"] = False
+        if record["start"]:
+            st.update(alive=True, rd=record["rd"], strikes=0, good=0, frame="out", keep=False, run=0, orphan=False)
+            cell["new_burst"] = True
+        latest = None  # item of this word holding the open frame's latest byte
+
+        def byte_item(g, data, **flags):
+            nonlocal latest
+            own = base + g["rel"]
+            item = {"kind": "byte", "data": data, "first": 0, "data_last": 0, "parity": 0, "last": 0, "bad": 0,
+                    "invalid": 0, "coll": 0, "own": own, "next": own + 10}
+            item.update(flags)
+            items.append(item)
+            latest = item
+            return item
+
+        def end_frame(coll, here=None):
+            # last with bad on the latest byte of this cycle, else on a zero byte
+            if latest is not None:
+                latest.update(last=1, bad=1)
+                if coll:
+                    latest["coll"] = "self" if latest is here else "end"
+            else:
+                items.append({"kind": "carrier", "data": 0, "first": 0, "data_last": 0, "parity": 0, "last": 1,
+                              "bad": 1, "invalid": 0, "coll": "end" if coll else 0})
+            st["frame"] = "out"
+
+        def end_orphan(previous):
+            # the run's byte leaves with its last code-group
+            item = {"kind": "orphan", "data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1,
+                    "invalid": 0, "coll": 0}
+            if previous is not None and previous["word"] != k:
+                self.cell(previous["word"] + OUT_LATENCY)["items"].append(item)
+            else:
+                items.append(item)
+            st.update(orphan=False, run=0)
+
+        def burst_over(lost, here=None):
+            if st["frame"] != "out":
+                end_frame(lost and not st["coll"], here)
+            elif st["orphan"]:
+                end_orphan(None)
+            st.update(alive=False, frame="out", keep=False, run=0, orphan=False)
+            # a burst that ends in the word it starts with has nothing to report
+            if not record["start"] and not self.swept(k + END_REPORT, k + END_REPORT):
+                self.cell(k + END_REPORT)["burst_end"] = base
+
+        for g in record["groups"]:
+            if not st["alive"]:
+                break
+            previous = self.sequence[g["index"] - 1] if g["index"] > 0 else None
+            kind = self.start_kind(g) if st["frame"] == "out" else None
+            if kind:
+                if st["orphan"]:
+                    end_orphan(previous)
+                st.update(frame="start", left=4, fec=kind == "fec", start=base + g["rel"], seen=True, keep=False,
+                          run=0, count=0, block=0, blocks=0, bad=False, coll=False, sent=False)
+                self.strike(False)
+                continue
+            if st["frame"] == "start":
+                index = 4 - st["left"]
+                item = byte_item(g, PREAMBLE[index], first=int(index == 0))
+                if index == 0:
+                    item.update(start=st["start"], fec=int(st["fec"]))
+                st["count"] += 1
+                st["block"] += 1
+                st["left"] -= 1
+                self.strike(False)
+                if st["left"] == 0:
+                    st["rd"] = 1 if st["fec"] else 0
+                    st["frame"] = "fec_data" if st["fec"] else "plain"
+                    self.look_ahead(g, item)
+                continue
+
+            kind, data = self.classify(g, st["rd"])
+            st["rd"] = rd_after(g["raw"], st["rd"])
+            lost = self.strike(kind == "invalid")
+            comma_even = self.is_comma(g) and g["even"]
+            frame = st["frame"]
+            latest_before = latest
+            if frame == "out":
+                if comma_even:
+                    if st["orphan"]:
+                        end_orphan(previous)
+                    st.update(keep=False, run=0)
+                elif not st["keep"]:
+                    if kind == "data":
+                        st["run"] = min(st["run"] + 1, ORPHAN_RUN)
+                        if st["run"] == ORPHAN_RUN:
+                            st["orphan"] = True
                     else:
-                        st["count"] += 1
-                        if g["kind"] != "data":
-                            st["bad"] = True
-                            if st["disc"] and not st["coll"]:
-                                o["evt"]["collision"] = True
-                                st["coll"] = True
-                        if g["kind"] == "invalid":
-                            o["code_err"] += 1
-                        b = {"data": g["data"], "first": int(not st["sent"]), "data_last": 0, "parity": 0, "last": 0,
-                             "bad": 0}
-                        slots[slot_index] = b
-                        frame_first = frame_first or not st["sent"]
-                        st["sent"] = True
-                        latest = slot_index
-                        if st["count"] == FRAME_CAP:
-                            b.update(last=1, bad=1)
-                            st.update(frame="out", keep=True)
-                        elif y is not None and y["kind"] == K29_7 and not y_past:
-                            b.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
-                            st["frame"] = "out"
+                        st["run"] = 0
+            elif frame == "plain":
+                if comma_even:
+                    end_frame(not st["coll"])
+                    st["coll"] = True
+                    st.update(keep=False, run=0)
+                elif kind == K29_7:
+                    st["frame"] = "out"
                 else:
-                    if x_past:
-                        cut()
-                    elif st["frame"] == "fec_extend":
-                        st["frame"] = "fec_parity"
-                    elif st["frame"] == "fec_data" and st["count"] and term(g):
-                        st["frame"] = "fec_extend"
-                        st["parity"] = 16 * (st["blocks"] + (st["block"] != 0))
+                    st["count"] += 1
+                    coll = 0
+                    if kind != "data":
+                        st["bad"] = True
+                        coll = 0 if st["coll"] else "self"
+                        st["coll"] = True
+                    item = byte_item(g, data, invalid=int(kind == "invalid"), coll=coll)
+                    if st["count"] == FRAME_CAP:
+                        item.update(last=1, bad=1, next=item["own"])
+                        st.update(frame="out", keep=True)
                     else:
-                        if g["kind"] == K30_7:
-                            st["bad"] = True
-                        if g["kind"] == "invalid":
-                            o["code_err"] += 1
-                        b = {"data": g["data"], "first": int(not st["sent"]), "data_last": 0,
-                             "parity": int(st["frame"] == "fec_parity"), "last": 0, "bad": 0}
-                        slots[slot_index] = b
-                        frame_first = frame_first or not st["sent"]
-                        st["sent"] = True
-                        latest = slot_index
-                        if st["frame"] == "fec_parity":
-                            st["parity"] -= 1
-                            if st["parity"] == 0:
-                                b.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
-                                st["frame"] = "out"
-                        else:
-                            st["count"] += 1
-                            st["block"] += 1
-                            if st["block"] == FEC_BLOCK:
-                                st["block"] = 0
-                                st["blocks"] += 1
-                            if st["count"] == FRAME_CAP:
-                                b.update(last=1, bad=1)
-                                st.update(frame="out", keep=True)
-                            elif y is not None and term(y):
-                                b["data_last"] = 1
-
-            spare = max(len(record["groups"]) - 1, 0)
-            while len(slots) <= spare:
-                slots.append(None)
-            if record["finish"] and st["burst"]:
-                if st["verdict"] != "discarded" and st["frame"] != "out":
-                    if record["lost"] and st["disc"] and not st["coll"]:
-                        o["evt"]["collision"] = True
-                    if latest is not None:
-                        slots[latest].update(last=1, bad=1)
+                        self.look_ahead(g, item)
+            elif frame == "fec_data":
+                if self.term(g):
+                    st["frame"] = "fec_ext"
+                    st["parity"] = 16 * (st["blocks"] + (st["block"] != 0))
+                else:
+                    if kind == K30_7:
+                        st["bad"] = True
+                    item = byte_item(g, data, invalid=int(kind == "invalid"))
+                    st["count"] += 1
+                    st["block"] += 1
+                    if st["block"] == FEC_BLOCK:
+                        st["block"] = 0
+                        st["blocks"] += 1
+                    if st["count"] == FRAME_CAP:
+                        item.update(last=1, bad=1, next=item["own"])
+                        st.update(frame="out", keep=True)
                     else:
-                        slots[spare] = {"data": 0, "first": int(not st["sent"]), "data_last": 0, "parity": 0,
-                                        "last": 1, "bad": 1}
-                        frame_first = frame_first or not st["sent"]
-                elif st["verdict"] != "discarded" and st["orphan"]:
-                    slots[spare] = {"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1}
-                    acc = st["verdict"] == "accepted"
-                    orphan_ctx = (st["llid"] if acc else 0, int(st["disc"]) if acc else 1, 0, 0)
-                st.update(burst=False, verdict="undecided", accepted=False, frame="out", keep=False, run=0,
-                          orphan=False, pending=False)
-            if record["sd_fall"] and record["sd_disc"] and not st["seen"]:
-                o["evt"]["collision"] = True
+                        self.look_ahead(g, item)
+            elif frame == "fec_ext":
+                st["frame"] = "fec_par"
+            else:
+                item = byte_item(g, data, parity=1, invalid=int(kind == "invalid"))
+                st["parity"] -= 1
+                if st["parity"] == 0:
+                    item.update(last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN), next=item["own"])
+                    st["frame"] = "out"
+            if lost:
+                self.lost_words.add(k)
+                burst_over(True, latest if latest is not latest_before else None)
+                break
 
-            if frame_first:
-                o["ctx"] = st["ctx"]
-                if st["pending"]:
-                    o["evt"]["accept"] = (st["id"], st["llid"], st["arrival"])
-                    st["pending"] = False
-            elif orphan_ctx:
-                o["ctx"] = orphan_ctx
-            o["bytes"] = [s for s in slots if s is not None]
-            assert len(o["bytes"]) <= 2
+        if record["finish"] and st["alive"]:
+            burst_over(False)
+        if record["sd_fall"] and not self.swept(k - 1, k + SD_DECIDE):
+            self.cell(k + SD_DECIDE)["sd_fall"] = (base, not st["seen"])
+
+    def strike(self, invalid):
+        st = self.st
+        if invalid:
+            st["strikes"] += 1
+            st["good"] = 0
+        elif st["strikes"]:
+            st["good"] += 1
+            if st["good"] == GOOD_RUN:
+                st["strikes"] -= 1
+                st["good"] = 0
+        if st["strikes"] == STRIKES_LOST:
+            st["strikes"] = st["good"] = 0
+            return True
+        return False
+
+    def look_ahead(self, g, item):
+        """Marks the byte that the next code-group ends: /T/ after a plain frame's
+        last byte, /T/ /R/ after an FEC frame's data."""
+        st = self.st
+        y = self.follower(g, 1)
+        if y is None:
+            return
+        if st["frame"] == "plain":
+            if self.classify(y, st["rd"])[0] == K29_7:
+                item.update(last=1, data_last=1, bad=int(st["bad"] or st["count"] < FRAME_BYTES_MIN))
+        elif self.term(y):
+            item.update(data_last=1, next=item["own"] + 30)
+
+    # OUTPUT STAGE
+    def output(self):
+        out = {}
+        flags = [False] * 4
+        gate = {"verdict": "none", "accepted": False}
+        for c in range(self.cycles):
+            cell = self.cells.get(c)
+            slots = self.control[c][2]
+            o = {"bytes": [], "ctx": None, "evt": {}, "code_err": 0}
+            if self.swept(c, c):
+                gate = {"verdict": "none", "accepted": False}
+                flags = [False] * 4
+                continue
+            if cell:
+                self.output_cycle(c, cell, slots, gate, flags, o)
+            ids = {s["id"] for s in slots if s is not None}
+            flags = [flags[i] and i in ids for i in range(4)]
+            if o["bytes"] or o["evt"] or o["code_err"]:
+                out[c] = o
         return out
 
-
-def expected_end_reports(receiver, out):
-    """Adds burst_end reports: the finish word of a burst with an accept, END_REPORT cycles after it."""
-    accepted = False
-    for record in receiver.words:
-        k = record["k"]
-        if record["start"]:
-            accepted = False
-        c = k + OUT_LATENCY
-        evt = out.get(c, {}).get("evt", {})
-        if "accept" in evt:
-            accepted = True
-        if record["finish"] and not record["start"] and accepted:
-            o = out.setdefault(k + END_REPORT, {"bytes": [], "ctx": None, "evt": {}, "code_err": 0})
-            o["evt"]["burst_end"] = receiver.now_ui(k)
-        if record["finish"]:
-            accepted = False
+    def output_cycle(self, c, cell, slots, gate, flags, o):
+        if cell["new_burst"]:
+            gate.update(verdict="undecided", accepted=False)
+        if cell["burst_end"] is not None and gate["accepted"]:
+            o["evt"]["burst_end"] = cell["burst_end"]
+        if cell["sd_fall"] is not None:
+            fall, unseen = cell["sd_fall"]
+            for s in slots:
+                if (s is not None and unseen and s["disc"] and s["acc_lo"] * UI_PER_TQ <= fall
+                        and fall <= s["close"] * UI_PER_TQ):
+                    o["evt"]["collision"] = True
+        for item in cell["items"]:
+            if gate["verdict"] == "discarded":
+                break
+            if item["kind"] == "orphan":
+                acc = gate["verdict"] == "accepted"
+                o["bytes"].append(item)
+                o["ctx"] = (gate["llid"] if acc else 0, int(gate["disc"]) if acc else 1, 0, 0)
+                continue
+            if gate["verdict"] == "undecided" and item["first"]:
+                start = item["start"]
+                match = None
+                for s in slots:
+                    if (s is not None and s["acc_lo"] * UI_PER_TQ <= start <= s["acc_hi"] * UI_PER_TQ
+                            and start <= s["close"] * UI_PER_TQ):
+                        match = s
+                if match is None:
+                    o["evt"]["unexpected"] = True
+                    gate["verdict"] = "discarded"
+                elif not match["disc"] and not match["active"]:
+                    o["evt"]["dereg"] = (match["id"], match["llid"])
+                    gate["verdict"] = "discarded"
+                elif match["cancelled"] or (not match["disc"] and flags[match["id"]]):
+                    o["evt"]["unexpected"] = True
+                    gate["verdict"] = "discarded"
+                else:
+                    o["evt"]["accept"] = (match["id"], match["llid"], start)
+                    if not match["disc"]:
+                        flags[match["id"]] = True
+                    gate.update(verdict="accepted", accepted=True, id=match["id"], llid=match["llid"],
+                                disc=match["disc"], limit=match["close"] * UI_PER_TQ)
+                if gate["verdict"] != "accepted":
+                    break
+            if gate["verdict"] != "accepted":
+                continue
+            limit = gate["limit"]
+            if item["first"] and item["start"] > limit:
+                o["evt"]["cut"] = (gate["id"], gate["llid"])
+                gate["verdict"] = "discarded"
+                break
+            if item["kind"] == "byte" and item["own"] > limit:
+                # a frame whose start is within the limit and preamble byte 1 is not
+                assert item["first"]
+                o["bytes"].append({"data": 0, "first": 1, "data_last": 0, "parity": 0, "last": 1, "bad": 1})
+                o["ctx"] = (gate["llid"], int(gate["disc"]), item["start"], item["fec"])
+                o["evt"]["cut"] = (gate["id"], gate["llid"])
+                gate["verdict"] = "discarded"
+                break
+            b = {key: item[key] for key in ("data", "first", "data_last", "parity", "last", "bad")}
+            cut = item["kind"] == "byte" and item["next"] > limit
+            if cut:
+                b.update(last=1, bad=1)
+            o["bytes"].append(b)
+            if item["first"]:
+                o["ctx"] = (gate["llid"], int(gate["disc"]), item["start"], item["fec"])
+            o["code_err"] += item["invalid"]
+            if gate["disc"] and (item["coll"] == "self" or (item["coll"] == "end" and not cut)):
+                o["evt"]["collision"] = True
+            if cut:
+                o["evt"]["cut"] = (gate["id"], gate["llid"])
+                gate["verdict"] = "discarded"
+                break
+        assert len(o["bytes"]) <= 2, f"cycle {c}: {len(o['bytes'])} bytes"
 
 
 # SCENARIOS
@@ -605,19 +667,24 @@ class Bench:
         self.windows = []
         self.rate = [1] * cycles
         self.reset = [0] * cycles
-        self.checks = []  # (frame as sent, arrival UI of its start, expected outcome)
-        self.notes = []
+        self.sweep = [0] * cycles  # i_rst_n low
+        self.expected = []  # (line UI of a first start, event, present)
+        self.spans = []
+        self.orphans = []
 
     def ui_of_tq(self, tq):
         return tq * UI_PER_TQ - self.now0 * UI_PER_FIFTH  # index into the line
 
-    def window(self, start, length, llid=1, disc=False, cancelled=False, accepted=False, active=True, pulse=True):
-        bd = start + self.laser_on + self.sync_time
+    def window(self, start, length, llid=1, disc=False, cancelled=False, active=True, pulse=True,
+               inactive_from=None, tol=None, sync=None):
+        tol = self.win_tol if tol is None else tol
+        sync = self.sync_time if sync is None else sync
+        bd = start + self.laser_on + sync
         stop = start + length
         w = {"start": start, "stop": stop, "bd": bd, "llid": llid, "disc": disc, "cancelled": cancelled,
-             "accepted": accepted, "active": active, "id": len(self.windows) % 4,
-             "acc_lo": (start if disc else bd) - self.win_tol, "acc_hi": (stop if disc else bd) + self.win_tol,
-             "close": stop + self.win_tol}
+             "active": active, "inactive_from": inactive_from, "id": len(self.windows) % 4, "tol": tol,
+             "sync": sync, "acc_lo": (start if disc else bd) - tol, "acc_hi": (stop if disc else bd) + tol,
+             "close": stop + tol}
         self.windows.append(w)
         if pulse:
             c = self.ui_of_tq(start - self.lead) // WORD
@@ -625,13 +692,43 @@ class Bench:
                 self.reset[i] = 1
         return w
 
+    def expect(self, start_ui, event, present=True):
+        """An outcome that the specification gives for the first start at line UI start_ui: it is
+        decided in the cycle in which its preamble byte 1 leaves."""
+        self.expected.append((start_ui, event, present))
+
+    def expect_span(self, first_cycle, last_cycle, event, present=True):
+        """An event that must come, or must not, in a span of cycles."""
+        self.spans.append((first_cycle, last_cycle, event, present))
+
+    def expect_orphan(self, first_cycle, last_cycle, present=True):
+        """The byte of an orphan run, which has no start time, must leave in a span of cycles, or not."""
+        self.orphans.append((first_cycle, last_cycle, present))
+
+    def check_expected(self, out, label):
+        for first_cycle, last_cycle, present in self.orphans:
+            got = any(b["first"] and b["last"] and b["bad"] and out[c]["ctx"][2] == 0
+                      for c in range(first_cycle, last_cycle + 1) if c in out for b in out[c]["bytes"])
+            assert got == present, f"{label}: orphan run {'missing' if present else 'unexpected'} in cycles " \
+                f"{first_cycle} to {last_cycle}"
+        for first_cycle, last_cycle, event, present in self.spans:
+            got = any(event in out.get(c, {"evt": {}})["evt"] for c in range(first_cycle, last_cycle + 1))
+            assert got == present, f"{label}: {event} {'missing' if present else 'unexpected'} in cycles " \
+                f"{first_cycle} to {last_cycle}"
+        for start_ui, event, present in self.expected:
+            c = (start_ui + 19) // WORD + OUT_LATENCY
+            assert c - start_ui // WORD <= 10, f"{label}: a decision later than 10 cycles"
+            got = event in out.get(c, {"evt": {}})["evt"]
+            assert got == present, f"{label}: {event} {'missing' if present else 'unexpected'} in cycle {c}"
+
     def burst(self, w, skew=0, frames=(), errors=(), sd_after=3, dark_after=True, tail=None, start_ui=None):
         """A burst for window w whose first start arrives skew UI after the expected one. frames holds
         (length, fec, gap) or callables; errors are UI offsets from the first /I/ that are flipped."""
-        first_idle = (self.ui_of_tq(w["bd"] - self.sync_time) + skew) if start_ui is None else start_ui
+        sync = w["sync"] if w else self.sync_time
+        first_idle = (self.ui_of_tq(w["bd"] - sync) + skew) if start_ui is None else start_ui
         laser = first_idle - self.laser_on * UI_PER_TQ
         b = Burst()
-        b.idle(self.sync_time)
+        b.idle(sync)
         sent = []
         for spec in frames:
             if callable(spec):
@@ -653,22 +750,34 @@ class Bench:
             self.line.sd[c] = 1
         for f in sent:
             f["arrival"] = first_idle + f["index"] * 10 + self.now0 * UI_PER_FIFTH
-        return {"frames": sent, "first_idle": first_idle, "end": end, "sd_off": sd_off, "burst": b}
+        first = first_idle + sent[0]["index"] * 10 if sent else None
+        return {"frames": sent, "first_idle": first_idle, "end": end, "sd_off": sd_off, "burst": b,
+                "first": first}
 
     def control(self):
-        """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them."""
+        """Per cycle (rate, rx_reset, arm slots), slots as bat_us_sync arms them: from the pop up to the
+        9th cycle after the first cycle past the limit, marked closed in the last 5 of them."""
         rows = []
+        swept = [0]  # cycles of i_rst_n before each cycle
+        for value in self.sweep:
+            swept.append(swept[-1] + value)
         for c in range(self.cycles):
             now_fifths = self.now0 + FIFTHS_PER_CYCLE * c
-            tq, fifth = divmod(now_fifths, 5)
+            tq = now_fifths // 5
             slots = []
             for w in self.windows:
-                armed = tq >= w["acc_lo"] - 4 - self.win_tol
-                closed = tq > w["close"] or (tq == w["close"] and fifth)
-                if armed and not closed:
-                    slots.append(dict(w, valid=1))
+                armed = tq >= w["acc_lo"] - 4 - w["tol"] and c >= w.get("arm_from", 0)
+                past = (w["close"] * 5 - self.now0 + FIFTHS_PER_CYCLE) // FIFTHS_PER_CYCLE  # first cycle past
+                # i_rst_n empties the window list too
+                if not armed or c > past + 9:
+                    continue
+                w.setdefault("armed", c)
+                if swept[c + 1] != swept[w["armed"]]:
+                    continue
+                active = w["active"] and (w["inactive_from"] is None or c < w["inactive_from"])
+                slots.append(dict(w, valid=1, closed=int(c >= past + 5), active=active))
             slots = (slots + [None, None])[:2]
-            rows.append((self.rate[c], self.reset[c], slots))
+            rows.append((self.rate[c], self.reset[c], slots, self.sweep[c]))
         return rows
 
 
@@ -678,15 +787,15 @@ def write(folder, bench, out):
         f.write(f"{bench.cycles} {(bench.now0 // 5) % 2**32} {bench.now0 % 5}\n")
         for c in range(bench.cycles):
             word = to_int(bench.line.ui[c * WORD:(c + 1) * WORD])
-            rate, reset, slots = control[c]
-            fields = [f"{word:04x}", str(rate), str(reset), str(bench.line.sd[c])]
+            rate, reset, slots, sweep = control[c]
+            fields = [f"{word:04x}", str(rate), str(reset), str(bench.line.sd[c]), str(sweep)]
             for s in slots:
                 if s is None:
                     fields += ["0"] * 10
                 else:
                     fields += [str(x) for x in (1, s["id"], s["llid"], int(s["disc"]), int(s["cancelled"]),
                                                 s["acc_lo"] % 2**32, s["acc_hi"] % 2**32, s["close"] % 2**32,
-                                                int(s["accepted"]), int(s["active"]))]
+                                                s["closed"], int(s["active"]))]
             f.write(" ".join(fields) + "\n")
 
     def lt(ui):
@@ -747,10 +856,15 @@ def delivered(out):
     return frames
 
 
-def check_line(out, good, lost, label, exact=False):
+def check_line(out, good, lost, label, exact=False, kept=()):
     """Frames of the line model that must leave whole and good with their start time, and frames that
-    must not leave good. With exact set, nothing else may leave good."""
+    must not leave good. With exact set, nothing else may leave good. Kept frames carry code errors
+    that only the decoder sees, so they must leave, not bad, with their length."""
     got = {f["ctx"][2]: f for f in delivered(out) if not f["bad"]}
+    for s in kept:
+        g = got.get(s["arrival"])
+        assert g is not None, f"{label}: frame starting at UI {s['arrival']} did not leave"
+        assert len(g["data"]) == len(s["data"]), f"{label}: length differs in the frame at UI {s['arrival']}"
     for s in good:
         g = got.get(s["arrival"])
         assert g is not None, f"{label}: frame starting at UI {s['arrival']} did not leave good"
@@ -778,6 +892,18 @@ def tricky(rng, length):
     return payload[:length]
 
 
+def near_starts(r):
+    """Even positions inside the frames of a burst whose 50 UI lie within the start tolerance."""
+    groups = [bits for bits, _ in r["burst"].groups]
+    count = 0
+    for f in r["frames"]:
+        for p in range(f["index"] + 6, f["index"] + len(f["data"]) - 4, 2):
+            bits = sum(groups[p:p + 5], [])
+            if min(distance(bits, PLAIN_START), distance(bits, FEC_START)) <= START_TOL:
+                count += 1
+    return count
+
+
 class Plan:
     """Windows laid out one after another."""
 
@@ -787,9 +913,12 @@ class Plan:
         self.gap = gap
 
     def window(self, frame_tq, **options):
-        length = self.bench.laser_on + self.bench.sync_time + frame_tq
+        sync = options.get("sync") or self.bench.sync_time
+        return self.window_length(self.bench.laser_on + sync + frame_tq, **options)
+
+    def window_length(self, length, **options):
         w = self.bench.window(self.next, length, **options)
-        self.next += length + self.gap
+        self.next += max(length, 0) + self.gap + 4 * max(options.get("tol") or 0, 0)
         return w
 
 
@@ -810,6 +939,7 @@ def skew_for_phase(bench, w, phase):
 def mode_payload(rng, bench):
     plan = Plan(bench)
     sent = []
+    near = 0
     for phase in range(WORD):
         for fec in (False, True):
             lengths = [rng.choice([64, 65, 100, 232, 233, 300]) for _ in range(2)]
@@ -817,6 +947,10 @@ def mode_payload(rng, bench):
             frames = [lambda b, n=n, fec=fec: b.frame(tricky(rng, n), fec, 5, rng=rng) for n in lengths]
             r = bench.burst(w, skew=skew_for_phase(bench, w, phase), frames=frames)
             sent += r["frames"]
+            near += near_starts(r)
+    # The payloads must hold the case of the review, data within the start
+    # tolerance at even positions inside frames
+    assert near >= 2 * WORD, f"payload: only {near} start patterns in payload"
     for fec in (False, True):
         w = plan.window(frame_tq([(2000, fec), (64, fec)]) + 4, llid=77)
         r = bench.burst(w, skew=-7, frames=[(2000, fec, 5), (64, fec, 9)])
@@ -841,11 +975,12 @@ def violate(bench, r, group):
 def mode_lock(rng, bench):
     plan = Plan(bench)
     clean = []
-    # Single errors at every UI of a gap of /I/, three strikes that heal
-    for position in range(0, 40, 3):
+    # Single errors at every UI of a gap from the /R/ after /T/ to the next
+    # start, and three strikes that heal
+    for position in range(0, 130):
         w = plan.window(frame_tq([(64, False), (64, True)]) + 4)
         r = bench.burst(w, skew=position % 7, frames=[(64, False, 6), (64, True, 6)])
-        gap = r["frames"][0]["index"] + 74
+        gap = r["frames"][0]["index"] + 73
         bench.line.ui[r["first_idle"] + gap * 10 + position] ^= 1
         clean += r["frames"]
     for spacing in (0, 3, 8):
@@ -890,6 +1025,17 @@ def mode_lock(rng, bench):
     clean += r["frames"]
     r2 = bench.burst(w, start_ui=r["end"] + 40 * UI_PER_TQ + 7, frames=[(80, True, 6)])
     clean += r2["frames"]
+    # Lock at every bit of the word, then three violations right before the
+    # first start. A strike from the idle code-group that a lock at bit 0 to 5
+    # skips would make them four, and the burst would lose its first frame.
+    for phase in range(WORD):
+        w = plan.window(frame_tq([(64, False)]) + 4, sync=5, llid=40 + phase)
+        skew = (phase - 49 - bench.ui_of_tq(w["bd"] - 5)) % WORD
+        r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+        for group in (7, 8, 9):
+            violate(bench, r, group)
+        clean += r["frames"]
+        bench.expect(r["first"], "accept")
     # Code violations and disparity errors in gaps and frames
     for fec in (False, True):
         w = plan.window(frame_tq([(120, fec)] * 3) + 8, llid=9)
@@ -904,7 +1050,28 @@ def mode_lock(rng, bench):
 
 def mode_delimiters(rng, bench):
     plan = Plan(bench)
-    good, lost = [], []
+    good, lost, kept = [], [], []
+    # Every single bit error in the 50 UI of each start, then random patterns of
+    # two and three. The errored start is the burst's first. An FEC frame then
+    # takes three code violations right after its start, which one strike from
+    # the start would turn into lost lock.
+    for fec in (False, True):
+        cases = [[at] for at in range(50)] + [rng.sample(range(50), n) for n in (2, 3) for _ in range(10)]
+        for errors in cases:
+            w = plan.window(frame_tq([(64, fec)] * 2) + 6)
+            r = bench.burst(w, skew=rng.randrange(-20, 21), frames=[(64, fec, 6)] * 2)
+            f = r["frames"][0]
+            for at in errors:
+                bench.line.ui[r["first"] + at] ^= 1
+            if fec:
+                for group in range(5, 8):
+                    violate(bench, r, f["index"] + group)
+                kept.append(f)
+            else:
+                good.append(f)
+            good.append(r["frames"][1])
+            bench.expect(r["first"], "accept")
+    # Starts of later frames with 0 to 4 bit errors
     for fec in (False, True):
         for errors in range(5):
             for trial in range(3):
@@ -913,13 +1080,8 @@ def mode_delimiters(rng, bench):
                 f = r["frames"][1]
                 for at in rng.sample(range(10 if trial == 0 else 50), errors):
                     bench.line.ui[r["first_idle"] + f["index"] * 10 + at] ^= 1
-                # Errors can also shift the running disparity into more strikes and a lost
-                # lock, so only the frame before them is sure to leave good
                 good.append(r["frames"][0])
-                if errors == 4:
-                    lost.append(f)
-                elif errors == 0:
-                    good.append(f)
+                (lost if errors == 4 else good).append(f)
     # End of the data with each single bit error in /T/ /R/ and with two
     for at in list(range(20)) + [(0, 11), (5, 15), (2, 3)]:
         w = plan.window(frame_tq([(70, True)] * 3) + 6)
@@ -930,7 +1092,7 @@ def mode_delimiters(rng, bench):
             bench.line.ui[end + bit] ^= 1
         (lost if isinstance(at, tuple) else good).append(f)
         good.append(r["frames"][2])
-    return good, lost
+    return good, lost, kept
 
 
 def mode_start(rng, bench):
@@ -963,6 +1125,25 @@ def mode_start(rng, bench):
     f = r["frames"][1]
     for g in range(f["index"] + 75, f["index"] + 84, 2):
         bench.line.ui[r["first_idle"] + g * 10 + 2] ^= 1
+    # Runs of 15 and 16 data code-groups in a gap, only the second an orphan run
+    for count in (15, 16):
+        def gap_run(b, count=count):
+            f = b.frame([rng.getrandbits(8) for _ in range(64)], False, 2, llid=12)
+            b.special(K23_7)
+            b.special(K23_7)
+            for _ in range(count):
+                b.byte(rng.getrandbits(8))
+            if len(b.groups) % 2:
+                b.special(K23_7)
+            b.idle(4)
+            return f
+        w = plan.window(frame_tq([(64, False)] * 2) + 20, llid=12)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[gap_run, (64, False, 6)])
+        good += r["frames"]
+        bench.expect(r["first"], "accept")
+        second = r["first"] + 10 * (r["frames"][1]["index"] - r["frames"][0]["index"])
+        bench.expect_orphan(r["first"] // WORD, second // WORD + OUT_LATENCY, present=count == ORPHAN_RUN)
+
     # Frames past the length limit, short and longest frames
     for fec in (False, True):
         w = plan.window(frame_tq([(2001, fec), (63, fec), (2000, fec)]) + 8, llid=10)
@@ -987,8 +1168,8 @@ def mode_timing(rng, bench):
         w = plan.window(frame_tq([(64, False)]) + 6 + 3, llid=20)
         r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
         (good if abs(skew) <= tol else lost).extend(r["frames"])
-    # Inactive LLID, cancelled window, window that has accepted a burst
-    for options in ({"active": False}, {"cancelled": True}, {"accepted": True}, {"active": False, "disc": True}):
+    # Inactive LLID, cancelled window, inactive LLID in a discovery window
+    for options in ({"active": False}, {"cancelled": True}, {"active": False, "disc": True}):
         w = plan.window(frame_tq([(64, True)]) + 6, llid=21, **options)
         r = bench.burst(w, skew=3, frames=[(64, True, 6)])
         (good if options.get("disc") else lost).extend(r["frames"])
@@ -1028,6 +1209,203 @@ def mode_timing(rng, bench):
         w = plan.window(frame_tq([(64, phase % 2 == 1)]) + 6, llid=30 + phase)
         r = bench.burst(w, skew=skew_for_phase(bench, w, phase), frames=[(64, phase % 2 == 1, 6)])
         good += r["frames"]
+    timing_windows(rng, bench, plan, good, lost)
+    return good, lost
+
+
+def limit_window(bench, plan, group, delta, frames, **options):
+    """A unicast window whose limit lies delta UI before the first UI of the code-group that is group
+    code-groups after the burst's first start."""
+    skew = (delta - 10 * group) % UI_PER_TQ
+    whole = (skew + 10 * group - delta) // UI_PER_TQ
+    w = plan.window_length(whole - bench.win_tol + bench.laser_on + bench.sync_time, **options)
+    r = bench.burst(w, skew=skew, frames=frames)
+    assert bench.ui_of_tq(w["close"]) == r["first"] + 10 * group - delta
+    return w, r
+
+
+def timing_windows(rng, bench, plan, good, lost):
+    # On-time first starts at tolerances 0 to 3, at every bit of the word that
+    # a TQ boundary reaches, and within the tolerance at the others
+    for tol in range(4):
+        for phase in range(WORD):
+            skew = 0
+            if phase % 4 == 0:
+                while bench.ui_of_tq(plan.next + bench.laser_on + bench.sync_time) % WORD != phase:
+                    plan.next += 1
+            elif tol == 0:
+                continue
+            w = plan.window(frame_tq([(64, False)]) + 6, tol=tol, llid=50 + phase)
+            if phase % 4:
+                skew = skew_for_phase(bench, w, phase)
+            r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+            good += r["frames"]
+            bench.expect(r["first"], "accept")
+
+    # Both edges of a discovery span, whose upper edge is its limit. A start at
+    # the limit has no byte of its own, one 10 UI before has only preamble byte 1.
+    for where, offset, event in (("acc_lo", -1, "unexpected"), ("acc_lo", 0, "accept"),
+                                 ("close", -10, "accept"), ("close", 0, "accept"), ("close", 1, "unexpected")):
+        w = plan.window(frame_tq([(64, False)]) + 20, disc=True, llid=61, pulse=False)
+        first = bench.ui_of_tq(w[where]) + offset
+        r = bench.burst(w, start_ui=first - bench.sync_time * UI_PER_TQ, frames=[(64, False, 6)])
+        (good if where == "acc_lo" and offset == 0 else lost).extend(r["frames"])
+        bench.expect(r["first"], event)
+        bench.expect(r["first"], "cut", present=where == "close" and offset <= 0)
+
+    # The limit at each UI around the ends of frames of both kinds: the /T/ of
+    # a plain frame, the first and the 16th parity byte of an FEC frame with
+    # one block, and preamble byte 1 and the start of a first frame
+    cases = [(False, 72, delta) for delta in range(21)]
+    cases += [(True, 89, delta) for delta in range(21)]
+    cases += [(True, 74, delta) for delta in range(31)]
+    cases += [(False, 1, delta) for delta in range(11)]
+    cases += [(False, 0, delta) for delta in (0, 1)]
+    # The start of a second frame at the limit and 1 UI past it
+    for fec in (False, True):
+        for delta in (0, 1):
+            second = 104 if fec else 86
+            w, r = limit_window(bench, plan, second, delta, [(64, fec, 6)] * 2, llid=62)
+            assert r["frames"][1]["index"] - r["frames"][0]["index"] == second
+            good.append(r["frames"][0])
+            lost.append(r["frames"][1])
+            bench.expect(r["first"], "accept")
+            c = (r["first"] + 10 * second) // WORD
+            bench.expect_span(c, c + OUT_LATENCY + 3, "cut")
+    for fec, group, delta in cases:
+        w, r = limit_window(bench, plan, group, delta, [(64, fec, 6)], llid=62)
+        f = r["frames"][0]
+        complete = group != 0 and delta == 0 and group in (72, 89)
+        (good if complete else lost).append(f)
+        decided = "unexpected" if group == 0 and delta > 0 else "accept"
+        bench.expect(r["first"], decided)
+        c = (r["first"] + 10 * group) // WORD
+        bench.expect_span(c - 4, c + OUT_LATENCY + 1, "cut", present=not complete and decided == "accept")
+
+    # An LLID deregistered in each cycle around the decision
+    for d in (-2, -1, 0, 1, 2):
+        w = plan.window(frame_tq([(64, False)]) + 6, llid=63)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[(64, False, 6)])
+        w["inactive_from"] = (r["first"] + 19) // WORD + OUT_LATENCY + d
+        (lost if d <= 0 else good).extend(r["frames"])
+        bench.expect(r["first"], "dereg" if d <= 0 else "accept")
+
+    # Signal detect seen low in each cycle from the start to preamble byte 5.
+    # A start counts only with all of its 50 UI before the fall.
+    for phase in (0, 12, 13, 15):
+        for disc in (False, True):
+            w0 = plan.window(frame_tq([(64, False)]) + 6, disc=disc, llid=64)
+            first = bench.ui_of_tq(w0["bd"]) + skew_for_phase(bench, w0, phase)
+            for c in range(first // WORD, (first + 59) // WORD + 1):
+                w = w0 if c == first // WORD else plan.window(frame_tq([(64, False)]) + 6, disc=disc, llid=64)
+                skew = skew_for_phase(bench, w, phase)
+                r = bench.burst(w, skew=skew, frames=[(64, False, 6)])
+                c = c - first // WORD + r["first"] // WORD
+                for i in range(c, r["sd_off"]):
+                    bench.line.sd[i] = 0
+                counted = (r["first"] + 49) // WORD < c
+                lost += r["frames"]
+                bench.expect(r["first"], "accept", present=counted)
+                if disc:
+                    bench.expect_span(c, c + OUT_LATENCY, "collision", present=not counted)
+
+    # Signal detect with no start falling in the cycles around both edges of a
+    # discovery window, one of them at the edge itself
+    for where in ("acc_lo", "close"):
+        for step in (-1, 0, 1):
+            offset = -bench.win_tol if where == "acc_lo" else 40 + bench.win_tol
+            while bench.ui_of_tq(plan.next + offset) % WORD:
+                plan.next += 1
+            w = plan.window_length(40, disc=True, llid=67, pulse=False)
+            fall = bench.ui_of_tq(w[where]) // WORD + step
+            for i in range(fall - 20, fall):
+                bench.line.sd[i] = 1
+            inside = bench.ui_of_tq(w["acc_lo"]) <= fall * WORD <= bench.ui_of_tq(w["close"])
+            bench.expect_span(fall + SD_DECIDE, fall + SD_DECIDE, "collision", present=inside)
+
+    # A K28.5 ends a discovery frame early at the limit and just past it. Past
+    # the limit it is no part of the frame, which is cut with no collision.
+    for delta, align in ((d, a) for d in (0, 1, 5, 10) for a in range(0, WORD, 4)):
+        while bench.ui_of_tq(plan.next) % WORD != align:
+            plan.next += 1
+        w, r = limit_window(bench, plan, 30, delta, [(64, False, 6)], disc=True, llid=68)
+        bench.line.put(r["first"] + 300, encode(K28_5, True, 0)[0])
+        lost += r["frames"]
+        c = (r["first"] + 300) // WORD
+        bench.expect_span(c - 2, c + OUT_LATENCY + 2, "collision", present=delta == 0)
+        bench.expect_span(c - 2, c + OUT_LATENCY + 2, "cut", present=delta > 0)
+
+    # The rate falls in the middle of a frame of each kind
+    for fec in (False, True):
+        w = plan.window(frame_tq([(200, fec)]) + 6, llid=66)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[(200, fec, 6)])
+        fall = (r["first"] + 600) // WORD
+        for i in range(fall, r["sd_off"] + 4):
+            bench.rate[i] = 0
+        lost += r["frames"]
+        bench.expect(r["first"], "accept")
+        bench.expect_span(fall + END_REPORT, fall + END_REPORT, "burst_end")
+
+    # A second burst in a unicast window that accepted one, after a signal
+    # detect dip a few code-groups into the first frame
+    w = plan.window(frame_tq([(64, False)] * 2) + 30, tol=20, llid=65)
+    r = bench.burst(w, frames=[(64, False, 6)])
+    dip = (r["first"] + 60) // WORD + 1
+    r2 = bench.burst(w, start_ui=(dip + 2) * WORD + 3, frames=[(64, False, 6)])
+    for i in (dip, dip + 1):
+        bench.line.sd[i] = 0
+    lost += r["frames"] + r2["frames"]
+    bench.expect(r["first"], "accept")
+    bench.expect(r2["first"], "unexpected")
+
+
+def mode_reset(rng, bench):
+    plan = Plan(bench)
+    good, lost = [], []
+
+    def sweep(first, count):
+        for c in range(first, first + count):
+            bench.sweep[c] = 1
+
+    # i_rst_n in the sync time after the lock, inside the first frame, in the
+    # cycle of the first decision, and in a long gap after the first frame. What
+    # follows is a new burst whose first start comes late.
+    for where, count in (("sync", 1), ("frame", 3), ("frame", 9), ("decision", 1), ("gap", 2)):
+        for fec in (False, True):
+            gap = 20 if where == "gap" else 6
+            w = plan.window(frame_tq([(200, fec)] * 2) + gap, llid=80)
+            r = bench.burst(w, skew=rng.randrange(WORD), frames=[(200, fec, gap)] * 2)
+            f0, f1 = r["frames"]
+            if where == "sync":
+                at = (r["first"] - 20) // WORD
+            elif where == "frame":
+                at = (r["first"] + 10 * rng.randrange(20, 150)) // WORD
+            elif where == "decision":
+                at = (r["first"] + 19) // WORD + OUT_LATENCY
+            else:
+                at = (r["first"] + 10 * (f1["index"] - f0["index"] - 20)) // WORD
+            sweep(at, count)
+            (good if where == "gap" else lost).append(f0)
+            lost.append(f1)
+            bench.expect(r["first"], "accept", present=where in ("frame", "gap"))
+            bench.expect(r["first"] + 10 * (f1["index"] - f0["index"]), "unexpected")
+
+    # A window armed after i_rst_n whose sync time starts in the first cycle
+    # after it, then an ordinary window
+    for fec in (False, True):
+        w = plan.window(frame_tq([(64, fec)] * 2) + 6, llid=81)
+        first_idle = bench.ui_of_tq(w["bd"] - bench.sync_time)
+        skew = -(first_idle % WORD)
+        end = (first_idle + skew) // WORD
+        sweep(end - 4, 4)
+        w["arm_from"] = end
+        r = bench.burst(w, skew=skew, frames=[(64, fec, 6)] * 2)
+        good += r["frames"]
+        bench.expect(r["first"], "accept")
+        w = plan.window(frame_tq([(64, fec)] * 2) + 6, llid=82)
+        r = bench.burst(w, skew=rng.randrange(WORD), frames=[(64, fec, 6)] * 2)
+        good += r["frames"]
+        bench.expect(r["first"], "accept")
     return good, lost
 
 
@@ -1037,6 +1415,7 @@ MODES = {
     "delimiters": (mode_delimiters, 0),
     "start": (mode_start, 0),
     "timing": (mode_timing, 0),
+    "reset": (mode_reset, 0),
 }
 
 
@@ -1062,9 +1441,14 @@ def main():
     sent = mode(rng, bench)
     receiver = Receiver(bench.line, bench.control(), bench.now0)
     out = receiver.run()
-    expected_end_reports(receiver, out)
-    good, lost = sent
-    check_line(out, good, lost, options.mode, exact=clean)
+    good, lost = sent[:2]
+    check_line(out, good, lost, options.mode, exact=clean, kept=sent[2] if len(sent) > 2 else ())
+    bench.check_expected(out, options.mode)
+    for c, o in out.items():
+        if "accept" in o["evt"]:
+            assert "burst_end" not in o["evt"], f"cycle {c}: a burst ends with its accept"
+            first_word = (o["evt"]["accept"][2] - bench.now0 * UI_PER_FIFTH) // WORD
+            assert 9 <= c - first_word <= 10, f"cycle {c}: accept {c - first_word} cycles after its start"
     os.makedirs(options.out, exist_ok=True)
     active = write(options.out, bench, out)
     frames = delivered(out)
