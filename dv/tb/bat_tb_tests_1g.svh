@@ -140,6 +140,8 @@ task automatic test_1g_register();
   apb.read(A_CTRL, value);
   check(value[3:1] == 3'd0, $sformatf("CTRL DISC_RATE and FEC_1G reset to 0x%0h", value[3:1]));
 
+  // The second reset below restarts the downstream line under the model's receiver
+  sync_losses_allowed++;
   if (max_overheads) begin
     cfg_laser_on_1g = 16_383;
     cfg_sync_time_1g = 16_383;
