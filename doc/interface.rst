@@ -1841,7 +1841,8 @@ sync time, which is 800 ns for the receiver to settle and recover the clock
 and four idle ordered sets for comma alignment. A ``DISC_RATE`` write of 3
 stores 2. Without the 1G path (``US1G_EN = 0``) ``DISC_RATE`` and
 ``FEC_1G`` read zero and ignore writes, so every LLID is a 10G one, the 1G
-port counters read zero, and the 1G overhead registers hold what is written.
+port counters read zero, and the 1G overhead registers hold what is written,
+after the same clamps.
 
 The host grant FIFO is 16 deep. A write to HGRANT when it is full is dropped
 and sets HGRANT_OVERFLOW. A write to DEREG of an LLID that is not REGISTERING

@@ -885,7 +885,10 @@ arrives and decided at its last byte:
   context, start address and length ``m``).
 
 ``o_code_drop`` and ``EV_US1G_BUF_DROP`` come exactly one cycle after the
-cycle in which the frame's last byte is on ``i_byte``.
+cycle in which the frame's last byte is on ``i_byte``. A byte that arrives with
+no frame open (the PCS never sends one) starts a frame of its own with the
+previous frame's context, so a stray carrier of ``last`` never rolls back a
+frame that was already decided.
 
 Check bytes. An RS(255,239) encoder re-encodes each block's data bytes as
 they arrive, two a cycle, and keeps the 16-byte remainder of each block of
@@ -950,6 +953,11 @@ run and returns one record per block:
      - out
      - 1 bit, ``us1g_corr_t``, 11 bits
      - one cycle per decoded block, with its record and tag
+   * - ``i_ready``
+     - in
+     - 1 bit
+     - the correction store has a free entry; stage 2 holds its record
+       while it is low
    * - ``o_queue_level``
      - out
      - 4 bits
@@ -971,7 +979,11 @@ loss output, and an assertion checks that ``o_queue_level`` never passes 7.
 
 The frame number counts FEC frames as their first byte arrives, modulo 128.
 The unit keeps the tags of the blocks it has handed to the core in order
-and matches each record with the oldest. Every block of a frame with ``m``
+and matches each record with the oldest. Because 128 short FEC frames can
+bring a frame number round again while records of the first are still in
+the store, the store's count of the newest frame's records restarts at
+each FEC frame's first byte, and records are matched by position in the
+list, never by frame number alone. Every block of a frame with ``m``
 of 71 or more whose 16 parity bytes have all arrived is decoded and counted,
 whatever then happens to its frame, and its 16th parity byte may itself
 carry ``last`` with ``bad``. When a frame is rolled back, its records
@@ -2065,3 +2077,12 @@ counter adding its amount in one cycle. The eight upstream frame counters
 ``o_evt1g``, so each of them can add 2 in a cycle. ``i_clear`` zeroes them
 all. An event in the clear cycle lands after the clear, so that counter then
 reads one or two.
+
+The 1G amounts arrive on ``i_code_err`` (2 bits), ``i_fec1g_evt`` (3 bits,
+in the bit order of ``o_evt`` of ``bat_us1g_fec``), ``i_sym1g`` (4 bits) and
+``i_evt1g`` (``evt1g_vec_t``), and the five 1G counters leave on
+``o_counts_1g`` in register order (``US1G_CODE_ERR`` first) for
+``bat_regs`` (``i_counts_1g``). The unit has a parameter ``US1G_EN``, and
+with ``US1G_EN = 0`` these inputs are not read and the 1G counters hold
+zero. ``bat_stats`` has the same parameter, and with ``US1G_EN = 0`` link
+lane 3 is not read.
