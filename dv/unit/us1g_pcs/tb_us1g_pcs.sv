@@ -80,10 +80,12 @@ module tb_us1g_pcs;
     int rate;
     int reset;
     int detect;
+    int sweep;
     int field  [10];
     int code;
-    code = $fscanf(stim_fd, "%h %d %d %d", word, rate, reset, detect);
-    if (code != 4) $fatal(1, "stim.txt: short row at cycle %0d", cycle);
+    code = $fscanf(stim_fd, "%h %d %d %d %d", word, rate, reset, detect, sweep);
+    if (code != 5) $fatal(1, "stim.txt: short row at cycle %0d", cycle);
+    rst_n = sweep == 0;
     data = UI_PER_WORD'(word);
     rate1g = rate[0];
     rx_reset = reset[0];
@@ -100,7 +102,7 @@ module tb_us1g_pcs;
       arm[s].acc_lo = tq_t'(field[5]);
       arm[s].acc_hi = tq_t'(field[6]);
       arm[s].close = tq_t'(field[7]);
-      arm[s].accepted = (field[8] != 0);
+      arm[s].closed = (field[8] != 0);
       arm[s].active = (field[9] != 0);
     end
   endfunction
