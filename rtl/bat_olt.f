@@ -37,7 +37,9 @@ rtl/bat_us_mac_merge.sv
 rtl/bat_us_mac.sv
 rtl/bat_us1g_pcs_align.sv
 rtl/bat_us1g_pcs_dec.sv
+rtl/bat_us1g_pcs_hist.sv
 rtl/bat_us1g_pcs_frame.sv
+rtl/bat_us1g_pcs_win.sv
 rtl/bat_us1g_pcs.sv
 rtl/bat_us1g_fec_syn.sv
 rtl/bat_us1g_fec_kes.sv

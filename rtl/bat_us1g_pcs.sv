@@ -25,7 +25,7 @@ module bat_us1g_pcs
   us1g_cg_t    [CG_PER_CYCLE-1:0] cg;
   us1g_word_t                     cg_word;
   us1g_dec_t   [CG_PER_CYCLE-1:0] dec;
-  us1g_out_t                      out;
+  us1g_pcs_out_t                      out;
   us1g_early_t                    early;
   logic                           lost;
 

@@ -10,7 +10,7 @@ module bat_us1g_pcs_frame
     input us1g_word_t                    i_word,
 
     output logic        o_lost,  // lock lost, to the gearbox
-    output us1g_out_t   o_out,   // bytes of the word 8 cycles back
+    output us1g_pcs_out_t   o_out,   // bytes of the word 8 cycles back
     output us1g_early_t o_early  // reports of the word 7 cycles back
 );
 
@@ -135,7 +135,7 @@ module bat_us1g_pcs_frame
 
   state_t state_r;
   state_t state;
-  us1g_out_t out;
+  us1g_pcs_out_t out;
   us1g_early_t early;
   logic lost;
   logic patch;  // an orphan run ended at the word's first code-group
@@ -540,7 +540,7 @@ module bat_us1g_pcs_frame
   // OUTPUT
   // The bytes wait one more cycle, so that an orphan run found to end at the
   // next word's first code-group can still leave with its last code-group.
-  us1g_out_t out_r;
+  us1g_pcs_out_t out_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -10,7 +10,7 @@ module bat_us1g_pcs_win
     /* verilator lint_on UNUSEDSIGNAL */
 
     input us1g_arm_t   [1:0] i_arm1g,
-    input us1g_out_t         i_out,
+    input us1g_pcs_out_t         i_out,
     input us1g_early_t       i_early,
 
     output us1g_pcs_evt_t                    o_evt1g,

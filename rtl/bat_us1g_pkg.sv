@@ -132,7 +132,7 @@ package bat_us1g_pkg;
     off_t             start_lo;   // its TQ rounded down
     off_t             start_hi;   // rounded up
     logic             fec;
-  } us1g_out_t;
+  } us1g_pcs_out_t;
 
   // Reports that leave one cycle ahead of the bytes
   typedef struct packed {
