@@ -110,17 +110,13 @@ module bat_us_sync_arm
     incoming.arm.acc_lo = i_win.disc ? i_win.start - tol : i_win.bd - tol;
     incoming.arm.acc_hi = i_win.disc ? i_win.stop + tol : i_win.bd + tol;
     incoming.arm.close = i_win.stop + tol;
-    incoming.arm.accepted = 1'b0;
     incoming.arm.active = 1'b0;
     incoming.got_accept = 1'b0;
     incoming.over = '0;
 
     for (int e = 0; e < 2; e++) begin
       entry_nxt[e] = entry_r[e];
-      if (accept_hit[e]) begin
-        entry_nxt[e].got_accept   = 1'b1;
-        entry_nxt[e].arm.accepted = !entry_r[e].arm.disc;
-      end
+      if (accept_hit[e]) entry_nxt[e].got_accept = 1'b1;
       if (!is_past[e]) entry_nxt[e].over = '0;
       else if (entry_r[e].over != '1) entry_nxt[e].over = entry_r[e].over + 1'b1;
     end
