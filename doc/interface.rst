@@ -1276,8 +1276,9 @@ A 1G burst starts when the receiver locks. The first start of the burst
   is neither REGISTERING nor REGISTERED is counted in ``BURST_DEREG`` instead.
   The state that counts is the one the LLID has in the cycle in which the
   start is decided (below). Either way the burst is discarded to its end.
-- A unicast 1G window whose limit passes with no accepted burst is missed and
-  counted in ``BURST_MISSED``, unless its GATE was cancelled.
+- A unicast 1G window whose limit passes with no burst accepted or counted
+  in ``BURST_DEREG`` is missed and counted in ``BURST_MISSED``, unless its
+  GATE was cancelled.
 
 A burst is decided by its first start alone. When the first start of a
 unicast burst is lost, any later start is at least 42 TQ late, outside the

@@ -342,12 +342,14 @@ window is at least ``LEAD + WIN_TOL + 7`` TQ, so the window after next is
 popped at least 28 TQ after this window's limit, and the slot has left
 within 9 TQ of it.
 
-A unicast slot that leaves ``o_arm1g`` with no ``accept`` reported for it
-counts ``EV_BURST_MISSED`` in the next cycle, the 10th after the first cycle
-whose ``localTime`` is past its limit, unless it was cancelled. The tracker
-records the ``accept`` of each slot for this count only. ``bat_us1g_pcs``
-keeps its own record for its decisions (bat_us1g_pcs, Windows), so the slot
-does not carry it.
+A unicast slot that leaves ``o_arm1g`` with no ``accept`` or ``dereg``
+reported for it counts ``EV_BURST_MISSED`` in the next cycle, the 10th after
+the first cycle whose ``localTime`` is past its limit, unless it was
+cancelled. A burst counted in ``EV_BURST_DEREG`` is thus not also counted
+missed, as at 10G. The tracker records the ``accept`` and ``dereg`` reports
+of each slot for this count only. ``bat_us1g_pcs`` keeps its own record of
+accepts for its decisions (bat_us1g_pcs, Windows), so the slot does not
+carry it.
 
 ``o_rate1g``, ``o_rx_reset`` and ``o_sd`` (the output of the signal detect
 synchronizer) go to the same unit. The 1G receiver decides each burst from
@@ -365,7 +367,7 @@ it reports:
    * - ``unexpected``
      - ``EV_BURST_UNEXPECTED``
    * - ``dereg``, with slot id
-     - ``EV_BURST_DEREG`` and link lane 0
+     - ``EV_BURST_DEREG`` and link lane 0, recorded for the missed count
    * - ``cut``, with slot id
      - ``EV_BURST_CUT`` and link lane 2
    * - ``collision``

@@ -54,8 +54,8 @@ module bat_us_sync_arm
 
   typedef struct packed {
     us1g_arm_t         arm;
-    logic              got_accept;  // for the missed count only
-    logic [OVER_W-1:0] over;        // cycles since the first cycle past the limit
+    logic              got_burst;  // accept or dereg, for the missed count only
+    logic [OVER_W-1:0] over;       // cycles since the first cycle past the limit
   } entry_t;
 
   function automatic logic past(input time_t t, input tq_t limit);
@@ -92,11 +92,15 @@ module bat_us_sync_arm
   end
 
   // Report lookup
+  logic [1:0] slot_hit;
   logic [1:0] accept_hit;
+  logic [1:0] burst_hit;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
-      accept_hit[e] = i_evt1g.accept && entry_r[e].arm.valid && entry_r[e].arm.id == i_evt1g.id;
+      slot_hit[e]   = entry_r[e].arm.valid && entry_r[e].arm.id == i_evt1g.id;
+      accept_hit[e] = i_evt1g.accept && slot_hit[e];
+      burst_hit[e]  = (i_evt1g.accept || i_evt1g.dereg) && slot_hit[e];
     end
   end
 
@@ -111,12 +115,12 @@ module bat_us_sync_arm
     incoming.arm.acc_hi = i_win.disc ? i_win.stop + tol : i_win.bd + tol;
     incoming.arm.close = i_win.stop + tol;
     incoming.arm.active = 1'b0;
-    incoming.got_accept = 1'b0;
+    incoming.got_burst = 1'b0;
     incoming.over = '0;
 
     for (int e = 0; e < 2; e++) begin
       entry_nxt[e] = entry_r[e];
-      if (accept_hit[e]) entry_nxt[e].got_accept = 1'b1;
+      if (burst_hit[e]) entry_nxt[e].got_burst = 1'b1;
       if (!is_past[e]) entry_nxt[e].over = '0;
       else if (entry_r[e].over != '1) entry_nxt[e].over = entry_r[e].over + 1'b1;
     end
@@ -225,7 +229,7 @@ module bat_us_sync_arm
   logic missed;
 
   assign missed = leaving[0] && !entry_r[0].arm.disc && !entry_r[0].arm.cancelled
-      && !entry_r[0].got_accept && !accept_hit[0];
+      && !entry_r[0].got_burst && !burst_hit[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
