@@ -937,12 +937,11 @@ def smoke_1g(line, rng, window):
             line.event(EV_BURST_UNEXPECTED, start["decide"] + 1, start["decide"] + 1)
             line.missed_1g(placed)
 
-    # a first start in the window of an inactive LLID leaves it missed as well
+    # a first start in the window of an inactive LLID is counted once, not missed
     placed = window1g(overhead + 30, 250)
     start = line.first_start(placed["bd"], 3)
     line.report(start["decide"], REPORT_DEREG, placed)
     line.event(EV_BURST_DEREG, start["decide"] + 1, start["decide"] + 1)
-    line.missed_1g(placed)
 
     # a cancelled window is never missed, and a first start in it is unexpected
     placed = window1g(overhead + 30, 84, cancelled=True)
