@@ -542,7 +542,9 @@ module bat_tb;
     check(spread < 0.81, $sformatf("ONU clocks less their fiber delays spread over %0.2f TQ", spread));
   endtask
 
-  // Waits until the model and the OLT both hold every link registered
+  // Waits until the model and the OLT both hold every link registered. The
+  // model counts a link registered when its REGISTER_ACK burst starts, which
+  // with the largest 1G overheads is about 41,000 cycles before its /S/.
   task automatic wait_both_registered(int links_per_onu, int limit_cycles, output bit done);
     bit [255:0] bitmap;
     int missing;
@@ -561,7 +563,7 @@ module bat_tb;
         wait_cycles(1000);
         waited += 1000;
       end
-    end while (missing && waited < 40_000);
+    end while (missing && waited < 40_000 + 3 * (cfg_laser_on_1g + cfg_sync_time_1g));
     done = missing == 0;
   endtask
 
