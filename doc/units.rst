@@ -351,6 +351,15 @@ of each slot for this count only. ``bat_us1g_pcs`` keeps its own record of
 accepts for its decisions (bat_us1g_pcs, Windows), so the slot does not
 carry it.
 
+A 10G delimiter never matches a 1G window, and the signal detect rule of
+the 10G search applies only to 10G discovery windows. A ``dereg`` report
+carries no arrival time, so the tracker leaves the window's pulse out from
+the cycle of the report, which can be one cycle earlier than at 10G when
+the report comes in the 9th cycle after the first UI. An ``unexpected``
+report carries no slot id, so an unexpected start in a cancelled 1G window
+does not leave its pulse out. 1G MPCP messages wait in their FIFO during
+the sweep after ``i_rst_n``.
+
 ``o_rate1g``, ``o_rx_reset`` and ``o_sd`` (the output of the signal detect
 synchronizer) go to the same unit. The 1G receiver decides each burst from
 these and reports back on ``i_evt1g`` (below), and the tracker counts what
@@ -781,6 +790,21 @@ next preamble byte 1. ``first`` is therefore always in slot 0.
 ``i_sd`` low, or by a pulse or a fall of ``i_rate1g``, in the 7th cycle
 after its end cycle and with that cycle's ``localTime``. Ends at the limit
 are left to ``bat_us_sync`` (bat_us_sync, Both rates).
+
+The limit ends an accepted burst for everything after it. ``cut`` leaves
+with the cut frame's last byte, with the zero byte of a frame that has no
+byte of its own, or, for a start past the limit, in the cycle in which its
+preamble byte 1 would have left. It is counted once per burst, and nothing
+of the burst leaves after it, so an orphan run behind a cut frame is not
+reported. Code-groups past the limit count no collision and nothing in
+``US1G_CODE_ERR``, so a K28.5 just past the limit gives a cut and not a
+collision.
+
+After lost lock the comma search starts again with the 7th word after the
+word that held the code-group that lost it. A lock that no examined word
+follows (a pulse or a fall of ``i_rate1g`` in the next cycle) is a burst with
+nothing in it, and no ``burst_end`` is sent for it. While ``i_rst_n`` is low
+nothing leaves, and the words in flight are lost without a count.
 
 The frame context ``us1g_ctx_t`` is 47 bits:
 

@@ -358,7 +358,7 @@ module bat_us1g_pcs_frame
                 end
                 state.coll  = 1'b1;
                 state.frame = OUTSIDE;
-                state.keep  = 1'b0;
+                state.keep  = 1'b1;
                 state.run   = '0;
               end else if (kind == CG_TERM) begin
                 state.frame = OUTSIDE;

@@ -474,7 +474,7 @@ class Receiver:
                 if comma_even:
                     end_frame(not st["coll"])
                     st["coll"] = True
-                    st.update(keep=False, run=0)
+                    st.update(keep=True, run=0)
                 elif kind == K29_7:
                     st["frame"] = "out"
                 else:
