@@ -722,7 +722,8 @@ row, both rows say so.
 
 A further review worked cases through the rows M25 to M30 and gave the rows
 M31 to M34, recorded in the same way. A review of the notes of
-``bat_us1g_mac`` gave the rows M35 to M38.
+``bat_us1g_mac`` gave the rows M35 to M38. A review of the notes added while the 1G
+units were built and joined at the top gave the rows M39 to M44.
 
 .. list-table::
    :header-rows: 1
@@ -1414,3 +1415,66 @@ M31 to M34, recorded in the same way. A review of the notes of
        used this bound.
      - every ``us1g_mac_*`` test, whose checker requires each beat by the
        later of the two cycles
+   * - M39
+     - A 1G discovery window at the least ``SYNC_TIME_1G`` of 4 TQ. Noise
+       after one ONU's burst loses lock in word ``w``, and a second ONU's
+       burst locks at once and sends its /S/ after four /I/ in word
+       ``w + 6``. The comma search resumes only with word ``w + 7``, so the
+       start is never seen and nothing is counted for the burst.
+     - medium
+     - Not fixed in this release. The blind time of 6 words after lost lock
+       matters only when a second burst follows a lost lock at once with a
+       sync time under about 8 TQ, far below the reset value of 54 TQ. It is
+       listed in the known issues of the README.
+     - none yet (a ``us1g_pcs_lock`` case of a second burst locking within
+       6 words of a lost lock)
+   * - M40
+     - A frame cut at the limit, followed past the limit by the data of a
+       frame whose start has 4 bit errors. The interface counted the orphan
+       run, because the limit does not apply to orphan runs, while the PCS
+       notes report nothing of a burst after its cut.
+     - medium
+     - The interface states that after a cut nothing more of the burst is
+       counted, orphan runs included, as the PCS does.
+     - ``us1g_pcs_timing`` (frames cut at each UI of the limit with code
+       after them)
+   * - M41
+     - A plain frame in a discovery window open at the limit, with a K28.5
+       at an even position just past it, or a code violation past the limit
+       before the /T/. The interface ended the frame early and counted a
+       collision or ``US1G_CODE_ERR``, while the PCS cuts it and counts
+       neither.
+     - medium
+     - The interface states that a frame still open at the limit is cut,
+       and that code-groups past the limit end no frame early and count no
+       collision and nothing in ``US1G_CODE_ERR``, as the PCS does.
+     - ``us1g_pcs_timing`` (K28.5 at and past the limit)
+   * - M42
+     - A first start of an inactive LLID or an unexpected one, decided in
+       the 9th or 10th cycle after its first UI. The interface left the
+       window's pulse out only 11 cycles after the first UI, while the burst
+       receiver leaves it out from the report for a deregistered start and
+       not at all for an unexpected one, which carries no slot id.
+     - low
+     - The interface states the rule of the receiver. Placement never puts a
+       pulse that soon after a start within tolerance, so it does not show
+       at the ports.
+     - none needed at the ports, ``us_sync_smoke`` covers the report cycles
+   * - M43
+     - ``CNT_CLEAR`` in the cycle of a corrected 1G codeword of 5 symbols.
+       The notes of ``bat_stats_port`` said the counter then reads one or
+       two, while it reads 5.
+     - low
+     - The notes say that the counter reads that cycle's amount, as the
+       interface does.
+     - ``stats_port_1g``
+   * - M44
+     - A plain 2,000-byte frame followed by 64-byte FEC frames on a line
+       that breaks the gap. Stage 2 holds its 17th record for about 100
+       cycles while the store is full, against the rule that no stage takes
+       more than 48 cycles.
+     - low
+     - The stage time does not count the cycles in which stage 2 holds a
+       finished record for the store, which is what the assertion measures.
+     - ``us1g_fec_budget`` (lines that break the gap, under the stage
+       assertion)

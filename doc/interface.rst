@@ -1299,6 +1299,10 @@ leaves its block incomplete, even when only the 16th parity byte starts past
 the limit, and a frame whose preamble byte 1 is past the limit has no byte
 at all. A start of the burst past the limit also counts the burst as cut,
 once, and its frame is not taken. The burst then stays discarded to its end.
+A frame still open at the limit is cut, whatever follows. Code-groups past
+the limit end no frame early, count no collision and nothing in
+``US1G_CODE_ERR``, so a K28.5 just past the limit cuts the frame. After a
+cut nothing more of the burst is counted, orphan runs included.
 
 A burst ends at the first of these:
 
@@ -1363,7 +1367,7 @@ the port only, because no window has accepted the burst yet. It counts
 whatever that start then decides, an unexpected or deregistered burst
 included, because the run ends before the start is decided. The limit does
 not apply to orphan runs, so one that ends past the limit of an accepted
-burst still counts.
+burst still counts, unless a cut came before it.
 
 In a discovery window a frame counts one ``COLLISION`` when, while it is open,
 lock is lost, or (in a plain frame) an invalid code-group or a special
@@ -1401,7 +1405,10 @@ the burst holds nothing, which happens only near the limit or when lock is
 lost within a few code-groups of the start. A 1G window's pulse is left out
 when its rate is the rate in use and a first start within its tolerance had
 its first UI at ``i_pma_rx1g_data`` 11 or more cycles before the cycle in
-which the pulse would rise.
+which the pulse would rise. A first start of an inactive LLID leaves the
+pulse out from the cycle in which it is decided, and an unexpected first
+start leaves no pulse out. Placement never puts a pulse that soon after a
+first start within tolerance, so neither case shows at the ports.
 
 Timestamps and RTT
 ~~~~~~~~~~~~~~~~~~

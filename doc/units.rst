@@ -1025,7 +1025,8 @@ byte, and a frame with ``m`` under 71, has no run open and needs no abort.
 Solver. Stage 1 solves the key equation by the inversionless
 Berlekamp-Massey algorithm, 16 iterations. Stage 2 runs Chien search over
 the ``k + 16`` transmitted positions and Forney at 8 positions a cycle. Each
-stage takes at most 48 cycles per codeword, and stage 1 starts a codeword at
+stage takes at most 48 cycles per codeword, not counting the cycles in which
+stage 2 holds a finished record because the correction store is full, and stage 1 starts a codeword at
 most once in 48 cycles, also when it finishes sooner. The budgets below
 assume that pace. A codeword passes when the locator degree equals the
 number of roots found and every root lies in a transmitted position.
@@ -2102,7 +2103,7 @@ counter adding its amount in one cycle. The eight upstream frame counters
 (``US_CRC8_DROP`` to ``US_MPCP_DROP``) also add the bits of ``bat_us_mac``'s
 ``o_evt1g``, so each of them can add 2 in a cycle. ``i_clear`` zeroes them
 all. An event in the clear cycle lands after the clear, so that counter then
-reads one or two.
+reads that cycle's amount.
 
 The 1G amounts arrive on ``i_code_err`` (2 bits), ``i_fec1g_evt`` (3 bits,
 in the bit order of ``o_evt`` of ``bat_us1g_fec``), ``i_sym1g`` (4 bits) and
