@@ -302,6 +302,7 @@ module tb_grant;
       r.len  = 16'(rnd_range(90, 400));
       // Some groups end without last, so the next request or the wait closes them
       r.last = (i == size - 1) && (rnd() % 4 != 0);
+      r.rate_1g = 1'b0;
       if (src == SRC_DBA) dba_q.push_back(r);
       else host_q.push_back(r);
     end
@@ -321,6 +322,7 @@ module tb_grant;
             r.llid = llid_t'(rnd_range(0, 7));
             r.len  = r.disc ? cfg.disc_len : cfg.ack_len;
             r.last = 1'b1;
+            r.rate_1g = 1'b0;
             disc_q.push_back(r);
           end
         end
@@ -927,11 +929,11 @@ module tb_grant;
   endtask
 
   function automatic grant_req_t ack_req(input llid_t llid);
-    return '{disc: 1'b0, llid: llid, len: cfg.ack_len, last: 1'b1};
+    return '{disc: 1'b0, llid: llid, len: cfg.ack_len, last: 1'b1, rate_1g: 1'b0};
   endfunction
 
   function automatic grant_req_t disc_window();
-    return '{disc: 1'b1, llid: 8'd0, len: cfg.disc_len, last: 1'b1};
+    return '{disc: 1'b1, llid: 8'd0, len: cfg.disc_len, last: 1'b1, rate_1g: 1'b0};
   endfunction
 
   task automatic push_split(input llid_t llid, input int len);
@@ -1149,7 +1151,7 @@ module tb_grant;
       push_split(8'd9, 80000);
       pairs++;
       disc_q.push_back(disc_window());
-      host_q.push_back('{disc: 1'b0, llid: 8'd12, len: 16'd50, last: 1'b1});
+      host_q.push_back('{disc: 1'b0, llid: 8'd12, len: 16'd50, last: 1'b1, rate_1g: 1'b0});
       repeat (60) @(posedge clk);
       for (int i = first; i < acc_n; i++) begin
         if (acc[i].src == SRC_DBA)
@@ -1224,7 +1226,7 @@ module tb_grant;
     hwin_pct   = 0;
     begin
       grant_req_t piece;
-      piece = '{disc: 1'b0, llid: 8'd5, len: 16'd300, last: 1'b0};
+      piece = '{disc: 1'b0, llid: 8'd5, len: 16'd300, last: 1'b0, rate_1g: 1'b0};
 
       // Second piece 5 cycles after the first
       first = acc_n;
@@ -1342,22 +1344,22 @@ module tb_grant;
       codeword_space_min = 64'h7FFF_FFFF_FFFF_FFFF;
       @(negedge clk);
       for (int j = 0; j < 4; j++) begin
-        host_q.push_back('{disc: 1'b0, llid: llid_t'(j), len: 16'(rnd_range(1, 300)), last: 1'b1
+        host_q.push_back('{disc: 1'b0, llid: llid_t'(j), len: 16'(rnd_range(1, 300)), last: 1'b1, rate_1g: 1'b0
                          });
         dba_q.push_back('{disc: 1'b0, llid: llid_t'(j + 4), len: 16'(rnd_range(1, 300)),
-                        last: 1'b1});
+                        last: 1'b1, rate_1g: 1'b0});
         disc_q.push_back(j % 2 == 0 ? disc_window() : ack_req(llid_t'(j)));
       end
-      host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b0});
-      host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b1});
+      host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b0, rate_1g: 1'b0});
+      host_q.push_back('{disc: 1'b0, llid: 8'd2, len: 16'd1, last: 1'b1, rate_1g: 1'b0});
 
       // A burst of four codewords ending on one data block exactly at its
       // window end, then two bursts of one shortened codeword each
       overhead = longint'(b.laser_on) + longint'(b.sync_time);
       if (overhead + 40 <= 65535) begin
-        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 40), last: 1'b1});
-        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 3), last: 1'b1});
-        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 3), last: 1'b1});
+        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 40), last: 1'b1, rate_1g: 1'b0});
+        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 3), last: 1'b1, rate_1g: 1'b0});
+        host_q.push_back('{disc: 1'b0, llid: 8'd3, len: 16'(overhead + 3), last: 1'b1, rate_1g: 1'b0});
       end
       settle(8000);
       $display(

@@ -235,6 +235,11 @@ package tb_ds_pkg;
     cfg.ack_len       = 16'd100;
     cfg.rx_reset_lead = 16'd16;
     cfg.us_seed       = '1;
+    cfg.laser_on_1g   = 16'd32;
+    cfg.laser_off_1g  = 16'd32;
+    cfg.sync_time_1g  = 16'd54;
+    cfg.disc_rate     = 2'd0;
+    cfg.fec_1g        = 1'b0;
     return cfg;
   endfunction
 

@@ -119,6 +119,7 @@
     gate.desc.llid = llid;
     gate.desc.count = 3'(count);
     gate.desc.win_idx = 9'(gate_plans.size());
+    gate.desc.rate_1g = 1'b0;
     for (int g = 0; g < GATE_GRANTS_MAX; g++) begin
       gate.offset[g] = 0;
       if (g < count) begin
@@ -154,6 +155,8 @@
     reg_plan.desc.llid = 8'(pick(0, LLID_N - 1));
     reg_plan.desc.flags = flags[pick(0, 2)];
     reg_plan.desc.pending = 8'(pick(0, 16));
+    reg_plan.desc.rate_1g = 1'b0;
+    reg_plan.desc.fec = 1'b0;
     reg_plan.not_before = not_before;
     reg_plans.push_back(reg_plan);
     reg_queue.push_back(reg_plans.size() - 1);
