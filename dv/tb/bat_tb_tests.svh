@@ -3,10 +3,16 @@
 // Reset, timing configuration, and the discovery hold shortened for a first
 // start. A non-zero start_tq moves localTime there right after the sweep.
 task automatic start_up(int onu_timeout, int unsigned start_tq = 0);
+  reset_all();
+  start_after_reset(onu_timeout, start_tq);
+endtask
+
+// The steps of start_up that follow the reset, for a test that reads the
+// reset values first
+task automatic start_after_reset(int onu_timeout, int unsigned start_tq = 0);
   logic [31:0] status;
   int polls = 0;
   cfg_onu_timeout = onu_timeout;
-  reset_all();
   if (start_tq != 0) preset_local_time(start_tq);
   apb.write(A_ONU_TIMEOUT, 32'd200);
   do begin

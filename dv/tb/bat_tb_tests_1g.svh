@@ -140,8 +140,6 @@ task automatic test_1g_register();
   apb.read(A_CTRL, value);
   check(value[3:1] == 3'd0, $sformatf("CTRL DISC_RATE and FEC_1G reset to 0x%0h", value[3:1]));
 
-  // The second reset below restarts the downstream line under the model's receiver
-  sync_losses_allowed++;
   if (max_overheads) begin
     cfg_laser_on_1g = 16_383;
     cfg_sync_time_1g = 16_383;
@@ -149,7 +147,8 @@ task automatic test_1g_register();
     cfg_disc_period = 200_000;
   end
   pma.log_grants = 1'b1;
-  start_up_1g(max_overheads ? 600_000 : 100_000);
+  cfg_disc_rate = DISC_RATE_1G;
+  start_after_reset(max_overheads ? 600_000 : 100_000);
   apb.read(A_LASER_ON_1G, value);
   check(value == cfg_laser_on_1g, $sformatf("LASER_ON_1G reads %0d after writing %0d", value, cfg_laser_on_1g));
   apb.read(A_SYNC_TIME_1G, value);
