@@ -411,7 +411,9 @@ module bat_tb;
       if (poll_issued[llid] > pma.llid_burst_cycle[llid] && cycle - poll_issued[llid] < 60_000) continue;
       apb.read(A_LLID_REPORT + 16'(4 * llid), bytes);
       length = host_grant_tq(llid, int'(bytes > 32'd100000 ? 32'd100000 : bytes));
-      if (length > poll_max_tq) length = poll_max_tq;
+      // The cap never cuts below a REPORT-only grant, because a shorter window
+      // cannot hold a burst and would only be counted missed
+      if (length > poll_max_tq) length = poll_max_tq > host_grant_tq(llid, 0) ? poll_max_tq : host_grant_tq(llid, 0);
       host_grant(llid, length);
       poll_issued[llid] = cycle;
     end
