@@ -608,11 +608,15 @@ task automatic test_1g_line_errors();
         $sformatf("%0d bit errors made, %0d codewords corrected", pma.bit_errors_1g, delta_1g[1]));
   check(delta_1g[3] == 0, $sformatf("FEC1G_CW_FAIL %0d at 10^-4", delta_1g[3]));
 
-  // First starts just inside and just outside the tolerance, on the plain link
+  // First starts just inside and just outside the tolerance, on the plain link.
+  // Each planned burst gets its own host grant with nothing else of the LLID
+  // in flight, and its offset is taken from the RTT read just before, because
+  // every accepted REPORT moves the RTT that the next window is placed with.
   apb.read(A_WIN_TOL, value);
   pma.olt_win_tol = value;
-  apb.read(A_RTT + 16'(4 * plain_llid), value);
-  pma.olt_rtt[plain_llid] = value[15:0];
+  poll_llid[plain_llid] = 1'b0;
+  wait (!poll_busy);
+  wait_cycles(30_000);
   bm_dpi_onu_fire_early(0, 4000);
   pma.clear_expect_1g();
   read_counters(first_counts);
@@ -622,14 +626,39 @@ task automatic test_1g_line_errors();
     bit late = i % 2, outside = i >= 2;
     longint distance = outside ? longint'(pma.olt_win_tol + 1) * TQ_LINE_BITS + 40
                                : longint'(pma.olt_win_tol) * TQ_LINE_BITS - 40;
+    int ids[$];
+    int rtt_before, discarded_before;
+    longint landed;
+    apb.read(A_RTT + 16'(4 * plain_llid), value);
+    rtt_before = value[15:0];
+    pma.olt_rtt[plain_llid] = rtt_before;
     plan.anchor = LAND_DELIMITER;
     plan.offset = late ? distance : -distance;
     pma.plans[plain_llid].push_back(plan);
+    ids.push_back(random_frame());
+    void'(bm_dpi_onu_enqueue(0, 0, ids[0]));
+    landed = pma.llid_burst_cycle[plain_llid];
+    discarded_before = pma.discarded_1g;
+    host_grant(plain_llid, host_grant_tq(plain_llid, queued_units(plain_llid, ids)));
+    for (int waited = 0; pma.llid_burst_cycle[plain_llid] == landed && waited < 200_000; waited += 100)
+      wait_cycles(100);
+    check(pma.plans[plain_llid].size() == 0, $sformatf("planned burst %0d of the tolerance never sent", i));
+    // REPORT through the frame store and into the RTT RAM
+    wait_cycles(5000);
+    check(pma.discarded_1g - discarded_before == int'(outside),
+          $sformatf("burst %0d TQ %s the window start was %s, expected %s", distance / TQ_LINE_BITS,
+                    late ? "after" : "before", pma.discarded_1g > discarded_before ? "discarded" : "taken",
+                    outside ? "discarded" : "taken"));
+    apb.read(A_RTT + 16'(4 * plain_llid), value);
+    if (outside)
+      check(int'(value[15:0]) == rtt_before,
+            $sformatf("RTT %0d after a discarded burst, %0d before it", value[15:0], rtt_before));
+    else
+      check(int'(value[15:0]) == pma.measured_rtt[plain_llid],
+            $sformatf("RTT %0d after a burst inside the tolerance, its REPORT gives %0d", value[15:0],
+                      pma.measured_rtt[plain_llid]));
   end
-  while (pma.plans[plain_llid].size() > 0 && cycle < max_cycles - 600_000) begin
-    queue_upstream_1g(1);
-    wait_cycles(10_000);
-  end
+  poll_llid[plain_llid] = 1'b1;
   wait_upstream(300_000, done);
   wait_cycles(10_000);
   read_counters(last_counts);
@@ -649,8 +678,10 @@ task automatic test_1g_line_errors();
   // more frame of 1,000 bytes (510 TQ) but never two, so that every frame
   // starts inside the window. The other LLID gets no window meanwhile,
   // because these bursts run on into the gap.
-  pma.cut_check[plain_llid] = 1'b1;
   poll_llid[fec_llid] = 1'b0;
+  apb.read(A_RTT + 16'(4 * plain_llid), value);
+  pma.olt_rtt[plain_llid] = value[15:0];
+  pma.cut_check[plain_llid] = 1'b1;
   bm_dpi_onu_overrun(0, 600);
   for (int round = 0; round < 6; round++) begin
     for (int i = 0; i < 3; i++) void'(bm_dpi_onu_enqueue(0, 0, random_frame(996, 996)));
