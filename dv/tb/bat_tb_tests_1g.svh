@@ -399,16 +399,20 @@ endtask
 
 // (e) WINDOW CONTEXT THROUGH THE STORE-AND-FORWARD PATH, M2
 
-// A 2,000-byte FEC frame ends each window of one LLID, and a window of
-// another LLID or a 1G discovery window follows at the least gap while the
-// frame is still in the 1G path
+// A 2,000-byte FEC frame and its REPORT end each window of one LLID. A 1G
+// discovery window follows it at the least gap while the frame is still in
+// the 1G path, and a REPORT-only window of another LLID comes after that.
 task automatic test_1g_context();
   bit done;
   counters_t first_counts, last_counts, delta;
   real rtt_worst;
-  int llid_a, llid_b, rounds, reports;
+  logic [31:0] value;
+  int llid_a, llid_b, rounds, rtt_a, first_disc, behind, windows_a;
+  longint phase;
   set_limit(3_000_000);
-  cfg_disc_period = 6000;
+  // Above the least period of 12,748 TQ, with room for the host windows
+  cfg_disc_period = 20_000;
+  pma.log_grants = 1'b1;
   start_up_1g(300_000);
   poll_on = 1'b1;
   cfg_fec_1g = 1'b1;
@@ -417,22 +421,39 @@ task automatic test_1g_context();
   llid_b = bm_dpi_onu_link_llid(1, 0);
   if (llid_a < 0 || llid_b < 0) return;
   poll_on = 1'b0;
+  wait (!poll_busy);
   wait_cycles(20_000);
   read_counters(first_counts);
+  apb.read(A_RTT + 16'(4 * llid_a), value);
+  rtt_a = value[15:0];
 
   // A third ONU joins in the 1G discovery windows meanwhile
   void'(pma.add_onu_1g(9000, 1, cfg_laser_on_1g, cfg_laser_off_1g, cfg_sync_time_1g, cfg_onu_timeout, 1000));
   apb.write(A_CTRL, ctrl_value(1'b1));
-  rounds = 16;
+
+  // Phase of the discovery requests. With nothing else in the schedule the
+  // GATE leaves about 200 TQ after its request, and requests follow every
+  // DISC_PERIOD from there.
+  first_disc = pma.disc_log.size();
+  wait (pma.disc_log.size() > first_disc);
+  phase = cycle - 250;
+  first_disc = pma.disc_log.size();
+  pma.grant_log[llid_a].delete();
+
+  // Each window of A is requested about 800 TQ ahead of a discovery request,
+  // so that the discovery window is placed right behind it
+  rounds = 12;
   for (int round = 0; round < rounds; round++) begin
-    int id = random_frame(1996, 1996);
     int ids[$];
-    ids.push_back(id);
-    void'(bm_dpi_onu_enqueue(0, 0, id));
+    longint request = phase + longint'(round + 1) * cfg_disc_period * 5 / 4;
+    ids.push_back(random_frame(1996, 1996));
+    if (request - 1000 > cycle) wait_cycles(int'(request - 1000 - cycle));
+    void'(bm_dpi_onu_enqueue(0, 0, ids[0]));
     host_grant(llid_a, host_grant_tq(llid_a, queued_units(llid_a, ids)));
+    wait_cycles(3000);
     host_grant(llid_b, host_grant_tq(llid_b, 0));
-    wait_cycles(rng.range(2000, 6000));
   end
+  windows_a = pma.grant_log[llid_a].size();
   poll_on = 1'b1;
   wait_upstream(300_000, done);
   check(done, $sformatf("upstream not delivered: %0d queued at the ONUs, %0d in flight", onu_queued(),
@@ -446,6 +467,23 @@ task automatic test_1g_context();
   read_counters(last_counts);
   counter_delta(last_counts, first_counts, delta);
   print_counters("counters", delta);
+
+  // Discovery windows against the windows of A, at the OLT
+  behind = 0;
+  for (int g = 0; g < windows_a; g++) begin
+    int unsigned close = pma.grant_log[llid_a][g].start + 32'(rtt_a) + 32'(pma.grant_log[llid_a][g].len);
+    for (int d = first_disc; d < pma.disc_log.size(); d++) begin
+      int gap = int'($signed(pma.disc_log[d].start - close));
+      if (gap < -pma.grant_log[llid_a][g].len || gap > 4000) continue;
+      check(gap >= gap_after(1'b1), $sformatf("a discovery window starts %0d TQ after a 1G window, less than G1 %0d",
+                                              gap, gap_after(1'b1)));
+      behind += gap == gap_after(1'b1);
+    end
+  end
+  check(windows_a == rounds, $sformatf("%0d windows of LLID %0d logged for %0d host grants", windows_a, llid_a, rounds));
+  check(behind >= rounds - 2, $sformatf("only %0d of %0d discovery windows right behind a 2,000-byte FEC frame",
+                                        behind, rounds));
+
   check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
   check(delta[EV_US_FRAME] == sb.us_matched, $sformatf("US_FRAME %0d, %0d delivered", delta[EV_US_FRAME], sb.us_matched));
   check(delta[EV_US_LLID_DROP] == 0 && delta[EV_US_MPCP_DROP] == 0,
@@ -455,8 +493,8 @@ task automatic test_1g_context();
   check_ownership(1);
   check_rtt(1, rtt_worst);
   check_clean(delta);
-  $display("RESULT: 1g_context rounds=%0d us_frames=%0d rtt_worst_error_tq=%0.3f max_delay_cycles=%0d", rounds,
-           sb.us_matched, rtt_worst, sb.us_delay_max);
+  $display("RESULT: 1g_context rounds=%0d disc_behind=%0d us_frames=%0d rtt_worst_error_tq=%0.3f max_delay_cycles=%0d",
+           rounds, behind, sb.us_matched, rtt_worst, sb.us_delay_max);
 endtask
 
 // (f) FEC AT THE FULL LINE RATE, M1
