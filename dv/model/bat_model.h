@@ -22,8 +22,8 @@ extern "C" {
 #define BM_LLID_BCAST 0x7FFF
 #define BM_FRAME_MAX 2000
 #define BM_REPORT_FOOTPRINT 84
-/* One ONU past the block's 128, so that a registration can meet a full free list */
-#define BM_MAX_ONUS 129
+/* Two ONUs past the block's 128, so that a registration of each rate can meet a full free list */
+#define BM_MAX_ONUS 130
 #define BM_MAX_LINKS 2
 #define BM_ONU_LOOKAHEAD (4 * BM_BITS_PER_CYCLE)
 #define BM_UI_PER_TQ 20

@@ -126,7 +126,7 @@ package bat_tb_pkg;
   localparam int R1_PLAIN = 84;  // line bytes of a 64-byte MPCP frame at 1.25 Gb/s
   localparam int R1_FEC = 102;
   localparam int BURST_FRAMES_1G = 2100;  // client frames a 1G burst can carry
-  localparam int MAX_ONUS = 129;  // one past the block's 128 for the deny case
+  localparam int MAX_ONUS = 130;  // two past the block's 128 for the deny cases of both rates
   localparam longint ONU_MAC_BASE = 64'h0000_0200_0010_0000;
 
   // Downstream frame flags from the model
