@@ -1700,6 +1700,29 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - It is a known failure, and a failing run writes no coverage data.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
+   * - ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
+       ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,
+       ``disc_rate_1g_unit``, ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
+       ``full_1g_dereg``, ``full_1g_disc``, ``full_1g_disc_deny``,
+       ``full_1g_gap``, ``full_1g_gap_max``, ``full_1g_mixed_dba``,
+       ``full_1g_wrap``, ``stats_lane1g_clear``, ``stats_lane1g_repeat``,
+       ``stats_lane1g_reset``, ``stats_lane1g_snapshot``,
+       ``stats_lane1g_snapshot_fv``, ``stats_rate_1g``, ``top_1g_alternate``,
+       ``top_1g_backpressure``, ``top_1g_context``, ``top_1g_discovery``,
+       ``top_1g_fec_min``, ``top_1g_fec_mix``, ``top_1g_line_errors``,
+       ``top_1g_ranging``, ``top_1g_register``, ``top_1g_register_max``,
+       ``top_1g_resets``, ``top_1g_switch_errors``, ``us1g_fec_budget``,
+       ``us1g_fec_core_abort``, ``us1g_fec_core_backtoback``,
+       ``us1g_fec_core_correct``, ``us1g_fec_core_miscorrect``,
+       ``us1g_fec_core_reset``, ``us1g_fec_correct``,
+       ``us1g_fec_miscorrect``, ``us1g_fec_reset``, ``us1g_mac_backtoback``,
+       ``us1g_mac_mpcp``, ``us1g_mac_overflow``, ``us1g_mac_reset``,
+       ``us1g_pcs_delimiters``, ``us1g_pcs_lock``, ``us1g_pcs_payload``,
+       ``us1g_pcs_reset``, ``us1g_pcs_start``, ``us1g_pcs_wrap``
+     - It came with the 1.25 Gb/s path. It runs on the simulator in
+       ``make test`` with all its seeds. Its coverage under Verilator has not
+       been measured, and the coverage list reaches the 1G units through the
+       unit runs listed for them and ``top_1g_traffic``.
 
 
 Open gaps
