@@ -697,17 +697,17 @@ found three more faults.
 The 1.25 Gb/s upstream path was reviewed the same way from the requirements,
 the plan and the released specification, and gave the rows M1 to M5. The
 rows M6 to M8 were found while the path's specification was written. The
-tests named in these rows are to be provided with the path's RTL.
+tests named in these rows came with the path's RTL.
 
 The control plane for upstream at 1.25 Gb/s was specified from the plan's
 section on mixed-rate upstream. Faults of that plan found while it was
-written out are the rows C1 to C6 below. Their tests come with the 1G path
-and do not exist yet.
+written out are the rows C1 to C6 below. Their tests came with the 1G
+path.
 
 The merged specification of both halves was then reviewed by one reviewer
 working concrete cases, which gave the rows M9 to M18. Where the fix taken
-differs from the one suggested, the row says why. Their tests are to be
-provided with the 1G path.
+differs from the one suggested, the row says why. Their tests came with the
+1G path.
 
 The rows M19 to M24 were found while the units were built. The first designs
 of ``bat_us1g_pcs`` and of the 1G decoder core, and a unit testbench of
@@ -745,8 +745,9 @@ units were built and joined at the top gave the rows M39 to M44.
        queue (8), frame queue (32), correction store (16) and frame buffer
        (4,096 bytes) are sized for a 2,000-byte FEC frame followed by
        minimum frames, with the arithmetic in the unit notes.
-     - to be provided: ``top_1g_fec_min`` (back-to-back 64-byte FEC frames
-       filling a 2 ms grant), ``top_1g_fec_mix`` (a 2,000-byte FEC frame
+     - ``top_1g_fec_min`` (back-to-back 64-byte FEC frames
+       filling two back-to-back grants of 65,535 TQ, since a grant length
+       is 16 bits), ``top_1g_fec_mix`` (a 2,000-byte FEC frame
        followed by minimum frames), each with no frame lost, and
        ``us1g_fec_budget`` with the bound assertions
    * - M2
@@ -760,7 +761,7 @@ units were built and joined at the top gave the rows M39 to M44.
        arrival time, FEC flag) through the buffer, and the LLID state and
        PCS errors are applied before it. Nothing after ``bat_us1g_pcs``
        reads an armed window.
-     - to be provided: ``top_1g_context`` (two 1G windows of different
+     - ``top_1g_context`` (two 1G windows of different
        LLIDs at the least gap, the first ending in a 2,000-byte FEC frame
        and its REPORT, the second a discovery window, every frame under its
        own LLID and the REPORT's RTT checked)
@@ -773,7 +774,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - The ACK grant is sized per rate from that rate's overheads and the
        exact line time of the two frames, with FEC when the REGISTER asked
        for it.
-     - to be provided: ``top_1g_register`` (with and without FEC, at the
+     - ``top_1g_register`` (with and without FEC, at the
        reset values and at the largest 1G overheads, each registering in
        one discovery cycle)
    * - M4
@@ -786,7 +787,7 @@ units were built and joined at the top gave the rows M39 to M44.
        events inside an open frame, or signal detect that falls with no
        start found (row M17), count a collision. The strike rule of row M6
        now decides lock loss.
-     - to be provided: ``top_1g_discovery`` (one ONU, two ONUs apart at
+     - ``top_1g_discovery`` (one ONU, two ONUs apart at
        different bit phases with no collision, two overlapping ONUs with
        one)
    * - M5
@@ -797,7 +798,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - medium
      - The 10,000 codewords are checked one by one against the reference
        decoder's verdict and correction.
-     - to be provided: ``us1g_fec_miscorrect`` (10,000 codewords of 9 to
+     - ``us1g_fec_miscorrect`` (10,000 codewords of 9 to
        12 errors compared codeword by codeword with galois)
    * - M6
      - The plan ended a 1G burst at the first invalid code-group outside a
@@ -810,7 +811,7 @@ units were built and joined at the top gave the rows M39 to M44.
        one and each run of four valid code-groups taking one away, and a
        burst ends at lock loss or signal detect. Starts are 50-UI patterns
        (row M13), so the noise before lock loss opens no frame.
-     - to be provided: ``us1g_pcs_lock`` (single errors at every gap
+     - ``us1g_pcs_lock`` (single errors at every gap
        position, three strikes recovering, the fourth losing lock, noise
        after a burst) and ``top_1g_line_errors`` (FEC bursts at a bit error
        ratio of 10^-4 with every frame delivered)
@@ -823,7 +824,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - The FEC start is found from 50 UI within 3 bit errors, the end of
        the data from the 20 UI of its /T/ /R/ pair within 1 bit error (row
        M11), and the frame end by counting ``16 n`` parity bytes.
-     - to be provided: ``us1g_pcs_delimiters`` (FEC start with 0 to 4 bit
+     - ``us1g_pcs_delimiters`` (FEC start with 0 to 4 bit
        errors, end of data with /T/, /R/ or both hit, a plain start 7 bit
        errors away)
    * - M8
@@ -837,7 +838,7 @@ units were built and joined at the top gave the rows M39 to M44.
        once through a second event vector that the port counters add, and
        its link event goes on a lane of its own (row C6), at most once in 8
        cycles, with coding drops of one link joined (row M10).
-     - to be provided: ``top_1g_switch_errors`` (a 10G burst of coding
+     - ``top_1g_switch_errors`` (a 10G burst of coding
        errors followed at the least gap by a 1G burst of errored frames,
        every drop counted on the port and on its link)
    * - C1
@@ -882,7 +883,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - The gap rests on a stated rule of the 1G receiver: whatever ends a
        1G burst, its hold is over by the 7th cycle after the first cycle
        past its limit, as for a 10G burst.
-     - ``full_1g_gap`` (signal detect high past the limit), ``grant_rate``
+     - ``full_1g_gap`` (signal detect high past the limit), ``grant_1g_place``
    * - C5
      - A 10G ONU built to the release-1.0 frame format, which does not read
        GATE flag bit 4, answers 1G discovery windows. Its burst reaches the
@@ -924,7 +925,7 @@ units were built and joined at the top gave the rows M39 to M44.
        corrects, about 2.4 x 10^-3 of 2,000-byte frames at a bit error
        ratio of 10^-4, the loss that M7 removed. A frame whose start is
        then lost is counted by row M13.
-     - to be provided: ``us1g_pcs_payload``
+     - ``us1g_pcs_payload``
    * - M10
      - The halves routed 1G statistics differently. ``bat_us_mac`` sent 1G
        outcomes on the 10G outcome lane and coding drops through a 16-entry
@@ -940,7 +941,7 @@ units were built and joined at the top gave the rows M39 to M44.
        joined with the drops of its link. The interface states that a 1G
        LLID's frame events are counted 0 to 16 cycles after their port
        event.
-     - to be provided: ``stats_rate_1g``, ``top_1g_switch_errors``
+     - ``stats_rate_1g``, ``top_1g_switch_errors``
    * - M11
      - One bit error still ended an FEC frame's data. The data ended at any
        code-group that was a /T/ in either column, and six data
@@ -959,7 +960,7 @@ units were built and joined at the top gave the rows M39 to M44.
        the /R/ into data hides the end, and a bit error that throws the
        running disparity off makes the next byte non-data, so it loses
        about 1 x 10^-3 of those frames.
-     - to be provided: ``us1g_pcs_delimiters``
+     - ``us1g_pcs_delimiters``
    * - M12
      - One discovery length served both rates. A 1G REGISTER_REQ needs
        ``LASER_ON_1G + SYNC_TIME_1G + 42`` TQ (51 with FEC), so
@@ -973,7 +974,7 @@ units were built and joined at the top gave the rows M39 to M44.
        SYNC_TIME_1G + 51)`` at 1G, as for the REGISTER_ACK grant. With the
        reset values both are 200 TQ, and a 10G discovery GATE changes only
        at settings where release 1.0 registered no ONU.
-     - to be provided: ``full_1g_disc``, ``disc_rate``
+     - ``full_1g_disc``, ``disc_rate``
    * - M13
      - A plain frame was lost with no count. A plain start needed a valid
        /I/ in the two code-groups before it, so one bit error there or in
@@ -990,7 +991,7 @@ units were built and joined at the top gave the rows M39 to M44.
        decided by its first start only, and the specification states the
        consequence of a lost first start. The lock time was not used,
        because lock comes anywhere in the sync time.
-     - to be provided: ``us1g_pcs_start``, ``us1g_pcs_delimiters``
+     - ``us1g_pcs_start``, ``us1g_pcs_delimiters``
    * - M14
      - The ``accept`` came later than the stated 9 cycles. For a start whose
        first UI is at bit 13 to 15 of its word, preamble byte 1 ends two
@@ -1005,7 +1006,7 @@ units were built and joined at the top gave the rows M39 to M44.
        because it bounds the end of the hold, and the next window's pulse
        comes due at least 61 cycles after the first start of a unicast
        burst.
-     - to be provided: ``us1g_pcs_timing``
+     - ``us1g_pcs_timing``
    * - M15
      - Stale burst-end wording. Grant arithmetic turned the laser off after
        the gap of the last frame and Burst and frames after its /T/ and /R/,
@@ -1018,7 +1019,7 @@ units were built and joined at the top gave the rows M39 to M44.
        grant. The ``G1`` bullet names lost lock, signal detect and the
        limit, as Reception does. Each frame carries the time of its own
        start.
-     - to be provided: ``top_1g_context``
+     - ``top_1g_context``
    * - M16
      - Names differed. The Counters section used ``US1G_CW_CORR``,
        ``US1G_FEC_SYMBOLS`` and ``US1G_CW_FAIL`` for the registers
@@ -1029,7 +1030,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - low
      - ``FEC1G_*`` and ``rate_1g`` everywhere. The counter of invalid
        code-groups is ``US1G_CODE_ERR``, so that its name covers both kinds.
-     - to be provided: ``regs_1g``
+     - ``regs_1g``
    * - M17
      - Two 1G discovery bursts that overlap exactly (equal RTT, same answer
        time) never lock, so they counted no collision, while at 10G signal
@@ -1040,7 +1041,7 @@ units were built and joined at the top gave the rows M39 to M44.
        at 10G. The suggested count after a stated time of signal detect
        without lock was not taken, because that time would have to exceed
        the longest sync time, and the 10G rule needs no constant.
-     - to be provided: ``top_1g_discovery``
+     - ``top_1g_discovery``
    * - M18
      - Figures disagreed. Row M2 gave about 1,000 cycles for the 1G delay
        and the specification 1,100. The protocol model note bounded a
@@ -1068,7 +1069,7 @@ units were built and joined at the top gave the rows M39 to M44.
        stage changes, a block enters the queue at most 3 cycles after its
        parity, and the outcome comes at most 1,052 cycles after the last
        code-group.
-     - to be provided with the units: ``us1g_fec_budget``,
+     - ``us1g_fec_budget``,
        ``us1g_fec_mixed`` and the core's own test on check bytes
    * - M20
      - A lock whose third K28.5 ends at bit 0 to 5 of its word skips the
@@ -1081,7 +1082,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - The skipped code-group is neither decoded nor checked for strikes,
        but it updates the running disparity as every received code-group
        does.
-     - to be provided with the unit: ``us1g_pcs_lock`` (lock at every bit
+     - ``us1g_pcs_lock`` (lock at every bit
        of the word, no strike in the sync time)
    * - M21
      - A 1G start is decided 7 to 10 cycles after it arrives, and a
@@ -1092,7 +1093,7 @@ units were built and joined at the top gave the rows M39 to M44.
      - Each start is checked against ``i_arm1g`` as it was in the cycle
        before the word that held the last UI of its start code-group.
        Replaced by row M25, which keeps the closed slot instead.
-     - to be provided with the unit: ``us1g_pcs_timing`` (first starts at
+     - ``us1g_pcs_timing`` (first starts at
        the limit of discovery and unicast windows)
    * - M22
      - The unit notes gave ``unexpected`` for a discovery slot that had
@@ -1112,7 +1113,7 @@ units were built and joined at the top gave the rows M39 to M44.
        run before the first start counts on the port whatever that start
        decides. A cycle never holds bytes of two frames, and the limit does
        not apply to orphan runs.
-     - to be provided with the unit: ``us1g_pcs_start``
+     - ``us1g_pcs_start``
    * - M24
      - An FEC frame that ends bad after some of its blocks are complete was
        dropped before it was stored in the PCS note and rolled back in the
@@ -1126,7 +1127,7 @@ units were built and joined at the top gave the rows M39 to M44.
        bytes or more (row M27). An incomplete block's run is aborted, and
        nothing is decoded or counted for it (row M28, which replaces the
        zero bytes first given here).
-     - to be provided with the unit: ``us1g_fec_mixed`` (frames cut in
+     - ``us1g_fec_mixed`` (frames cut in
        their data, in each block's parity and at its 16th parity byte)
    * - M25
      - A unicast 1G window at ``WIN_TOL`` 2 with its burst on time, and
@@ -1157,7 +1158,7 @@ units were built and joined at the top gave the rows M39 to M44.
        the latest decision of a start within the limit needs, so the
        missed count comes sooner and two slots still suffice with a wide
        margin.
-     - to be provided with the units: ``us1g_pcs_timing`` (on-time first
+     - ``us1g_pcs_timing`` (on-time first
        starts at ``WIN_TOL`` 0 to 3 at every bit of the word, first starts
        at both edges of each span and at the limit of unicast and
        discovery windows, a deregistration in each cycle around the
@@ -1179,7 +1180,7 @@ units were built and joined at the top gave the rows M39 to M44.
        delineation stage, where the start is known before preamble byte 1
        is classed, and the decoder passes both columns on. Widened by row
        M31 to all 50 UI of the start.
-     - to be provided with the unit: ``us1g_pcs_delimiters`` (every single
+     - ``us1g_pcs_delimiters`` (every single
        bit error in each start code-group, with no frame dropped and
        nothing counted)
    * - M27
@@ -1204,7 +1205,7 @@ units were built and joined at the top gave the rows M39 to M44.
        stage 2 never waits. The rule of row M24 on counted blocks is
        narrowed to frames of 64 bytes or more. The store figure is
        replaced by row M33.
-     - to be provided with the unit: ``us1g_fec_budget`` (back-to-back FEC
+     - ``us1g_fec_budget`` (back-to-back FEC
        frames of 1 to 63 bytes, and frames of ``m = 71`` without gap
        behind a 2,000-byte frame, with the queue and store assertions)
    * - M28
@@ -1218,7 +1219,7 @@ units were built and joined at the top gave the rows M39 to M44.
        padded block would hold a queue entry and a solver stage for a
        record that is then dropped, which the budgets do not cover when
        cut bursts follow one another closely.
-     - to be provided with the units: the core's own test (an abort after
+     - the core's own test (an abort after
        1 to 15 check bytes, then a full run in the next cycle) and
        ``us1g_fec_mixed``
    * - M29
@@ -1236,7 +1237,7 @@ units were built and joined at the top gave the rows M39 to M44.
        and ``data_last`` clear and is not a byte of the frame. Row M34
        moves ``last`` of a frame cut at the limit onto its latest byte
        within the limit, so no zero byte follows in this example.
-     - to be provided with the units: ``us1g_fec_mixed`` and
+     - ``us1g_fec_mixed`` and
        ``us1g_pcs_timing`` (the 16th parity byte starting at the limit and
        1 UI past it)
    * - M30
@@ -1261,7 +1262,7 @@ units were built and joined at the top gave the rows M39 to M44.
        cycle comes after its last is empty, which the interface now states
        and which remains possible at the limit and when lock is lost at
        preamble byte 5.
-     - to be provided with the unit: ``us1g_pcs_timing`` (signal detect
+     - ``us1g_pcs_timing`` (signal detect
        seen low in each cycle from the start to preamble byte 5, with the
        start at bits 0, 12, 13 and 15)
    * - M31
@@ -1283,7 +1284,7 @@ units were built and joined at the top gave the rows M39 to M44.
        code-group, to the same values. In an FEC frame the four bytes enter
        block 0 with their known values, so errors in them are no longer
        symbol errors. Replaces the scope of row M26.
-     - to be provided with the unit: ``us1g_pcs_delimiters`` (every single
+     - ``us1g_pcs_delimiters`` (every single
        bit error in each of the 50 UI of both starts, and random patterns of
        2 and 3 errors in them, with no frame dropped, no strike and nothing
        counted)
@@ -1308,7 +1309,7 @@ units were built and joined at the top gave the rows M39 to M44.
        once. The receiver is in reset
        during the pulse, so only a burst sent outside every grant can go
        uncounted.
-     - to be provided with the units: ``us_sync_smoke`` (a 10G delimiter in
+     - ``us_sync_smoke`` (a 10G delimiter in
        each cycle of a pulse after a 1G window, with 1G starts decided in
        the same cycles)
    * - M33
@@ -1331,10 +1332,11 @@ units were built and joined at the top gave the rows M39 to M44.
        Bounding the record latency was not taken, because it would add a
        delay line for a bound that the 16 entries already meet. Replaces
        the store figure of row M27.
-     - to be provided with the unit: ``us1g_fec_budget`` (both cases with
-       the fastest and slowest stage times, and lines that break the gap
+     - ``us1g_fec_budget`` (both cases, and lines that break the gap
        behind plain and FEC 2,000-byte frames, against the queue and store
-       assertions)
+       assertions). The stage times are those of the design and the bench
+       cannot vary them, so the fastest and slowest stage times are covered
+       by the arithmetic of the unit notes only.
    * - M34
      - The FEC frame of row M29 (``n = 1``, the 16th parity byte starting 1
        UI past the limit, the 15th leaving in ``F + 7``). The notes put
@@ -1354,7 +1356,7 @@ units were built and joined at the top gave the rows M39 to M44.
        after the end cycle, and the latest byte carries ``last`` when it
        leaves in that cycle. A frame with ``m`` under 71 needs no abort.
        Replaces the zero byte of row M29 at the limit.
-     - to be provided with the units: ``us1g_pcs_timing`` (frames of both
+     - ``us1g_pcs_timing`` (frames of both
        kinds cut with their latest byte within the limit at each UI of the
        limit) and ``us1g_fec_mixed`` (the example, and frames with ``m``
        under 71 cut in their parity)

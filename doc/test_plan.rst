@@ -267,7 +267,7 @@ means that the test is not the main cover for any finding.
        one's burst is received clean.
      - a unicast window shorter than its burst overhead
      - T12
-   * - ``full_1g_ack`` (planned)
+   * - ``full_1g_ack``
      - Full build. Registrations at both rates: 10G at the reset values and
        with ``SYNC_TIME`` 200 and ``ACK_LEN`` 100, 1G with and without
        ``FEC_1G`` at the reset values and with ``LASER_ON_1G`` and
@@ -278,7 +278,7 @@ means that the test is not the main cover for any finding.
        minimum frames, and its LLID still registers.
      - \-
      - M3, C2, C3
-   * - ``full_1g_disc`` (planned)
+   * - ``full_1g_disc``
      - Full build. ``DISC_RATE`` 0, 1 and 2, and writes between windows,
        with 10G and 1G ONUs waiting. The rate of each discovery window, flag
        bit 4 and the sync time field of each GATE, the fields and FEC byte
@@ -292,7 +292,7 @@ means that the test is not the main cover for any finding.
        rates register, 1G ones with and without FEC.
      - \-
      - C5, M12
-   * - ``full_1g_gap`` (planned)
+   * - ``full_1g_gap``
      - Full build. 10G and 1G windows, unicast and discovery, in both
        orders and in random mixes at the least gap, with bursts landing
        ``WIN_TOL`` late and early, at the reset values and at settings
@@ -303,21 +303,21 @@ means that the test is not the main cover for any finding.
        window's earliest arrival, and every 10G codeword is decoded.
      - upstream arrivals never overlap, at both rates
      - C4
-   * - ``top_1g_context`` (planned)
+   * - ``top_1g_context``
      - Full build. Two 1G windows of different LLIDs at the least gap, the
        first ending in a 2,000-byte FEC frame and its REPORT, the second a
        discovery window. Every frame is delivered under its own LLID, and
        the REPORT's RTT is taken from its own start.
      - ranging within 1 TQ at 1G
      - M2, M15
-   * - ``top_1g_discovery`` (planned)
+   * - ``top_1g_discovery``
      - Full build. 1G discovery windows with one ONU, two ONUs apart at
        different bit phases, two that overlap in part, and two at equal RTT
        that answer at the same time and never lock. No collision for the
        first two, one ``COLLISION`` for each of the others.
      - \-
      - M4, M17
-   * - ``top_1g_switch_errors`` (planned)
+   * - ``top_1g_switch_errors``
      - Full build. A 10G burst of coding errors followed at the least gap by
        a 1G burst of errored frames, frames whose start is lost among good
        ones, and 1G outcomes while the 10G path sends its own. Every drop
@@ -387,7 +387,7 @@ means that the test is not the main cover for any finding.
        flop.
      - nothing relies on initial values
      - \-
-   * - ``dba_1g_mixed`` (planned)
+   * - ``dba_1g_mixed``
      - Allocator build with 10G and 1G LLIDs, the 1G ones with and without
        FEC. Every 1G grant is ``T1(R)`` from the model, every 1G poll
        ``T1(0)``, one frame exactly at a 1G grant's size, a split 1G grant
@@ -672,7 +672,7 @@ means that the test is not the main cover for any finding.
        RTT, reset in mid-traffic.
      - frames counted with a reason
      - \-
-   * - ``us1g_pcs_payload`` (planned)
+   * - ``us1g_pcs_payload``
      - ``bat_us1g_pcs`` on an error-free line. Plain and FEC frames whose
        payload holds both start patterns, /T/ /R/ and every byte 1 bit from
        a special code-group, at even and odd positions and at both
@@ -680,7 +680,7 @@ means that the test is not the main cover for any finding.
        frame leaves whole and nothing is counted.
      - \-
      - M9
-   * - ``us1g_pcs_delimiters`` (planned)
+   * - ``us1g_pcs_delimiters``
      - Starts of both kinds with 0 to 4 bit errors at every UI, the end of
        the data with every single bit error in /T/ /R/ and with two, a plain
        start 7 bit errors from the FEC start, and the figures of the
@@ -688,7 +688,7 @@ means that the test is not the main cover for any finding.
        ratios of 10^-4 and 10^-3.
      - a delimiter with the tolerated bit errors, and one with one more
      - M7, M11
-   * - ``us1g_pcs_start`` (planned)
+   * - ``us1g_pcs_start``
      - Lost starts: an orphan run in an accepted unicast burst (port and
        link), in a discovery burst (port), before the first start (port) and
        in a discarded burst (nothing), the first start of a unicast burst
@@ -696,7 +696,7 @@ means that the test is not the main cover for any finding.
        bytes, and noise after a burst with no frame opened.
      - frames counted with a reason
      - M13
-   * - ``us1g_pcs_timing`` (planned)
+   * - ``us1g_pcs_timing``
      - Starts whose first UI is at each bit 0 to 15 of a word. The
        ``accept`` cycle, the hold from the 11th cycle, and a pulse left out
        or not when the start came 11 or 10 cycles before it.
@@ -731,7 +731,7 @@ means that the test is not the main cover for any finding.
        rows.
      - no LLID released before its deregister REGISTER is queued, none lost
      - \-
-   * - ``disc_rate`` (planned)
+   * - ``disc_rate``
      - ``bat_disc`` with REGISTER_REQs from windows of both rates and
        ``FEC_1G`` toggled. The rate and FEC bits set with the state and
        cleared at FREE, the discovery rates under each ``DISC_RATE`` and
@@ -791,13 +791,15 @@ means that the test is not the main cover for any finding.
        the burst receiver's hold, and no request is taken during a hold.
      - a request meeting a raise in each cycle around its setup cycle
      - T7, T8, T9, T11
-   * - ``grant_rate`` (planned)
-     - ``bat_grant`` with requests of both rates from every source, the
-       LLID rates changed between requests, and writes of the 1G overheads
-       completing in cycles ``w``, ``w + 1`` and ``w + 2`` before a request.
-       Each list entry's rate and first-arrival offset, each gap ``G`` or
-       ``G1`` by the rate of the window before, and the discovery GATE's
-       rate.
+   * - ``grant_1g_place``
+     - ``bat_grant`` alone with discovery and allocator requests for 10G and
+       1G LLIDs and 1G discovery windows, at the reset values and at larger
+       1G overheads, with an LLID's rate bit changed in the cycle after its
+       request is taken. Each window starts at the latest of the previous
+       end plus the previous window's own gap (``G`` or ``G1``) and the two
+       earliest-arrival terms, and each list entry carries the rate taken
+       with the request and the first-arrival offset of that rate. The
+       extended placement proof covers the same rule for any sequence.
      - windows never overlap, at both rates
      - C4
    * - ``regs_smoke``
@@ -822,7 +824,7 @@ means that the test is not the main cover for any finding.
      - As ``regs_smoke`` from random initial state.
      - nothing relies on initial values
      - \-
-   * - ``regs_1g`` (planned)
+   * - ``regs_1g``
      - The 1G registers against a model: the clamps of ``LASER_ON_1G`` and
        ``SYNC_TIME_1G`` at 3, 4, 16,383 and 16,384 with byte strobes,
        ``DISC_RATE`` written 3, the ``LLID_STATE`` bits, the 1G port
@@ -877,7 +879,7 @@ means that the test is not the main cover for any finding.
      - As ``stats_rate`` from random initial state.
      - nothing relies on initial values
      - \-
-   * - ``stats_rate_1g`` (planned)
+   * - ``stats_rate_1g``
      - As ``stats_rate`` with the 1G lane at 1 in 8 cycles beside the other
        lanes at their worst-case rates, ``US_CODE_DROP`` from both coding
        lanes on the same links, read and snapshotted as the sum of its three
