@@ -5,8 +5,7 @@ module bat_olt
 #(
     parameter bit DBA_EN   = 1'b1,
     parameter bit STATS_EN = 1'b1,
-    // Off unless asked for, so that a build without the 1G units elaborates
-    parameter bit US1G_EN  = 1'b0
+    parameter bit US1G_EN  = 1'b1
 ) (
     input logic i_clk,
     input logic i_rst_n,
