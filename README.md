@@ -12,10 +12,17 @@ known issues hold no data corruption, hang or missing feature. Since the
 release, a raise of `WIN_TOL` or `RX_RESET_LEAD` is refused while the
 schedule is busy, placement takes the receiver reset lead into each window's
 earliest arrival, and the burst receiver raises every receiver reset pulse in
-the first cycle that the rule allows. Every unit of the full build is laid
-out with `make pnr` (Layout), the four changed units on the RTL of this
-version. The 1.25 Gb/s upstream path of the later work is specified
-but not yet built (Known issues).
+the first cycle that the rule allows.
+
+This version adds the first item of the later work, the 1.25 Gb/s upstream
+receive path for mixed-rate ONUs, in the full and allocator builds: 1G
+bursts with 8b/10b and optional frame-based RS(255,239) FEC share one TDMA
+schedule with the 10G bursts, with discovery, ranging, placement and
+allocation at both rates. It is tested at the unit and top levels and
+proved where the proofs reach it, but its synthesis, layout and cover points
+are not done yet, so the version stays 1.0 until that closure (Known
+issues). The synthesis and layout figures below are of the RTL before the
+1G path was added.
 
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
@@ -25,7 +32,8 @@ but not yet built (Known issues).
     bat_dba   bat_regs FIFO       v                       |
       ^ REPORT      | expected-arrival list               |
  PMA RX --> bat_us_sync --(blocks + burst tag)--> bat_us_fec --> bat_us_mac --> AXI-S out
- (132b, signal detect, rx reset)                                      | REPORT
+ (132b, signal detect, rx reset, rate)    | 1G windows                  ^ 1G frames | REPORT
+ PMA RX 1G (16 UI) --> bat_us1g_pcs --> bat_us1g_fec --> bat_us1g_mac --+
  bat_time --> all units   bat_stats <-- per-link events   bat_regs <--> APB4, o_irq
 ```
 
@@ -38,14 +46,15 @@ units), `mpcp_model.rst` (the registration protocol models),
 
 ## Builds
 
-The builds of `bat_olt` are set by the parameters `DBA_EN` and `STATS_EN`.
-Three are shipped, each with its own file list and top-level bench list:
+The builds of `bat_olt` are set by the parameters `DBA_EN`, `STATS_EN` and
+`US1G_EN`. Three are shipped, each with its own file list and top-level bench
+list:
 
-| build | file list | `DBA_EN` | `STATS_EN` | bench list | top-level tests |
-| --- | --- | --- | --- | --- | --- |
-| full, the default of `bat_olt` | `rtl/bat_olt.f` | 1 | 1 | `dv/tb/bat_tb_full.f` | `top_stats_*`, and `full_*`, which repeat a set of the reduced build's tests |
-| allocator | `rtl/bat_olt_dba.f` | 1 | 0 | `dv/tb/bat_tb_dba.f` | `dba_*` top-level tests |
-| reduced | `rtl/bat_olt_min.f` | 0 | 0 | `dv/tb/bat_tb.f` | `top_*` with host grants |
+| build | file list | `DBA_EN` | `STATS_EN` | `US1G_EN` | bench list | top-level tests |
+| --- | --- | --- | --- | --- | --- | --- |
+| full, the default of `bat_olt` | `rtl/bat_olt.f` | 1 | 1 | 1 | `dv/tb/bat_tb_full.f` | `top_stats_*`, `top_1g_*`, `full_1g_*`, and `full_*`, which repeat a set of the reduced build's tests |
+| allocator | `rtl/bat_olt_dba.f` | 1 | 0 | 1 | `dv/tb/bat_tb_dba.f` | `dba_*` and `alloc_1g_*` top-level tests |
+| reduced | `rtl/bat_olt_min.f` | 0 | 0 | 0 | `dv/tb/bat_tb.f` | `top_*` with host grants |
 
 Without the allocator the host grant FIFO is the only source of unicast
 grants. With it, `bat_dba` grants every LLID that has admin enable set in
@@ -97,6 +106,18 @@ not shipped or tested. The unit testbenches read the units' own file lists.
   all links, and the port counters.
 - APB4 register file with RAM windows, host grant FIFO, port counters and a
   W1C interrupt.
+- 1.25 Gb/s upstream (`US1G_EN = 1`): a second receiver input of 16 UI per
+  cycle and a rate select driven with each window's receiver reset pulse;
+  comma alignment at every offset with lock by strikes, 8b/10b decoding
+  with running disparity, starts and FEC data ends found within bit errors,
+  the /S/ arrival time to the UI; RS(255,239) decoding of FEC frames with a
+  48-cycle key-equation solver and Chien/Forney, corrections on the way out
+  of a store-and-forward frame buffer that carries each frame's context;
+  CRC-8, LLID and FCS checks, MPCP parsing with RTT and a FIFO of its own,
+  merged with the 10G output at frame boundaries; 1G window rules in the
+  burst receiver; discovery at 10G, 1G or both in turn, the LLID's rate and
+  FEC fixed at registration, per-rate gaps, grant lengths and allocator
+  sizing; the 1G registers and counters.
 
 ## Measured results
 
@@ -112,13 +133,18 @@ measured on.
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
 | upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of the MAC data rate times 27/31 (79.5% if the 66-bit line rate is taken instead), allocator build | `make test` (dba_efficiency) |
+| 1G ranging error, 1G ONUs at 0 to 20 km with sub-UI offsets | within 1 TQ | worst 0.594 TQ | `make test` (top_1g_ranging) |
+| 1G codewords with up to 8 symbol errors | all corrected | all corrected, 2,940 codewords over two seeds | `make test` (us1g_fec_correct) |
+| 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
+| 1G frames at the full 1.25 Gb/s rate | none lost | none lost: 2,560 back-to-back 64-byte FEC frames, and 2,000-byte FEC frames followed by minimum frames | `make test` (top_1g_fec_min, top_1g_fec_mix, us1g_fec_budget) |
+| 1G frame buffer delivers every frame once, in order, with its own context | proved | bounded proof of 16 cycles at 4 buffer words and 2 queue entries, plain frames; the same checker bound into the unit bench at full size | `make formal`, `make test` (us1g_fec_*) |
 | setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +4.13 ns (+1.44 ns in the netlist before repair), full build | `make synth` (outside CI) |
 | size of the full build | none | 456,757 cells, 61,516 registers, 57 SRAM macros, 12.33 mm2 of cells and macros | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
 | line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 99.1% of lines and 98.6% of branches after exclusions (97.4% and 96.9% before), 138 of 139 cover points hit and the other listed unreachable with its reason, from the 26 tests of the coverage list | `make coverage` |
 | mutants | every one killed | 27 of 30 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason | `make mutants` |
-| FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement | `make formal` |
+| FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement of windows of both rates | `make formal` |
 | LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
 
 ### Layout
@@ -157,12 +183,27 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
 
 ## Known issues
 
-- The 1.25 Gb/s upstream receive path is specified (`doc/interface.rst`,
-  1.25 Gb/s upstream) but not yet built. No build has its ports or units,
-  and no test covers it. The 10G REGISTER_ACK and discovery grants that the
-  same change raises to fit the burst overheads (`doc/interface.rst`, Grant
-  arithmetic) are not built either, so a build still grants `ACK_LEN` and
-  `DISC_LEN` as written.
+- The closure of the 1.25 Gb/s path is not done: `make synth` and
+  `make pnr` have not been run on the RTL with the path (the figures above
+  are of the RTL before it), the test plan has no cover points for it yet,
+  and its tests other than those in the coverage list have not been
+  measured under Verilator. Each new unit was synthesized alone while it
+  was built, with setup slack of at least +0.60 ns at 12.8 ns in the
+  netlist (`bat_us1g_pcs`), but not laid out.
+- `bat_us1g_pcs` decides a first start from `i_arm1g` of the same cycle, as
+  the unit notes require, so a combinational path runs from the burst
+  receiver's slot registers through the PCS's window check to its outputs.
+  It has been timed only in the PCS's own synthesis run.
+- After lost lock the 1G comma search starts again only with the 7th word
+  after the word that lost it. A second burst in a discovery window that
+  locks at once and sends its /S/ within those words, which needs a
+  `SYNC_TIME_1G` under about 8 TQ (reset value 54), is not seen and counts
+  nothing (design review, row M39).
+- The MPCP frame builder samples the configuration fields of a GATE or
+  REGISTER when the frame's candidate is loaded, as in release 1.0, while
+  the unit notes say when its descriptor is taken. The two differ only for a
+  configuration write that completes between those cycles, which no test
+  makes.
 - A raise of `WIN_TOL` or `RX_RESET_LEAD` is taken only while the schedule
   is idle (`STATUS.SCHED_BUSY` clear), so raising either in service needs
   discovery, the allocator's LLIDs and host grants stopped until the
