@@ -1272,7 +1272,13 @@ def timing_windows(rng, bench, plan, good, lost):
             bench.expect(r["first"], "accept")
             c = (r["first"] + 10 * second) // WORD
             bench.expect_span(c, c + OUT_LATENCY + 3, "cut")
-    for fec, group, delta in cases:
+    # The cases above, then the limit on or 1 UI before each edge at every TQ
+    # boundary of a word, since an edge is rounded to TQ by where it lies in its word
+    aligned = [(fec, group, delta, align) for align in range(0, WORD, 4)
+               for fec, group in ((False, 72), (True, 89), (True, 74), (False, 1)) for delta in (0, 1)]
+    for fec, group, delta, align in [case + (None,) for case in cases] + aligned:
+        while align is not None and bench.ui_of_tq(plan.next) % WORD != align:
+            plan.next += 1
         w, r = limit_window(bench, plan, group, delta, [(64, fec, 6)], llid=62)
         f = r["frames"][0]
         complete = group != 0 and delta == 0 and group in (72, 89)
