@@ -321,6 +321,8 @@ module tb_ds_mac;
     m.reg_d.llid = llid;
     m.reg_d.flags = flags;
     m.reg_d.pending = 8'(rand_range(0, 7));
+    m.reg_d.rate_1g = 1'b0;
+    m.reg_d.fec = 1'b0;
     reg_queue.push_back(m);
   endtask
 
@@ -333,6 +335,7 @@ module tb_ds_mac;
     m.gate_d.llid = llid;
     m.gate_d.count = 3'(count);
     m.gate_d.win_idx = 9'(rand32());
+    m.gate_d.rate_1g = 1'b0;
     for (int g = 0; g < GATE_GRANTS_MAX; g++) begin
       m.gate_d.grants[g].start = now.tq + tq_t'(ahead) + 32'(1000 * g);
       m.gate_d.grants[g].len   = 16'(rand_range(100, 4000));

@@ -502,11 +502,15 @@ module tb_us_mac;
   // A waiting 1G message leaves in the first cycle with no 10G message
   int waits_for_10g;
 
+  // The push is taken as the cycle in which the unit samples it, read here at
+  // the clock edge, because the task that drives it runs in an order against
+  // this block that differs between simulators.
   always @(posedge clk) begin
     if (rst_n) begin
+      if (msg1g_valid) msg1g_pushed.push_back(cycle);
       if (msg_valid && !msg.rate_1g) msgs10g_seen++;
-      if (msg1g_pushed.size() > 0 && msg1g_pushed[0] + 2 <= cycle && msg_valid && !msg.rate_1g) waits_for_10g++;
-      if (msg1g_pushed.size() > 0 && msg1g_pushed[0] + 2 <= cycle && !msg_valid) begin
+      if (msg1g_pushed.size() > 0 && msg1g_pushed[0] + 1 <= cycle && msg_valid && !msg.rate_1g) waits_for_10g++;
+      if (msg1g_pushed.size() > 0 && msg1g_pushed[0] + 1 <= cycle && !msg_valid) begin
         $error("1G message pushed in cycle %0d still waits in cycle %0d with no message offered",
                msg1g_pushed[0], cycle);
         errors++;
@@ -622,6 +626,8 @@ module tb_us_mac;
     code1g <= '0;
   endtask
 
+  mpcp_msg_t msg1g_q[$];  // 1G messages to drive
+
   task automatic push_msg1g(mpcp_kind_e kind, bit disc);
     mpcp_msg_t m;
     m = '0;
@@ -633,13 +639,24 @@ module tb_us_mac;
     m.report = kind == MSG_REPORT ? 32'(rand64()) : '0;
     m.flags = kind == MSG_REPORT ? 8'h00 : 8'h02;
     m.rate_1g = 1'b1;
-    msg1g <= m;
-    msg1g_valid <= 1'b1;
+    msg1g_q.push_back(m);
     exp_msgs1g.push_back(m);
-    msg1g_pushed.push_back(cycle);
     @(posedge clk);
-    msg1g_valid <= 1'b0;
   endtask
+
+  // The pulses are driven from a clocked block, so that the unit samples
+  // them in the same cycle on every simulator
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msg1g_valid <= 1'b0;
+      msg1g_q.delete();
+    end else if (msg1g_q.size() > 0) begin
+      msg1g <= msg1g_q.pop_front();
+      msg1g_valid <= 1'b1;
+    end else begin
+      msg1g_valid <= 1'b0;
+    end
+  end
 
   // DRIVER
   // Zero to two blocks a cycle, a new burst only in slot 0 or behind an empty slot 0
