@@ -134,7 +134,7 @@ measured on.
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
 | upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of the MAC data rate times 27/31 (79.5% if the 66-bit line rate is taken instead), allocator build | `make test` (dba_efficiency) |
 | 1G ranging error, 1G ONUs at 0 to 20 km with sub-UI offsets | within 1 TQ | worst 0.594 TQ | `make test` (top_1g_ranging) |
-| 1G codewords with up to 8 symbol errors | all corrected | all corrected, 2,940 codewords over two seeds | `make test` (us1g_fec_correct) |
+| 1G codewords with up to 8 symbol errors | all corrected | all corrected, 1,437 codewords with 0 to 8 errors | `make test` (us1g_fec_correct) |
 | 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
 | 1G frames at the full 1.25 Gb/s rate | none lost | none lost: 2,560 back-to-back 64-byte FEC frames, and 2,000-byte FEC frames followed by minimum frames | `make test` (top_1g_fec_min, top_1g_fec_mix, us1g_fec_budget) |
 | 1G frame buffer delivers every frame once, in order, with its own context | proved | bounded proof of 16 cycles at 4 buffer words and 2 queue entries, plain frames; the same checker bound into the unit bench at full size | `make formal`, `make test` (us1g_fec_*) |
