@@ -660,13 +660,30 @@ average about 12 on 8 cores), which took 1 min 52 s:
      - smtbmc bitwuzla
      - k-induction, 8
      - PASS
-     - 64
+     - 187
    * - ``grant_overlap``
      - cover
      - smtbmc bitwuzla
      - 20
      - PASS, 6 of 6 reached
-     - 
+     - 115
+   * - ``us1g_fec_order``
+     - bmc
+     - smtbmc bitwuzla
+     - 16, bounded
+     - PASS
+     - 135
+   * - ``us1g_fec_order``
+     - cover
+     - smtbmc bitwuzla
+     - 16
+     - PASS, 5 of 5 reached
+     - 267
+
+The rows of ``grant_overlap`` and ``us1g_fec_order`` are from one
+``make formal`` of the version with the 1.25 Gb/s path, on two cores
+(``JOBS=2``) of the shared machine while other runs loaded it. Every task of
+every proof passed, in 11 minutes for the whole target.
 
 The ``ds_mac_side`` prove task took between 51 s and 101 s in six runs on the
 same loaded machine. With yices the induction step of an earlier lemma set had
