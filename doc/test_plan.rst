@@ -1702,7 +1702,8 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - It is a known failure, and a failing run writes no coverage data.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
-   * - ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
+   * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
+       ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,
        ``disc_rate_1g_unit``, ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
        ``full_1g_dereg``, ``full_1g_disc``, ``full_1g_disc_deny``,
