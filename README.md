@@ -260,12 +260,19 @@ CI.
 Build products go under `build/`. `JOBS` sets the number of parallel jobs and
 defaults to the number of cores.
 
-A clean clone with an empty `HOME` passed `.ci/run` in 67.0 minutes on two
-cores (`taskset -c 0,1 env JOBS=2 .ci/run`), and at the same time in 27.7
-minutes on the other six (`taskset -c 2-7 env JOBS=6 .ci/run`), on the
-version before the last documentation changes. On two cores `make test`
-took 25.2 minutes and `make coverage` 29.2. A run on all eight cores alone
-was not made.
+Before the 1.25 Gb/s path, a clean clone with an empty `HOME` passed
+`.ci/run` in 67.0 minutes on two cores (`taskset -c 0,1 env JOBS=2
+.ci/run`), with `make test` taking 25.2 minutes and `make coverage` 29.2,
+and in 27.7 minutes on six. For this version the timing is incomplete. On
+six cores of a clean clone with an empty `HOME`, `make lint`, `make elab`
+and `make test` passed, `make test` in 18.4 minutes with three more seeds
+on most 1G tests than the list now has, before `make coverage` failed on
+bench faults that were then fixed. `make coverage` then passed on its own
+on six cores (COVTIME), and `make formal` passed in 11 minutes on two loaded
+cores. A full `.ci/run` on two cores was started and stopped before it
+ended, so the two-core figure of this version is not known, and from the
+parts above we expect it near 95 minutes, inside the two-hour limit but not
+by much.
 
 | target | what it does |
 | --- | --- |
