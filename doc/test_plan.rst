@@ -1330,7 +1330,7 @@ in a run of the whole list under Verilator.
    * - ``c_report_meets_host``
      - ``bat_disc``
      - a REPORT and a host window access to the same LLID in one cycle
-     - ``top_lost_dereg``
+     - ``disc_smoke``
    * - ``c_gate_two_grants``
      - ``bat_grant``
      - a GATE group of two grants leaves
@@ -1625,11 +1625,11 @@ simulator in ``make test`` with all its seeds.
      - cover points
      - CPU time
    * - the coverage list, ``make coverage``
-     - 26
-     - 99.1% (97.4%)
-     - 98.6% (96.9%)
-     - 138 of 139
-     - 12.0 minutes for the target with its builds on 6 cores
+     - 36
+     - 97.2% (96.2%)
+     - 97.4% (96.2%)
+     - 137 of 139, and the missing one hit by ``disc_smoke`` since
+     - 21.5 minutes for the target with its builds on 6 cores
    * - every test of the test list on all its seeds, ``make coverage`` when
        it ran the whole list (RTL of release 1.0)
      - 220
@@ -1639,7 +1639,12 @@ simulator in ``make test`` with all its seeds.
      - 284 minutes of runs, builds not counted
 
 The figures are after the exclusions, with those before them in
-parentheses. The first row is from the CI run of the current RTL, and the
+parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path,
+when the coverage list still held five small 1G unit runs that were then
+left out, and before ``disc_smoke`` gained the directed case that hits
+``c_report_meets_host``, which no run of the list hit at the time. It has
+not been repeated since. The rest of this paragraph is of release 1.0. The
+first row was then from the CI run of that RTL, and the
 second from the last run of the whole list, before the schedule busy rule
 and its tests, whose run time is the sum of the run times that the runner
 reported. The point not hit in either row is the unreachable one. The left-out

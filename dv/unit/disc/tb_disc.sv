@@ -439,6 +439,15 @@ module tb_disc;
     end
     if (n_reg_done != 4) fail($sformatf("REG_DONE counted %0d", n_reg_done));
 
+    // A REPORT and a host read of the same LLID in one cycle
+    begin
+      logic [31:0] held;
+      fork
+        send(MSG_REPORT, 8'd1, 1'b0, onu_mac(1), '0, '0, 16'd201);
+        host_read(8'd1, 2'd3, held);
+      join
+    end
+
     // MPCP TIMEOUT: LLIDs 0 to 2 report, LLID 3 goes quiet
     $display("tb_disc: MPCP timeout");
     jump_tq = 2;

@@ -142,7 +142,7 @@ measured on.
 | size of the full build | none | 456,757 cells, 61,516 registers, 57 SRAM macros, 12.33 mm2 of cells and macros | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
-| line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 99.1% of lines and 98.6% of branches after exclusions (97.4% and 96.9% before), 138 of 139 cover points hit and the other listed unreachable with its reason, from the 26 tests of the coverage list | `make coverage` |
+| line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 97.2% of lines and 97.4% of branches after exclusions (96.2% and 96.2% before), 137 of 139 cover points hit and one listed unreachable with its reason, from 36 runs of the coverage list; the missing point (`c_report_meets_host`) is hit by a directed case added to `disc_smoke` since, under Verilator, and five small 1G unit runs have left the list since, so the target has not been run again on this exact list | `make coverage` |
 | mutants | every one killed | of the first 30, 27 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason; of the 12 drawn in the 1G units, 8 killed, 1 proved equivalent, and 3 in `bat_us1g_pcs` surviving and left out of CI (Known issues) | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement of windows of both rates | `make formal` |
 | LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
@@ -265,10 +265,10 @@ Before the 1.25 Gb/s path, a clean clone with an empty `HOME` passed
 .ci/run`), with `make test` taking 25.2 minutes and `make coverage` 29.2,
 and in 27.7 minutes on six. For this version the timing is incomplete. On
 six cores of a clean clone with an empty `HOME`, `make lint`, `make elab`
-and `make test` passed, `make test` in 18.4 minutes with three more seeds
+and `make test` passed, `make test` in 18.4 minutes with more seeds
 on most 1G tests than the list now has, before `make coverage` failed on
-bench faults that were then fixed. `make coverage` then passed on its own
-on six cores (COVTIME), and `make formal` passed in 11 minutes on two loaded
+bench faults that were then fixed. `make coverage` then ran on its own
+on six cores in 21.5 minutes, with the one fault in the table above, and `make formal` passed in 11 minutes on two loaded
 cores. A full `.ci/run` on two cores was started and stopped before it
 ended, so the two-core figure of this version is not known, and from the
 parts above we expect it near 95 minutes, inside the two-hour limit but not
