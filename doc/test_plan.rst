@@ -1665,7 +1665,7 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``top_us_backpressure``, ``top_rst_datapath``, ``top_random_init``,
        ``top_dereg_inflight``, ``top_rtt_drift``, ``top_scale_128``,
        ``top_collision``, ``top_collision_in_burst``, ``top_deny``,
-       ``top_apb_cut``, ``top_idle_schedule``,
+       ``top_apb_windows``, ``top_apb_cut``, ``top_idle_schedule``,
        ``top_min_overhead``, ``top_late_ebd``, ``top_lost_ebd``,
        ``top_ebd_tolerance``, ``top_rx_lead``, ``dba_efficiency``,
        ``dba_rates``, ``dba_many_llids``, ``dba_host_mix``, ``dba_polling``,

@@ -190,6 +190,10 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
   measured under Verilator. Each new unit was synthesized alone while it
   was built, with setup slack of at least +0.60 ns at 12.8 ns in the
   netlist (`bat_us1g_pcs`), but not laid out.
+- CI has not been timed on two cores for this version, and scaled from its
+  six-core parts it may come close to the two-hour limit. The coverage
+  list, with Verilator builds of the full design and its top-level runs,
+  is the largest part.
 - The mutant rows of `bat_us1g_pcs` do not run in CI. Three of its four
   survive, and none of them can change the unit's outputs: row 32 changes
   an arm of `ceil_tq` for 60 UI, which its arguments never reach (at most
@@ -270,9 +274,10 @@ on most 1G tests than the list now has, before `make coverage` failed on
 bench faults that were then fixed. `make coverage` then ran on its own
 on six cores in 21.5 minutes, with the one fault in the table above, and `make formal` passed in 11 minutes on two loaded
 cores. A full `.ci/run` on two cores was started and stopped before it
-ended, so the two-core figure of this version is not known, and from the
-parts above we expect it near 95 minutes, inside the two-hour limit but not
-by much.
+ended, so the two-core figure of this version is not known. Scaled from
+the parts above by the two-core to six-core ratio of the earlier version, it
+comes to between 90 and 120 minutes, which is too close to the two-hour
+limit (Known issues).
 
 | target | what it does |
 | --- | --- |
