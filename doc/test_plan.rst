@@ -1640,8 +1640,8 @@ simulator in ``make test`` with all its seeds.
 
 The figures are after the exclusions, with those before them in
 parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path,
-when the coverage list still held five small 1G unit runs that were then
-left out, and before ``disc_smoke`` gained the directed case that hits
+when the coverage list still held five small 1G unit runs and
+``top_apb_windows``, which were then left out, and before ``disc_smoke`` gained the directed case that hits
 ``c_report_meets_host``, which no run of the list hit at the time. It has
 not been repeated since. The rest of this paragraph is of release 1.0. The
 first row was then from the CI run of that RTL, and the
