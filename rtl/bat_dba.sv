@@ -16,8 +16,8 @@ module bat_dba
 
     input logic [LLID_N-1:0] i_llid_registered,
     // Upstream rate and 1G FEC of each LLID, all 10G when left open
-    input logic [LLID_N-1:0] i_llid_rate_1g = '0,
-    input logic [LLID_N-1:0] i_llid_fec = '0,
+    input logic [LLID_N-1:0] i_llid_rate_1g,
+    input logic [LLID_N-1:0] i_llid_fec,
 
     input logic         i_cfg_wr_valid,
     input llid_cfg_wr_t i_cfg_wr,

@@ -11,10 +11,10 @@ module bat_dba_issue
 
     input  logic                     i_grant_valid,
     input  dba_grant_t               i_grant,
-    input  logic                     i_grant_rate_1g = 1'b0,
+    input  logic                     i_grant_rate_1g,
     output logic       [LEVEL_W-1:0] o_level,
     input  logic       [  CAP_W-1:0] i_og,
-    input  logic       [  CAP_W-1:0] i_og_1g = '0,
+    input  logic       [  CAP_W-1:0] i_og_1g,
 
     input logic [LLID_N-1:0] i_llid_registered,
 

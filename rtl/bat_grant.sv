@@ -13,7 +13,7 @@ module bat_grant
     input llid_t i_sweep_addr,
 
     // Upstream rate of each LLID, all 10G when left open
-    input logic [LLID_N-1:0] i_llid_rate_1g = '0,
+    input logic [LLID_N-1:0] i_llid_rate_1g,
 
     // Grant requests, discovery first, then the allocator, then the host
     input  logic       i_disc_valid,
