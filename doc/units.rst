@@ -84,8 +84,13 @@ Timing. A descriptor takes part in the choice from the second cycle after it
 is presented. An MPCP frame's /S/ block leaves exactly 4 cycles after its
 ``o_reg_ready`` or ``o_gate_ready``, and ``o_gate_done_valid`` follows one
 cycle after the ready. While an MPCP frame is eligible, client frames wait for
-its start. Configuration fields in an MPCP frame are sampled when its
-descriptor is taken. A GATE carries only ``count`` grants, and a discovery GATE
+its start. Configuration fields in an MPCP frame are sampled in the cycle its
+descriptor is loaded as the candidate, which is the cycle it is presented when
+no candidate waits, or the cycle a REGISTER displaces a waiting GATE. A frame
+waits as the candidate while a client frame ends, so a configuration write
+that completes in that time reaches the next frame, not this one.
+``GATE_LEAD`` is the exception, because the late check reads it in every
+cycle up to the take. A GATE carries only ``count`` grants, and a discovery GATE
 carries grant 0 and then the sync time. ``EV_DS_FRAME``, ``EV_DS_GATE_SENT``
 and ``EV_DS_REG_SENT`` pulse in the cycle the /S/ block leaves, and ingress
 events and ``EV_DS_GATE_CANCEL`` one cycle after their cause.
@@ -119,8 +124,8 @@ Upstream rates. ``gate_desc_t`` and ``reg_desc_t`` carry ``rate_1g``, and
 bit 4 and ``SYNC_TIME_1G`` in its sync time field. A REGISTER with
 ``rate_1g`` set gets ``SYNC_TIME_1G``, ``LASER_ON_1G`` and ``LASER_OFF_1G``
 in place of the 10G values, and its upstream FEC byte is ``fec`` when its
-flags are register and zero otherwise. The values are sampled when the
-descriptor is taken, like every configuration field of an MPCP frame.
+flags are register and zero otherwise. The values are sampled as the
+candidate loads, like every configuration field of an MPCP frame.
 
 bat_ds_pcs
 ----------
