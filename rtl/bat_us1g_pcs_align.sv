@@ -151,6 +151,65 @@ module bat_us1g_pcs_align
     end
   end
 
+  // LOCK AT THE THIRD K28.5
+  // A lock at bit 0 to 5 skips the idle byte after the K28.5
+  logic [3:0] found_left;
+  logic       found_even;
+
+  assign found_left = lock_pos <= 4'd5 ? 4'd5 - lock_pos : 4'd15 - lock_pos;
+  assign found_even = lock_pos <= 4'd5;
+
+  // SHADOW GEARBOX
+  // The delineation reports a lost lock LOST_DELAY cycles after this stage
+  // took the word that lost it, and the words between went out at the old
+  // alignment. The shadow runs the gearbox from the newest lock found in
+  // those words, so that a burst that locks there starts with the word in
+  // which the loss is known and its first start is not missed.
+  localparam int LOST_DELAY = 5;
+
+  logic       shadow_r;  // a lock found within the last LOST_DELAY - 1 words
+  logic [2:0] shadow_age_r;
+  logic [3:0] shadow_left_r;
+  logic       shadow_even_r;
+  logic       shadow_rd_r;
+  logic       shadow_two;
+  logic [3:0] shadow_left;
+  logic       shadow_even;
+  logic       shadow_rd;
+  logic       shadow_rd_first;
+  logic [5:0] shadow_first;
+
+  assign shadow_two = shadow_left_r >= 4'd4;
+  assign shadow_left = shadow_two ? shadow_left_r - 4'd4 : shadow_left_r + 4'd6;
+  assign shadow_even = shadow_two ? shadow_even_r : !shadow_even_r;
+  assign shadow_first = 6'(W) - 6'(shadow_left_r);
+  assign shadow_rd_first = cg_rd(pair_wide[shadow_first+:CG_W], shadow_rd_r);
+  assign shadow_rd = shadow_two ? cg_rd(
+      pair_wide[shadow_first+6'(CG_W)+:CG_W], shadow_rd_first
+  ) : shadow_rd_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r      <= 1'b0;
+      shadow_age_r  <= '0;
+      shadow_left_r <= '0;
+      shadow_even_r <= 1'b0;
+      shadow_rd_r   <= 1'b0;
+    end else if (lock_found) begin
+      shadow_r      <= 1'b1;
+      shadow_age_r  <= 3'd1;
+      shadow_left_r <= found_left;
+      shadow_even_r <= found_even;
+      shadow_rd_r   <= lock_rd;
+    end else if (shadow_r) begin
+      shadow_r      <= examine0_r && shadow_age_r < 3'(LOST_DELAY - 1);
+      shadow_age_r  <= shadow_age_r + 3'd1;
+      shadow_left_r <= shadow_left;
+      shadow_even_r <= shadow_even;
+      shadow_rd_r   <= shadow_rd;
+    end
+  end
+
   // GEARBOX
   // left_r counts the UI of the previous word not yet taken. A lock leaves
   // 15 - q of them, and when those hold a whole code-group (the idle byte of
@@ -163,10 +222,12 @@ module bat_us1g_pcs_align
   logic       start_rd_r;
   logic       take;
   logic       lock_now;
+  logic       relock;  // the shadow takes over in this word
   logic       two;
 
+  assign lock_now = lock_found && (!lock_r || i_lost);
+  assign relock = i_lost && shadow_r && examine0_r && !lock_found;
   assign take = lock_r && examine0_r;
-  assign lock_now = !lock_r && lock_found && !i_lost;
   assign two = left_r >= 4'd4;
 
   always_ff @(posedge i_clk) begin
@@ -179,20 +240,20 @@ module bat_us1g_pcs_align
       start_rd_r <= 1'b0;
     end else begin
       start_r <= 1'b0;
-      if (i_lost || (lock_r && !examine0_r)) begin
-        lock_r <= 1'b0;
-      end else if (lock_now) begin
+      if (lock_now) begin
         lock_r     <= 1'b1;
         start_r    <= 1'b1;
         start_rd_r <= lock_rd;
         burst_r    <= !burst_r;
-        if (lock_pos <= 4'd5) begin
-          left_r <= 4'd5 - lock_pos;
-          even_r <= 1'b1;
-        end else begin
-          left_r <= 4'd15 - lock_pos;
-          even_r <= 1'b0;
-        end
+        left_r     <= found_left;
+        even_r     <= found_even;
+      end else if (relock) begin
+        lock_r  <= 1'b1;
+        burst_r <= !burst_r;
+        left_r  <= shadow_left;
+        even_r  <= shadow_even;
+      end else if (i_lost || (lock_r && !examine0_r)) begin
+        lock_r <= 1'b0;
       end else if (take) begin
         left_r <= two ? left_r - 4'd4 : left_r + 4'd6;
         even_r <= two ? even_r : !even_r;
@@ -200,6 +261,9 @@ module bat_us1g_pcs_align
     end
   end
 
+  // Code-groups at the locked alignment and at the shadow's
+  us1g_cg_t [CG_PER_CYCLE-1:0] cg_locked;
+  us1g_cg_t [CG_PER_CYCLE-1:0] cg_shadow;
   us1g_cg_t [CG_PER_CYCLE-1:0] cg;
 
   always_comb begin
@@ -207,26 +271,41 @@ module bat_us1g_pcs_align
     logic [5:0] second;
     first = 6'(W) - 6'(left_r);
     second = first + 6'(CG_W);
-    cg[0].valid = take;
-    cg[0].raw = pair_wide[first+:CG_W];
-    cg[0].even = even_r;
-    cg[0].burst = burst_r;
-    cg[0].rel = -REL_W'(left_r);
-    cg[1].valid = take && two;
-    cg[1].raw = pair_wide[second+:CG_W];
-    cg[1].even = !even_r;
-    cg[1].burst = burst_r;
-    cg[1].rel = REL_W'(CG_W) - REL_W'(left_r);
+    cg_locked[0].valid = take;
+    cg_locked[0].raw = pair_wide[first+:CG_W];
+    cg_locked[0].even = even_r;
+    cg_locked[0].burst = burst_r;
+    cg_locked[0].rel = -REL_W'(left_r);
+    cg_locked[1].valid = take && two;
+    cg_locked[1].raw = pair_wide[second+:CG_W];
+    cg_locked[1].even = !even_r;
+    cg_locked[1].burst = burst_r;
+    cg_locked[1].rel = REL_W'(CG_W) - REL_W'(left_r);
   end
+
+  always_comb begin
+    cg_shadow[0].valid = 1'b1;
+    cg_shadow[0].raw   = pair_wide[shadow_first+:CG_W];
+    cg_shadow[0].even  = shadow_even_r;
+    cg_shadow[0].burst = !burst_r;
+    cg_shadow[0].rel   = -REL_W'(shadow_left_r);
+    cg_shadow[1].valid = shadow_two;
+    cg_shadow[1].raw   = pair_wide[shadow_first+6'(CG_W)+:CG_W];
+    cg_shadow[1].even  = !shadow_even_r;
+    cg_shadow[1].burst = !burst_r;
+    cg_shadow[1].rel   = REL_W'(CG_W) - REL_W'(shadow_left_r);
+  end
+
+  assign cg = relock ? cg_shadow : cg_locked;
 
   // WORD MARKERS
   us1g_word_t word;
 
   always_comb begin
-    word.start = start_r;
-    word.rd = start_rd_r;
+    word.start = start_r || relock;
+    word.rd = relock ? shadow_rd_r : start_rd_r;
     word.finish = lock_r && !examine0_r;
-    word.count = {take && two, take && !two};
+    word.count = {cg[1].valid, cg[0].valid && !cg[1].valid};
     word.sd_rise = examine0_r && !sd1_r;
     word.sd_fall = on0_r && on1_r && sd1_r && !examine0_r;
     word.word_time = time0_r;
@@ -255,6 +334,11 @@ module bat_us1g_pcs_align
   a_start_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> lock_r || i_lost)
   else $error("bat_us1g_pcs_align: a burst started without lock");
+
+  a_relock_after_lock :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) relock |-> shadow_age_r != '0
+      && shadow_age_r < 3'(LOST_DELAY))
+  else $error("bat_us1g_pcs_align: the shadow took over from a lock too old to count");
 `endif
 
 endmodule

@@ -9,7 +9,7 @@ module bat_us1g_pcs_frame
     input us1g_dec_t  [CG_PER_CYCLE-1:0] i_dec,
     input us1g_word_t                    i_word,
 
-    output logic            o_lost,  // lock lost, to the gearbox
+    output logic            o_lost,  // lock lost in this word, to the gearbox
     output us1g_pcs_out_t   o_out,   // bytes of the word 8 cycles back
     output us1g_pcs_early_t o_early  // reports of the word 7 cycles back
 );
@@ -538,6 +538,10 @@ module bat_us1g_pcs_frame
   end
 
   // OUTPUT
+  // Lost lock goes to the gearbox in the cycle it is found, to shorten the
+  // words that went out at the old alignment.
+  assign o_lost = lost;
+
   // The bytes wait one more cycle, so that an orphan run found to end at the
   // next word's first code-group can still leave with its last code-group.
   us1g_pcs_out_t out_r;
@@ -548,7 +552,6 @@ module bat_us1g_pcs_frame
       out_r   <= '0;
       o_out   <= '0;
       o_early <= '0;
-      o_lost  <= 1'b0;
     end else begin
       state_r <= state;
       out_r   <= out;
@@ -564,7 +567,6 @@ module bat_us1g_pcs_frame
         };
       end
       o_early <= early;
-      o_lost  <= lost;
     end
   end
 
