@@ -178,7 +178,7 @@ class Burst:
 # in which its preamble byte 1 leaves, from the slots armed in that cycle.
 PREAMBLE = (0x55, 0xD5, 0x55, 0x55)
 SD_DECIDE = 6  # the signal detect collision is decided this many cycles after the fall
-LOST_FEEDBACK = 6  # a lock lost at word k stops the gearbox at word k + 6
+LOST_FEEDBACK = 5  # a lock lost at word k is known to the gearbox at word k + 5
 
 
 class Receiver:
@@ -210,6 +210,7 @@ class Receiver:
         self.burst = 0
         self.start_pending = False
         self.start_rd = 0
+        self.shadow = None
         self.epoch += 1
 
     def window(self, start, word_ok):
@@ -237,19 +238,6 @@ class Receiver:
         word_ok = self.word_ok
         ex = word_ok[k]
         lost_now = (k - LOST_FEEDBACK) in self.lost_words
-        take = self.lock and ex
-        groups = []
-        if take:
-            for n in range(2 if self.left >= 4 else 1):
-                first = WORD * k - self.left + 10 * n
-                raw = ui[first:first + 10]
-                groups.append({"raw": raw, "even": self.even if n == 0 else not self.even, "burst": self.burst,
-                               "rel": -self.left + 10 * n, "word": k})
-        record = {"k": k, "start": self.start_pending, "rd": self.start_rd, "finish": self.lock and not ex,
-                  "sd_rise": bool(ex and not (k > 0 and word_ok[k - 1])),
-                  "sd_fall": bool(self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex),
-                  "groups": groups}
-        self.start_pending = False
 
         found = None
         if ex:
@@ -264,29 +252,69 @@ class Receiver:
                     found = q
                     break
 
-        if lost_now or (self.lock and not ex):
-            self.lock = False
-        elif not self.lock and found is not None:
-            q = found
+        # A lock found in the words between a lost lock and its report takes
+        # over in the word of the report, as if the search had run in them
+        relock = lost_now and found is None and self.shadow is not None and ex
+        if relock:
+            left, even, burst = self.shadow["left"], self.shadow["even"], self.burst ^ 1
+        else:
+            left, even, burst = self.left, self.even, self.burst
+        take = (self.lock and ex) or relock
+        groups = []
+        if take:
+            for n in range(2 if left >= 4 else 1):
+                first = WORD * k - left + 10 * n
+                raw = ui[first:first + 10]
+                groups.append({"raw": raw, "even": even if n == 0 else not even, "burst": burst,
+                               "rel": -left + 10 * n, "word": k})
+        record = {"k": k, "start": self.start_pending or relock,
+                  "rd": self.shadow["rd"] if relock else self.start_rd, "finish": self.lock and not ex,
+                  "sd_rise": bool(ex and not (k > 0 and word_ok[k - 1])),
+                  "sd_fall": bool(self.on(k) and k > 0 and self.on(k - 1) and word_ok[k - 1] and not ex),
+                  "groups": groups}
+        self.start_pending = False
+
+        def lock_state(q):
             p = WORD * k + q
             rd = 1 if ui[p - 9:p + 1] == self.k_n else 0
-            self.lock = True
-            self.start_pending = True
-            self.burst ^= 1
             if q <= 5:
                 # the idle code-group after the third K28.5 is skipped but
                 # still moves the running disparity
-                rd = rd_after(ui[p + 1:p + 11], rd)
-                self.left, self.even = 5 - q, True
-            else:
-                self.left, self.even = 15 - q, False
-            self.start_rd = rd
+                return 5 - q, True, rd_after(ui[p + 1:p + 11], rd)
+            return 15 - q, False, rd
+
+        def advanced(left, even):
+            return (left - 4, even) if left >= 4 else (left + 6, not even)
+
+        if found is not None and (not self.lock or lost_now):
+            self.lock = True
+            self.start_pending = True
+            self.burst ^= 1
+            self.left, self.even, self.start_rd = lock_state(found)
+        elif relock:
+            self.lock = True
+            self.burst ^= 1
+            self.left, self.even = advanced(left, even)
+        elif lost_now or (self.lock and not ex):
+            self.lock = False
         elif take:
-            if self.left >= 4:
-                self.left -= 4
+            self.left, self.even = advanced(self.left, self.even)
+
+        # The shadow: the gearbox as a lock at the newest pattern of the last
+        # LOST_FEEDBACK - 1 words would run it
+        if found is not None:
+            left, even, rd = lock_state(found)
+            self.shadow = {"left": left, "even": even, "rd": rd, "age": 1}
+        elif self.shadow is not None:
+            sh = self.shadow
+            if not ex or sh["age"] >= LOST_FEEDBACK - 1:
+                self.shadow = None
             else:
-                self.left += 6
-                self.even = not self.even
+                for n in range(2 if sh["left"] >= 4 else 1):
+                    first = WORD * k - sh["left"] + 10 * n
+                    sh["rd"] = rd_after(ui[first:first + 10], sh["rd"])
+                sh["left"], sh["even"] = advanced(sh["left"], sh["even"])
+                sh["age"] += 1
         for g in groups:
             g["index"] = len(self.sequence)
             g["burst"] = (self.epoch, g["burst"])
@@ -1048,6 +1076,37 @@ def mode_lock(rng, bench):
     return clean, lost
 
 
+def mode_relock(rng, bench):
+    """Lock lost by four strikes at the end of one burst of a discovery
+    window, and a second burst right after them with the least sync time. Its
+    /I/ start at bit 1 to 31 from the word of the fourth strike, so that its
+    /S/ ends in the 5th to 7th word after that word."""
+    plan = Plan(bench)
+    clean = []
+    invalid = (bits_of("0000000000"), bits_of("1111111111"))
+    probe = Burst()
+    probe.idle(bench.sync_time)
+    probe.frame([0] * 64, False, 6)
+    length = len(probe.bits())
+    for start_bit in range(1, 2 * WORD):
+        for fec in (False, True):
+            w = plan.window(2 * frame_tq([(64, fec)]) + 20, disc=True, llid=60 + start_bit)
+            # The fourth strike ends at bit last of its word
+            last = min(start_bit - 1, WORD - 1)
+            skew = (last - bench.ui_of_tq(w["bd"] - w["sync"]) - length - 39) % WORD
+            r = bench.burst(w, skew=skew, frames=[(64, False, 6)], sd_after=12)
+            lost_word = (r["end"] + 39) // WORD
+            assert (r["end"] + 39) % WORD == last
+            r2 = bench.burst(w, start_ui=WORD * lost_word + start_bit, frames=[(64, fec, 6)])
+            for strike in range(4):
+                bench.line.put(r["end"] + 10 * strike, invalid[strike % 2])
+            assert (r2["first"] + 9) // WORD in (lost_word + 5, lost_word + 6, lost_word + 7)
+            clean += r["frames"] + r2["frames"]
+            bench.expect(r["first"], "accept")
+            bench.expect(r2["first"], "accept")
+    return clean, []
+
+
 def mode_delimiters(rng, bench):
     plan = Plan(bench)
     good, lost, kept = [], [], []
@@ -1418,6 +1477,7 @@ def mode_reset(rng, bench):
 MODES = {
     "payload": (mode_payload, 1),
     "lock": (mode_lock, 0),
+    "relock": (mode_relock, 1),
     "delimiters": (mode_delimiters, 0),
     "start": (mode_start, 0),
     "timing": (mode_timing, 0),
