@@ -1424,12 +1424,17 @@ units were built and joined at the top gave the rows M39 to M44.
        ``w + 6``. The comma search resumes only with word ``w + 7``, so the
        start is never seen and nothing is counted for the burst.
      - medium
-     - Not fixed in this release. The blind time of 6 words after lost lock
-       matters only when a second burst follows a lost lock at once with a
-       sync time under about 8 TQ, far below the reset value of 54 TQ. It is
-       listed in the known issues of the README.
-     - none yet (a ``us1g_pcs_lock`` case of a second burst locking within
-       6 words of a lost lock)
+     - Fixed in the gearbox. Lost lock now comes back from the delineation
+       without a register, in word ``w + 5``. A shadow state follows the
+       newest lock found in the four words before, and in word ``w + 5`` it
+       takes over and opens the new burst, so that every code-group from
+       there on leaves at the new alignment. Any burst whose /I/ begin after
+       the code-group that lost lock is thus seen at 4 TQ (bat_us1g_pcs,
+       unit notes).
+     - ``us1g_pcs_relock`` (a second burst of a discovery window at 4 TQ
+       whose /I/ begin right after the fourth strike or up to bit 31 from
+       word ``w``, plain and FEC, each accepted with its arrival time and
+       its frame delivered)
    * - M40
      - A frame cut at the limit, followed past the limit by the data of a
        frame whose start has 4 bit errors. The interface counted the orphan

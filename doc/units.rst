@@ -800,11 +800,26 @@ reported. Code-groups past the limit count no collision and nothing in
 ``US1G_CODE_ERR``, so a K28.5 just past the limit gives a cut and not a
 collision.
 
-After lost lock the comma search starts again with the 7th word after the
-word that held the code-group that lost it. A lock that no examined word
-follows (a pulse or a fall of ``i_rate1g`` in the next cycle) is a burst with
-nothing in it, and no ``burst_end`` is sent for it. While ``i_rst_n`` is low
-nothing leaves, and the words in flight are lost without a count.
+The delineation sends lost lock to the gearbox in the cycle in which it
+finds it, when the gearbox takes the 5th word after the word that held the
+code-group that lost it. The four words between have already gone out at the
+old alignment. The comma search runs in those words all the same, and a
+second gearbox state, the shadow, follows the newest lock found in the last
+four words as the gearbox would have run it, running disparity included. A
+word that is not examined drops the shadow. In the word in which the loss
+arrives, the shadow takes over when it holds a lock: that word's code-groups
+leave at the shadow's alignment and open a new burst. A lock found in that
+word itself is taken as any other lock, and with no lock in the five words
+the search simply goes on. A burst whose /I/ begin after the code-group that
+lost lock is therefore locked and has its first start found with the least
+``SYNC_TIME_1G`` of 4 TQ, because its third K28.5 ends in the 3rd word or
+later and its /S/ in the 5th word or later. Its /I/ before the takeover are
+not passed on.
+
+A lock that no examined word follows (a pulse or a fall of ``i_rate1g`` in
+the next cycle) is a burst with nothing in it, and no ``burst_end`` is sent
+for it. While ``i_rst_n`` is low nothing leaves, and the words in flight are
+lost without a count.
 
 The frame context ``us1g_ctx_t`` is 47 bits:
 
