@@ -208,16 +208,6 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
   the unit notes require, so a combinational path runs from the burst
   receiver's slot registers through the PCS's window check to its outputs.
   It has been timed only in the PCS's own synthesis run.
-- After lost lock the 1G comma search starts again only with the 7th word
-  after the word that lost it. A second burst in a discovery window that
-  locks at once and sends its /S/ within those words, which needs a
-  `SYNC_TIME_1G` under about 8 TQ (reset value 54), is not seen and counts
-  nothing (design review, row M39).
-- The MPCP frame builder samples the configuration fields of a GATE or
-  REGISTER when the frame's candidate is loaded, as in release 1.0, while
-  the unit notes say when its descriptor is taken. The two differ only for a
-  configuration write that completes between those cycles, which no test
-  makes.
 - A raise of `WIN_TOL` or `RX_RESET_LEAD` is taken only while the schedule
   is idle (`STATUS.SCHED_BUSY` clear), so raising either in service needs
   discovery, the allocator's LLIDs and host grants stopped until the
