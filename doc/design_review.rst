@@ -723,7 +723,9 @@ row, both rows say so.
 A further review worked cases through the rows M25 to M30 and gave the rows
 M31 to M34, recorded in the same way. A review of the notes of
 ``bat_us1g_mac`` gave the rows M35 to M38. A review of the notes added while the 1G
-units were built and joined at the top gave the rows M39 to M44.
+units were built and joined at the top gave the rows M39 to M44. A review
+of the relock after lost lock (row M39) and of the cycle in which an MPCP
+frame samples its configuration gave the rows M45 to M49.
 
 .. list-table::
    :header-rows: 1
@@ -1485,3 +1487,100 @@ units were built and joined at the top gave the rows M39 to M44.
        finished record for the store, which is what the assertion measures.
      - ``us1g_fec_budget`` (lines that break the gap, under the stage
        assertion)
+   * - M45
+     - A 1G discovery window at ``SYNC_TIME_1G`` 4 TQ. Lock is lost on a
+       code-group that ends at bit 3 of word ``w`` and the next burst's /I/
+       begin at bit 4. Its third K28.5 ends at bit 5 of ``w + 3``, so the
+       shadow holds that lock, and its /S/ starts at bit 4 of ``w + 5``.
+       ``i_sd`` is low for word ``w + 4`` only. The notes drop the shadow
+       only in a word that is not examined, and a word with ``i_sd`` low is
+       examined (interface, Receiver, and the notes' own example of a pulse
+       or a fall of ``i_rate1g``), so the shadow takes over in ``w + 5`` and
+       the burst is accepted with its frame. The same lock found by the
+       ordinary search ends with its burst at the low signal detect
+       (interface, Reception), the /S/ then opens nothing, and the fall of
+       signal detect after the burst counts a ``COLLISION``. A test cannot
+       tell which outcome is required.
+     - medium
+     - open. Proposed: a word in which the comma search does not run
+       (``i_sd`` low, a pulse, ``i_rate1g`` low) drops the shadow, as signal
+       detect low ends a locked burst. Row M39 and the notes then claim the
+       relock for a burst with signal detect high from its /I/ to its start.
+     - none yet (``us1g_pcs_relock`` with ``i_sd`` low for one word at each
+       of ``w + 1`` to ``w + 5``)
+   * - M46
+     - Lock lost on a code-group that ends at bit 0 to 5 of word ``w``, and
+       a burst whose /I/ begin right after it. Its first K28.5 ends in
+       ``w`` itself, while the notes say the search runs in the four words
+       after ``w``. When the shadow holds a lock and a lock at another
+       alignment is found in the word in which the loss arrives (two
+       overlapping discovery bursts), the notes give both the takeover and
+       the new lock, with no order. The README still lists the blind time
+       of row M39 as a known issue, and the test plan has no row for
+       ``us1g_pcs_relock``.
+     - low
+     - open. The notes say that the search runs in every examined word
+       while locked and the shadow follows each lock it finds, and that a
+       lock found in the word of the loss wins over the shadow as the
+       newest. The README item goes and the test plan gets the test's row.
+     - ``us1g_pcs_relock`` covers the first case (/I/ from right after the
+       fourth strike), none yet for the second
+   * - M47
+     - A REGISTER with ``rate_1g`` is presented in cycle ``p`` while a
+       2,000-byte client frame leaves, so it is loaded as the candidate in
+       ``p`` and taken about 120 cycles later. A write of ``SYNC_TIME_1G``
+       from 54 to 60 completes in ``p + 10``. The unit notes now put 54 in
+       the REGISTER, while the interface (MPCP frames) gives the register
+       values of the cycle in which the MAC takes the frame, 60, and a test
+       or ONU model written from it expects 60. The REGISTER_ACK window is
+       formed from the registers after the REGISTER left, so with 54 the
+       ONU's /S/ arrives 6 TQ before the expected start, outside
+       ``WIN_TOL``, and the burst counts unexpected and the window missed.
+       Under the interface rule only a write between the take and the grant
+       request has that effect. The new rule also rests on cycles that no
+       port shows: the cycle in which a REGISTER displaces a waiting GATE is
+       not given relative to its presentation, and the reload of the
+       displaced GATE falls under neither clause. Even with no client frame,
+       a write completing in ``p`` or ``p + 1`` before the take in ``p + 2``
+       differs.
+     - medium
+     - open. The interface decides: the builder samples the configuration
+       fields in the cycle of ``o_reg_ready`` or ``o_gate_ready``, and the
+       notes return to that rule. If the builder is kept instead, the
+       interface changes in the same commit, with the displacement cycle
+       and the displaced GATE's reload stated.
+     - none yet (``ds_mac_mpcp_1g`` with writes of ``SYNC_TIME_1G``,
+       ``LASER_ON_1G`` and ``OLT_MAC_LO`` completing in each cycle from
+       ``p - 1`` to the /S/, with and without a client frame, and with a
+       REGISTER displacing a 1G discovery GATE)
+   * - M48
+     - A unicast GATE waits behind a client frame and is taken in ``t``.
+       Its timestamp ``T`` is written 4 cycles later and its first grant
+       starts at ``T + 650``. ``GATE_LEAD`` is written from 625 to 700,
+       completing in ``t - 1``. The multiplexer paragraph checks the GATE
+       when it is taken, which cancels it. The new sentence, that the late
+       check reads ``GATE_LEAD`` in every cycle up to the take, fits a
+       check registered a cycle ahead, which still sees 625 and sends it,
+       and also a sticky late flag: with writes from 625 to 2,000 in
+       ``t - 50`` and back to 625 in ``t - 20`` the GATE is cancelled under
+       that reading and sent under the other. ``EV_DS_GATE_CANCEL`` and the
+       ONU's grant are thus open.
+     - medium
+     - open. The notes name the one cycle whose ``GATE_LEAD`` decides, the
+       take as the multiplexer paragraph says, so a write that completes
+       before the take counts, and "in every cycle" goes.
+     - none yet (a GATE at the lateness edge with ``GATE_LEAD`` writes
+       completing in ``t - 2``, ``t - 1`` and ``t``, and a raise and
+       lowering while it waits)
+   * - M49
+     - ``OLT_MAC_LO`` and ``OLT_MAC_HI`` are written in two accesses that
+       complete in ``c`` and ``c + 2``. A GATE or REGISTER that samples in
+       ``c + 1`` or ``c + 2`` carries a source address that is neither the
+       old nor the new one, under either sampling rule, and no document
+       says so. The README's known issue on MPCP frame fields now says the
+       notes use the take cycle, the opposite of the changed notes.
+     - low
+     - open. The interface says that a frame can carry one half of a
+       changed OLT MAC address, so the host changes it with MPCP frames
+       stopped, and the README item follows the outcome of row M47.
+     - none needed at the ports beyond row M47
