@@ -1544,11 +1544,17 @@ frame samples its configuration gave the rows M45 to M49.
        a write completing in ``p`` or ``p + 1`` before the take in ``p + 2``
        differs.
      - medium
-     - open. The interface decides: the builder samples the configuration
-       fields in the cycle of ``o_reg_ready`` or ``o_gate_ready``, and the
-       notes return to that rule. If the builder is kept instead, the
-       interface changes in the same commit, with the displacement cycle
-       and the displaced GATE's reload stated.
+     - The builder is kept and the interface changes with it (MPCP
+       frames): the values are those of the cycle in which the descriptor is
+       loaded, the first cycle it is presented with no other MPCP frame
+       waiting, and a GATE displaced by a REGISTER is loaded again with the
+       values of its new load cycle. Because the overheads reach an ONU only
+       in its REGISTER and placement reads them per request, no sampling
+       cycle keeps a write in service safe (the case above fails under the
+       take rule too when the write falls between the take and the grant
+       request), so the interface now says that the host changes a rate's
+       overheads only while no ONU of that rate is registered or
+       registering.
      - none yet (``ds_mac_mpcp_1g`` with writes of ``SYNC_TIME_1G``,
        ``LASER_ON_1G`` and ``OLT_MAC_LO`` completing in each cycle from
        ``p - 1`` to the /S/, with and without a client frame, and with a
@@ -1566,9 +1572,10 @@ frame samples its configuration gave the rows M45 to M49.
        that reading and sent under the other. ``EV_DS_GATE_CANCEL`` and the
        ONU's grant are thus open.
      - medium
-     - open. The notes name the one cycle whose ``GATE_LEAD`` decides, the
-       take as the multiplexer paragraph says, so a write that completes
-       before the take counts, and "in every cycle" goes.
+     - The interface (MPCP frames) and the notes name the cycle: the check
+       at the take uses ``GATE_LEAD`` as it stood three cycles before, so a
+       write that completes in ``w`` applies to GATEs taken from ``w + 3``.
+       With that rule no sticky reading remains.
      - none yet (a GATE at the lateness edge with ``GATE_LEAD`` writes
        completing in ``t - 2``, ``t - 1`` and ``t``, and a raise and
        lowering while it waits)
@@ -1580,7 +1587,7 @@ frame samples its configuration gave the rows M45 to M49.
        says so. The README's known issue on MPCP frame fields now says the
        notes use the take cycle, the opposite of the changed notes.
      - low
-     - open. The interface says that a frame can carry one half of a
-       changed OLT MAC address, so the host changes it with MPCP frames
-       stopped, and the README item follows the outcome of row M47.
+     - The interface (MPCP frames) says that a frame loaded between the
+       two writes carries one half of each, so the host changes
+       ``OLT_MAC`` with MPCP frames stopped. The README item is gone.
      - none needed at the ports beyond row M47

@@ -318,8 +318,25 @@ every other REGISTER the rate of its LLID (`Upstream rates`_). The upstream
 FEC byte is 0x01 only in a REGISTER with the register flag to an LLID
 registered with FEC, so every REGISTER to a 10G ONU, and every discovery
 GATE for 10G ONUs, is the same frame as in release 1.0. The register values
-in a REGISTER or discovery GATE are those of the cycle in which the MAC
-takes the frame for sending.
+in a REGISTER or discovery GATE (the burst overheads, the sync time and
+``OLT_MAC``) are sampled when the MAC loads the frame's descriptor as its
+next MPCP frame. That is the first cycle in which the descriptor is presented
+while no other MPCP frame waits, so a write that completes in cycle ``w``
+reaches the frames loaded from ``w + 1``. A REGISTER presented while a GATE
+waits takes its place, and the GATE is loaded again, with the values of that
+cycle, once the REGISTER has been taken. A loaded frame can wait about 120
+cycles for a 2,000-byte client frame to end.
+
+The burst overheads reach an ONU only in the REGISTER that it gets, and
+placement uses the values in effect when each request is taken (Grant
+arithmetic). The host therefore changes the overheads of a rate only while
+no ONU of that rate is registered or registering, because a window placed
+with other values than the ONU's misses its burst. It changes ``OLT_MAC``
+only while no MPCP frame is sent, because its two halves are written in
+separate accesses and a frame loaded between them carries one half of each.
+The late check of a GATE uses ``GATE_LEAD`` as it stood three cycles before
+the GATE is taken, so a write that completes in ``w`` applies to GATEs taken
+from ``w + 3``.
 
 A 1G ONU counts each waiting frame in its REPORT as the line bytes that the
 frame takes at 1.25 Gb/s, with its preamble and gap, and with its parity and

@@ -85,12 +85,11 @@ is presented. An MPCP frame's /S/ block leaves exactly 4 cycles after its
 ``o_reg_ready`` or ``o_gate_ready``, and ``o_gate_done_valid`` follows one
 cycle after the ready. While an MPCP frame is eligible, client frames wait for
 its start. Configuration fields in an MPCP frame are sampled in the cycle its
-descriptor is loaded as the candidate, which is the cycle it is presented when
-no candidate waits, or the cycle a REGISTER displaces a waiting GATE. A frame
-waits as the candidate while a client frame ends, so a configuration write
-that completes in that time reaches the next frame, not this one.
-``GATE_LEAD`` is the exception, because the late check reads it in every
-cycle up to the take. A GATE carries only ``count`` grants, and a discovery GATE
+descriptor is loaded as the candidate (interface, MPCP frames). The late
+check subtracts ``GATE_LEAD`` from the first grant's start in every cycle,
+and the take decides on the result registered two cycles before it, so a
+``GATE_LEAD`` write that completes in ``w`` counts for a take from ``w + 3``.
+A GATE carries only ``count`` grants, and a discovery GATE
 carries grant 0 and then the sync time. ``EV_DS_FRAME``, ``EV_DS_GATE_SENT``
 and ``EV_DS_REG_SENT`` pulse in the cycle the /S/ block leaves, and ingress
 events and ``EV_DS_GATE_CANCEL`` one cycle after their cause.
