@@ -30,7 +30,7 @@ include tools/synth.mk
 PNR_LIST = rtl/bat_olt.f
 PNR_UNITS ?= bat_time bat_ds_mac bat_ds_pcs bat_us_sync bat_us_fec bat_us_mac bat_us1g_pcs \
   bat_us1g_fec bat_us1g_mac bat_disc bat_dba bat_grant bat_stats bat_regs
-PNR_PARAMS = bat_regs:STATS_EN=1
+PNR_PARAMS = bat_regs:STATS_EN=1,US1G_EN=1 bat_stats:US1G_EN=1
 PNR_CORES ?= 4
 
 pnr: builds
