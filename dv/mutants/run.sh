@@ -95,16 +95,18 @@ fi
 
 # EQUIVALENCE PROOF
 # The proof of a mutant listed in equivalent.txt runs in $folder/proof_ID on
-# an unchanged copy of rtl/ (gold) and a mutated one (gate), with the job file
-# dv/mutants/equiv_ID.eqy, and leaves its verdict in $folder/proof_ID/result.
-# Only a run that ends in PASS proves the mutant equivalent. A failed,
-# undecided, timed-out or crashed run does not. A proof holds one job of the
-# pool and still runs up to JOBS partitions at once, so that the longest proof
+# an unchanged copy of rtl/ (gold) and a mutated one (gate), and leaves its
+# verdict in $folder/proof_ID/result. Its job file is either
+# dv/mutants/equiv_ID.eqy, an equivalence check from any state, or
+# dv/mutants/equiv_ID.sby, a miter of the two copies proved from reset, whose
+# wrappers (dv/mutants/bat_mut_*.sv) are copied beside it. Only a run that
+# ends in PASS proves the mutant equivalent. A failed, undecided, timed-out or
+# crashed run does not. A proof holds one job of the pool and an equivalence
+# check still runs up to JOBS partitions at once, so that the longest proof
 # ends early and its time-out is not spent waiting for a core.
 if [[ ${1:-} == --prove ]]; then
   id=$2
   dir=$folder/proof_$id
-  job=dv/mutants/equiv_$id.eqy
   verdict() {
     echo "$1" > "$dir/result"
     echo "$1"
@@ -114,12 +116,20 @@ if [[ ${1:-} == --prove ]]; then
   mkdir -p "$dir/gold" "$dir/gate"
   cp -r rtl "$dir/gold/"
   cp -r rtl "$dir/gate/"
+  if [[ -f dv/mutants/equiv_$id.sby ]]; then
+    job=dv/mutants/equiv_$id.sby
+    command=(sby -f proof.sby)
+    cp dv/mutants/bat_mut_*.sv "$dir/"
+  else
+    job=dv/mutants/equiv_$id.eqy
+    command=(eqy -f -j "${JOBS:-1}" proof.eqy)
+  fi
   [[ -f $job ]] || verdict "NOPROOF  $id: $job is missing"
   mutate "$dir/gate" "$id" || verdict "NOPROOF  $label: $problem"
-  cp "$job" "$dir/proof.eqy"
+  cp "$job" "$dir/proof.${job##*.}"
   start=$SECONDS
   code=0
-  (cd "$dir" && timeout "${PROOF_TIMEOUT:-900}" eqy -f -j "${JOBS:-1}" proof.eqy > proof.log 2>&1) || code=$?
+  (cd "$dir" && timeout "${PROOF_TIMEOUT:-900}" "${command[@]}" > proof.log 2>&1) || code=$?
   seconds=$((SECONDS - start))
   if ((code == 0)) && tail -n 1 "$dir/proof.log" | grep -q 'DONE (PASS, rc=0)$'; then
     verdict "PROVED   $label in $seconds s"
