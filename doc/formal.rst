@@ -763,12 +763,13 @@ harness, and each run failed:
 Equivalent mutants
 ------------------
 
-Two mutants of ``dv/mutants/mutants.tsv`` survive their tests because they do
+Six mutants of ``dv/mutants/mutants.tsv`` survive their tests because they do
 not change what the design does (``dv/mutants/equivalent.txt`` gives the
-reasons). ``make mutants`` proves each of them equivalent with eqy, on an
-unchanged copy of ``rtl/`` and a copy with the mutant applied, with the job
-file ``dv/mutants/equiv_<id>.eqy``. A mutant counts as equivalent only when its
-test passes and its proof ends in PASS. A failed, undecided, timed-out (after
+reasons). ``make mutants`` proves each of them equivalent on an unchanged copy
+of ``rtl/`` and a copy with the mutant applied, with the job file
+``dv/mutants/equiv_<id>.eqy`` (eqy, from any state) or
+``dv/mutants/equiv_<id>.sby`` (SymbiYosys, from reset). A mutant counts as
+equivalent only when its test passes and its proof ends in PASS. A failed, undecided, timed-out (after
 15 minutes) or crashed proof counts it as a survivor, and so does a missing
 job file.
 
@@ -790,6 +791,17 @@ job file.
      - smtbmc bitwuzla, induction depth 6, on 2 partitions
      - PASS
      - 225
+   * - 40
+     - ``bat_us1g_mac``
+     - eqy, induction depth 3, on 1 partition
+     - PASS
+     - 276
+   * - 32, 33, 35
+     - ``bat_us1g_pcs``
+     - miter of ``bat_us1g_pcs_frame`` from reset, k-induction depth 4,
+       smtbmc yices
+     - PASS
+     - 146, 145, 85
 
 These times are from one ``make mutants`` with ``JOBS=2`` on two cores of the
 shared machine, at a load average between 25 and 50. Both proofs start first,
@@ -803,6 +815,24 @@ same job files with a wrong change
 in place of each mutant (mutant 1 loading 2'd2 whenever ``c_live_r`` is set,
 mutant 30 comparing ``r1_rest < 2``) end in FAIL, so each setup can tell an
 equivalent mutant from a real fault.
+
+The mutants of ``bat_us1g_pcs`` change its state only in cases that its
+reachable states exclude, which an any-state proof cannot use. Each is proved
+on a miter of the unit's delineation stage (``dv/mutants/bat_mut_us1g_pcs_frame.sv``):
+both copies start in reset, every output is asserted equal, and invariants of
+the stage (the two copies hold the same history and state except the running
+disparity during a start or outside a burst, offsets in range, strike count
+below 4, byte count during a start) are proved beside the outputs, never
+assumed. Five facts of the stage's inputs are assumed: the gearbox never
+sends 3 code-groups, a word that ends a burst carries none, the first
+code-group's offset is -9 to 0 and the second's 1 to 6, and the fifth of
+``localTime`` is at most 4. Each is argued from the RTL of the gearbox and
+``bat_time`` in the miter's comments, but not proved. A miter of the whole
+unit with abc pdr had not ended after 5.5 minutes and was stopped. The same
+job with a wrong change of each line (``ui < 50``, ``frame != PLAIN``, and
+clearing ``bad`` on the carrier) fails its induction. The times above are
+from one ``make mutants MUTANTS="32 33 34 35"`` and one of rows 36 to 43
+with ``JOBS=2`` at a load average near 23.
 
 Not proved
 ----------

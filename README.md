@@ -143,7 +143,7 @@ measured on.
 | netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
 | line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 97.2% of lines and 97.4% of branches after exclusions (96.2% and 96.2% before), 137 of 139 cover points hit and one listed unreachable with its reason, from 36 runs of the coverage list; the missing point (`c_report_meets_host`) is hit by a directed case added to `disc_smoke` since, under Verilator, and five small 1G unit runs have left the list since, so the target has not been run again on this exact list | `make coverage` |
-| mutants | every one killed | of the first 30, 27 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason; of the 12 drawn in the 1G units, 8 killed, 1 proved equivalent, and 3 in `bat_us1g_pcs` surviving and left out of CI (Known issues) | `make mutants` |
+| mutants | every one killed | of the first 30, 27 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason; of the 12 drawn in the 1G units, 8 killed and 4 proved equivalent (mutants 32, 33 and 35 of `bat_us1g_pcs` by a miter of its delineation stage from reset, with five input facts assumed, Known issues), all in CI | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement of windows of both rates | `make formal` |
 | LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
 
@@ -194,16 +194,12 @@ margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
   six-core parts it may come close to the two-hour limit. The coverage
   list, with Verilator builds of the full design and its top-level runs,
   is the largest part.
-- The mutant rows of `bat_us1g_pcs` do not run in CI. Three of its four
-  survive, and none of them can change the unit's outputs: row 32 changes
-  an arm of `ceil_tq` for 60 UI, which its arguments never reach (at most
-  56), row 33 lets the running disparity change during a start, where it is
-  forced after preamble byte 4 before anything reads it, and row 35 changes
-  the item count after a carrier that only the first code-group of a cycle
-  can make, when the second cannot add an item. The equivalence proof starts
-  from any state and so cannot use these facts of the reachable states, a
-  proof of row 32 did not finish, and waiving all three would pass the
-  table's limit of two waivers (`dv/mutants/ci_units.txt`).
+- The proofs of mutants 32, 33 and 35 are made on the delineation stage of
+  `bat_us1g_pcs`, not on the whole unit, whose miter did not finish in a
+  time that CI allows. They assume five facts of the stage's inputs, argued
+  from the RTL of the gearbox and `bat_time` in
+  `dv/mutants/bat_mut_us1g_pcs_frame.sv` but not proved (`doc/formal.rst`,
+  Equivalent mutants).
 - `bat_us1g_pcs` decides a first start from `i_arm1g` of the same cycle, as
   the unit notes require, so a combinational path runs from the burst
   receiver's slot registers through the PCS's window check to its outputs.
