@@ -164,7 +164,8 @@ module bat_us1g_pcs_align
   // took the word that lost it, and the words between went out at the old
   // alignment. The shadow runs the gearbox from the newest lock found in
   // those words, so that a burst that locks there starts with the word in
-  // which the loss is known and its first start is not missed.
+  // which the loss is known and its first start is not missed. A word in
+  // which the search does not run drops it, as it would end a locked burst.
   localparam int LOST_DELAY = 5;
 
   logic       shadow_r;  // a lock found within the last LOST_DELAY - 1 words
@@ -225,6 +226,7 @@ module bat_us1g_pcs_align
   logic       relock;  // the shadow takes over in this word
   logic       two;
 
+  // A lock found in the word of the loss is newer than the shadow and wins
   assign lock_now = lock_found && (!lock_r || i_lost);
   assign relock = i_lost && shadow_r && examine0_r && !lock_found;
   assign take = lock_r && examine0_r;

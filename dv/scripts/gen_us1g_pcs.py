@@ -1104,7 +1104,105 @@ def mode_relock(rng, bench):
             clean += r["frames"] + r2["frames"]
             bench.expect(r["first"], "accept")
             bench.expect(r2["first"], "accept")
-    return clean, []
+    lost = relock_dark_word(bench, plan, invalid, length, clean)
+    relock_two_alignments(bench, plan, clean)
+    return clean, lost
+
+
+def relock_dark_word(bench, plan, invalid, length, clean):
+    """Signal detect low for one word from the 1st to the 5th after the word of
+    the fourth strike. The search does not run in that word, so no lock before
+    it carries over, and the second burst is found only by a lock on three /I/
+    after it: its second /I/ must begin after that word."""
+    lost = []
+    for start_bit in (4, 20, 28):
+        for dark in range(1, LOST_FEEDBACK + 1):
+            fec = (start_bit // 4 + dark) % 2 == 1
+            w = plan.window(2 * frame_tq([(64, fec)]) + 20, disc=True, llid=100 + 8 * dark + start_bit // 4)
+            last = min(start_bit - 1, WORD - 1)
+            skew = (last - bench.ui_of_tq(w["bd"] - w["sync"]) - length - 39) % WORD
+            r = bench.burst(w, skew=skew, frames=[(64, False, 6)], sd_after=12)
+            lost_word = (r["end"] + 39) // WORD
+            r2 = bench.burst(w, start_ui=WORD * lost_word + start_bit, frames=[(64, fec, 6)])
+            for strike in range(4):
+                bench.line.put(r["end"] + 10 * strike, invalid[strike % 2])
+            bench.line.sd[lost_word + dark] = 0
+            found = start_bit + UI_PER_TQ >= WORD * (dark + 1)
+            clean += r["frames"]
+            (clean if found else lost).extend(r2["frames"])
+            bench.expect(r["first"], "accept")
+            bench.expect(r2["first"], "accept", found)
+            bench.expect(r2["first"], "unexpected", False)
+            # The first burst's start came since signal detect rose, so the
+            # short fall counts nothing. A second burst whose start was missed
+            # counts a collision when its signal detect falls.
+            fall = lost_word + dark
+            bench.expect_span(fall + SD_DECIDE, fall + SD_DECIDE, "collision", False)
+            bench.expect_span(r2["sd_off"] + SD_DECIDE, r2["sd_off"] + SD_DECIDE, "collision", not found)
+    return lost
+
+
+def old_grid_loss(bench, r, group):
+    """Last UI of the code-group that makes the fourth strike when the line is
+    read on the code-group grid of burst r from its code-group group on."""
+    rd = 0
+    for bits, _ in r["burst"].groups[:group]:
+        rd = rd_after(bits, rd)
+    strikes = good = 0
+    for _ in range(64):
+        at = r["first_idle"] + 10 * group
+        raw = bench.line.ui[at:at + 10]
+        entry = TABLE.get(to_int(raw))
+        invalid = entry is None or rd not in entry[2] or (entry[1] and entry[0] == K28_5 and group % 2 == 1)
+        rd = rd_after(raw, rd)
+        if invalid:
+            strikes += 1
+            good = 0
+        elif strikes:
+            good += 1
+            if good == GOOD_RUN:
+                strikes -= 1
+                good = 0
+        if strikes == STRIKES_LOST:
+            return at + 9
+        group += 1
+    raise AssertionError("relock: the old grid never loses lock")
+
+
+def relock_two_alignments(bench, plan, clean):
+    """Two discovery bursts that overlap the end of a first one at other
+    alignments. The /I/ of the second break the first burst's grid and lose its
+    lock in word w, and its newest lock ends in word w + 1 or w + 2. The third
+    burst cuts the second off, and its third K28.5 ends in word w + 5, the word
+    in which the loss arrives. The newer lock wins, so the third burst is
+    accepted with its frame."""
+    second = Burst()
+    second.idle(12)
+    second_bits = second.bits()
+    for offset in (3, 7):
+        for pick in (0, -1):
+            fec = pick == -1
+            w = plan.window(2 * frame_tq([(64, fec)]) + 20, disc=True, llid=160 + 2 * offset - pick)
+            r = bench.burst(w, skew=offset, frames=[(64, False, 6)], sd_after=12)
+            y = r["end"] - 4 * UI_PER_TQ + offset
+            bench.line.put(y, second_bits)
+            lost_ui = old_grid_loss(bench, r, (y - r["first_idle"]) // 10)
+            lost_word = lost_ui // WORD
+            choices = []
+            for x in range(WORD * lost_word + 31, WORD * lost_word + 47):
+                locks = [y + 49 + UI_PER_TQ * j for j in range(12) if y + 49 + UI_PER_TQ * j < x]
+                if (x - y) % 10 and locks and locks[-1] // WORD in range(lost_word + 1, lost_word + 5):
+                    choices.append(x)
+            assert choices, "relock: no place for the third burst"
+            x = choices[pick]
+            assert x - y <= len(second_bits)
+            assert (x + 49) // WORD == lost_word + LOST_FEEDBACK
+            r3 = bench.burst(w, start_ui=x, frames=[(64, fec, 6)])
+            bench.line.put(y, second_bits[:x - y])
+            clean += r["frames"] + r3["frames"]
+            bench.expect(r["first"], "accept")
+            bench.expect(r3["first"], "accept")
+            bench.expect(r3["first"], "unexpected", False)
 
 
 def mode_delimiters(rng, bench):
