@@ -1431,8 +1431,9 @@ frame samples its configuration gave the rows M45 to M49.
        newest lock found in the four words before, and in word ``w + 5`` it
        takes over and opens the new burst, so that every code-group from
        there on leaves at the new alignment. Any burst whose /I/ begin after
-       the code-group that lost lock is thus seen at 4 TQ (bat_us1g_pcs,
-       unit notes).
+       the code-group that lost lock, with ``i_sd`` high from its /I/ to its
+       start, is thus seen at 4 TQ (bat_us1g_pcs, unit notes). Rows M45 and
+       M46 made the rules of the shadow exact.
      - ``us1g_pcs_relock`` (a second burst of a discovery window at 4 TQ
        whose /I/ begin right after the fourth strike or up to bit 31 from
        word ``w``, plain and FEC, each accepted with its arrival time and
@@ -1502,12 +1503,21 @@ frame samples its configuration gave the rows M45 to M49.
        signal detect after the burst counts a ``COLLISION``. A test cannot
        tell which outcome is required.
      - medium
-     - open. Proposed: a word in which the comma search does not run
-       (``i_sd`` low, a pulse, ``i_rate1g`` low) drops the shadow, as signal
-       detect low ends a locked burst. Row M39 and the notes then claim the
-       relock for a burst with signal detect high from its /I/ to its start.
-     - none yet (``us1g_pcs_relock`` with ``i_sd`` low for one word at each
-       of ``w + 1`` to ``w + 5``)
+     - As proposed. The RTL and the test's receiver model already dropped
+       the shadow in every word in which the comma search does not run,
+       ``i_sd`` low included, and never took it over in such a word, so only
+       the notes change. They name those words (``i_sd`` low, a pulse,
+       ``i_rate1g`` low), and they and row M39 claim the relock for a burst
+       with signal detect high from its /I/ to its start. Such a burst with
+       ``i_sd`` low for a word in between can only be locked on three /I/
+       after that word, as one that begins there.
+     - ``us1g_pcs_relock`` (``i_sd`` low for one word at each of ``w + 1``
+       to ``w + 5``, with the second burst's /I/ from bit 4, 20 and 28 of
+       ``w``, plain and FEC: the burst is accepted with its frame exactly
+       when its second /I/ begins after the low word, and otherwise it is
+       neither accepted nor unexpected, its frame is not delivered and the
+       fall of signal detect at its end counts a collision, while the short
+       fall counts none)
    * - M46
      - Lock lost on a code-group that ends at bit 0 to 5 of word ``w``, and
        a burst whose /I/ begin right after it. Its first K28.5 ends in
@@ -1519,12 +1529,20 @@ frame samples its configuration gave the rows M45 to M49.
        of row M39 as a known issue, and the test plan has no row for
        ``us1g_pcs_relock``.
      - low
-     - open. The notes say that the search runs in every examined word
-       while locked and the shadow follows each lock it finds, and that a
-       lock found in the word of the loss wins over the shadow as the
-       newest. The README item goes and the test plan gets the test's row.
-     - ``us1g_pcs_relock`` covers the first case (/I/ from right after the
-       fourth strike), none yet for the second
+     - As proposed, and the RTL already did so. The notes say that the
+       search runs in every word in which it may run, locked or not, that
+       the shadow follows each lock it finds for four words, and that a
+       lock found in the word of the loss wins over the shadow as the newer.
+       They also say that the code-groups of ``w`` after the lost one and
+       those of the four words after it, still at the old alignment, are not
+       delineated and count no strike, because the burst ended with its
+       loss. The new burst starts with no strike. The README item is gone,
+       and the test plan still has no row for ``us1g_pcs_relock``.
+     - ``us1g_pcs_relock`` (/I/ from right after the fourth strike, and
+       three overlapping discovery bursts: the second burst's /I/ at
+       another alignment cause the strikes and leave the shadow a lock
+       found in ``w + 1`` or ``w + 2``, and the third, at an alignment other
+       than the second's, locks in ``w + 5`` and is accepted with its frame)
    * - M47
      - A REGISTER with ``rate_1g`` is presented in cycle ``p`` while a
        2,000-byte client frame leaves, so it is loaded as the candidate in

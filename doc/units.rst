@@ -805,20 +805,37 @@ reported. Code-groups past the limit count no collision and nothing in
 collision.
 
 The delineation sends lost lock to the gearbox in the cycle in which it
-finds it, when the gearbox takes the 5th word after the word that held the
-code-group that lost it. The four words between have already gone out at the
-old alignment. The comma search runs in those words all the same, and a
-second gearbox state, the shadow, follows the newest lock found in the last
-four words as the gearbox would have run it, running disparity included. A
-word that is not examined drops the shadow. In the word in which the loss
-arrives, the shadow takes over when it holds a lock: that word's code-groups
-leave at the shadow's alignment and open a new burst. A lock found in that
-word itself is taken as any other lock, and with no lock in the five words
-the search simply goes on. A burst whose /I/ begin after the code-group that
-lost lock is therefore locked and has its first start found with the least
-``SYNC_TIME_1G`` of 4 TQ, because its third K28.5 ends in the 3rd word or
-later and its /S/ in the 5th word or later. Its /I/ before the takeover are
-not passed on.
+finds it, when the gearbox takes the 5th word after the word ``w`` that held
+the code-group that lost it. The code-groups of ``w`` after that code-group
+and those of the four words between have already gone out at the old
+alignment. They belong to no burst, so they are not delineated and count no
+strike and nothing in ``US1G_CODE_ERR``, and they cannot cost the next burst
+its lock.
+
+The comma search runs in every word in which it may run, locked or not, and
+a second gearbox state, the shadow, follows each lock it finds as the
+gearbox would have run it from there, running disparity included. The
+shadow holds a lock for the four words after the word that found it. A word
+in which the search does not run (``i_sd`` low, a pulse, ``i_rate1g`` low)
+drops the shadow, as it would end a locked burst. In the word in which the
+loss arrives, ``w + 5``:
+
+- a lock found in that word itself is taken as any other lock, also when the
+  shadow holds one at another alignment, because it is the newer;
+- otherwise, when the shadow holds a lock and the search runs in that word,
+  the shadow takes over: the word's code-groups leave at the shadow's
+  alignment and open a new burst;
+- with neither, the search simply goes on.
+
+A burst whose /I/ begin after the code-group that lost lock, with ``i_sd``
+high from its first /I/ to its start, is therefore locked and has its first
+start found with the least ``SYNC_TIME_1G`` of 4 TQ. Its first K28.5 can end
+in ``w`` itself, its third ends in ``w + 3`` or later and its /S/ begins in
+``w + 5`` or later. Its /I/ before the takeover are not passed on. When
+``i_sd`` is low for a word in between, the burst can only be locked on three
+/I/ after that word, as one that begins there. With 4 TQ of /I/ that needs
+its second /I/ to begin after the low word, and otherwise the burst is
+missed like any burst whose start is not found.
 
 A lock that no examined word follows (a pulse or a fall of ``i_rate1g`` in
 the next cycle) is a burst with nothing in it, and no ``burst_end`` is sent
