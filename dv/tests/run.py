@@ -16,7 +16,7 @@ from pathlib import Path
 import coverage_report
 from coverage_report import ListError, read_rows
 
-OPTION_KEYS = ("model", "gen", "timeout", "random_init")
+OPTION_KEYS = ("model", "gen", "timeout", "random_init", "more")
 DEFAULT_TIMEOUT = 300
 
 # Loops of up to 72 passes are unrolled, above Verilator's 64, so that the
@@ -58,6 +58,7 @@ class Test:
     generator: list = field(default_factory=list)
     timeout: int = DEFAULT_TIMEOUT
     random_init: str = ""
+    more: list = field(default_factory=list)  # seeds run by make test-more and by --only, not by make test
     plusargs: list = field(default_factory=list)
     inputs: Path = None  # an earlier run's generated inputs, one seed<N> folder a seed
 
@@ -105,6 +106,8 @@ def parse_tests(path):
                 test.timeout = int(value)
             elif key == "random_init" and value:
                 test.random_init = value
+            elif key == "more" and value:
+                test.more = parse_seeds(value, where)
             else:
                 raise ListError(f"{where}: cannot read '{word}' (options: {', '.join(OPTION_KEYS)}, +plusarg)")
         tests[test.name] = test
@@ -462,7 +465,8 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="run the coverage list under Verilator and check the coverage")
     parser.add_argument("--lint", action="store_true", help="read each testbench of the list with Verilator")
-    parser.add_argument("--only", help="run one test; exit 0 pass, 1 fail, 2 error")
+    parser.add_argument("--only", help="run one test on all its seeds, more= included; exit 0 pass, 1 fail, 2 error")
+    parser.add_argument("--more", action="store_true", help="run the seeds of more= as well")
     parser.add_argument("--inputs", type=Path,
                         help="with --only, take each seed's generated inputs from INPUTS/seed<N> of an earlier run")
     parser.add_argument("--first-failure", action="store_true",
@@ -485,6 +489,8 @@ def main():
             print(f"test: {options.only} is not in the list")
             return 2
         chosen = {options.only: chosen[options.only]}
+    if (options.only or options.more) and not options.coverage:
+        chosen = {name: replace(test, seeds=test.seeds + test.more) for name, test in chosen.items()}
     if not chosen:
         print("test: the list holds no test")
         return 2
