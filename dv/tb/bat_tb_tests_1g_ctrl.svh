@@ -43,12 +43,16 @@ end
 // the receiver's signal detect can stay high as long. With sd_tail_tq set,
 // signal detect is held high that long after each 1G burst, past the window
 // limit, while the line carries no code-groups.
+// The force and release are made at the falling edge. Made at the rising
+// edge, they raced the design's own sample of signal detect at that edge, so
+// whether the design saw a one-cycle drop at the start of the tail depended
+// on the simulator's process order.
 int     sd_tail_tq;
 int     sd_tails;
 longint sd_tail_until;
 logic   sd_model_seen;
 
-always @(posedge clk) begin
+always @(negedge clk) begin
   sd_model_seen <= pma.o_rx_sd;
   if (sd_tail_tq > 0 && sd_model_seen === 1'b1 && pma.o_rx_sd === 1'b0 && pma_rx_rate === 1'b1) begin
     sd_tail_until = cycle + longint'(sd_tail_tq) * 5 / 4;
