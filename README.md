@@ -152,34 +152,43 @@ measured on.
 `make pnr` synthesizes each unit of the full build alone and lays it out on
 IHP SG13G2 with the stock OpenROAD-flow-scripts flow, from one `syn/config.mk`
 and one SDC, `syn/bat_olt.sdc`, at 12.8 ns at the slow and fast corners, and
-proves each routed netlist equal to its RTL. The full build has about 455,000
-cells, far past 40,000, so it is laid out unit by unit and not whole (a
-whole run was not tried). `syn/check_layout.py` fails the target on any unrouted net,
+proves each routed netlist equal to its RTL. The full build has far more
+than 40,000 cells, so it is laid out unit by unit and not whole (a whole run
+was not tried). `syn/check_layout.py` fails the target on any unrouted net,
 router DRC violation, negative setup or hold slack at either corner, or a
-missing or unparsed report. The figures below are from one run of every unit
-on the RTL of release 1.0, which took 77 minutes with 4 cores on a shared
-machine, and for `bat_us_sync`, `bat_grant`, `bat_regs` and `bat_dba`, which
-changed since, from a run on the RTL of this version (12 minutes with 6
-cores). `bat_stats_port` is laid out inside `bat_stats`. The glue of
-`bat_olt` (an OR of the event vectors and three gates on the REPORT
+missing or unparsed report. The units of the 1.25 Gb/s path and every unit
+that it changed were laid out on the RTL of this version, in two runs side
+by side with 3 cores each on the shared machine at a load average of 14 to
+35 (between 6 and 23 minutes a unit, `bat_stats` the longest). `bat_time`,
+`bat_ds_pcs` and `bat_us_fec` have not changed since release 1.0, and their
+rows are from the run of that release (77 minutes for all eleven units with 4
+cores). The relock change of `bat_us1g_pcs` that came after its layout
+changed only comments. `bat_stats_port` is laid out inside `bat_stats`. The
+glue of `bat_olt` (an OR of the event vectors and three gates on the REPORT
 handshake, no registers) is not laid out alone, so a path from one unit into
-another is timed whole only by `make synth`. The hold repair works to a
-margin of 0.2 ns, and after routing some inputs to SRAM pins keep less (in
-`bat_stats` down to +0.011 ns at the slow corner).
+another is timed whole only by `make synth`. The port delays assume a
+register beyond each port, so the combinational path of `bat_us1g_pcs` from
+`i_now` to its byte outputs, the least setup slack of the table, is also
+timed whole only by `make synth`. The hold repair works to a margin of 0.2
+ns, and after routing some inputs keep less (in `bat_us_mac` down to +0.079
+ns at the fast corner).
 
 | unit | cells | SRAM macros | area, um2 (macros) | utilisation | setup slow / fast, ns | hold slow / fast, ns | DRC | nets routed | routed netlist against RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bat_time` | 361 | 0 | 5,097 | 0.517 | +7.760 / +8.319 | +0.547 / +0.199 | 0 | 354 of 354 | equivalent |
-| `bat_ds_mac` | 26,259 | 0 | 372,270 | 0.440 | +3.858 / +4.432 | +0.325 / +0.185 | 0 | 26,885 of 26,885 | equivalent |
+| `bat_ds_mac` | 26,600 | 0 | 374,616 | 0.442 | +3.927 / +4.461 | +0.328 / +0.191 | 0 | 27,192 of 27,192 | equivalent |
 | `bat_ds_pcs` | 47,319 | 0 | 711,470 | 0.435 | +5.616 / +7.830 | +0.350 / +0.184 | 0 | 46,473 of 46,473 | equivalent |
-| `bat_us_sync` | 52,560 | 0 | 635,577 | 0.420 | +6.004 / +7.609 | +0.302 / +0.179 | 0 | 52,198 of 52,198 | equivalent |
+| `bat_us_sync` | 49,189 | 0 | 607,924 | 0.425 | +3.180 / +4.176 | +0.340 / +0.185 | 0 | 48,655 of 48,655 | equivalent |
 | `bat_us_fec` | 172,444 | 5 | 2,385,164 (263,104) | 0.431 | +2.978 / +7.529 | +0.336 / +0.150 | 0 | 169,289 of 169,289 | equivalent |
-| `bat_us_mac` | 25,011 | 5 | 825,574 (481,333) | 0.428 | +4.278 / +4.625 | +0.257 / +0.113 | 0 | 24,670 of 24,670 | equivalent |
-| `bat_disc` | 97,483 | 1 | 1,490,330 (70,850) | 0.458 | +2.510 / +4.083 | +0.293 / +0.192 | 0 | 95,520 of 95,520 | equivalent |
-| `bat_dba` | 29,870 | 7 | 1,168,327 (728,250) | 0.433 | +2.700 / +3.993 | +0.350 / +0.112 | 0 | 29,884 of 29,884 | equivalent |
-| `bat_grant` | 44,393 | 4 | 1,254,123 (602,601) | 0.433 | +3.048 / +4.107 | +0.294 / +0.116 | 0 | 43,516 of 43,516 | equivalent |
-| `bat_stats` | 88,473 | 33 | 4,355,570 (3,176,800) | 0.423 | +4.633 / +7.064 | +0.011 / +0.087 | 0 | 86,557 of 86,557 | equivalent |
-| `bat_regs` (with `STATS_EN = 1`) | 15,755 | 2 | 291,703 (98,977) | 0.476 | +4.268 / +4.613 | +0.299 / +0.175 | 0 | 18,320 of 18,320 | equivalent |
+| `bat_us_mac` | 28,634 | 5 | 880,958 (481,333) | 0.426 | +3.392 / +4.253 | +0.204 / +0.079 | 0 | 28,787 of 28,787 | equivalent |
+| `bat_us1g_pcs` | 14,049 | 0 | 168,306 | 0.425 | +0.827 / +3.206 | +0.331 / +0.188 | 0 | 14,133 of 14,133 | equivalent |
+| `bat_us1g_fec` | 61,137 | 2 | 1,201,603 (310,308) | 0.432 | +4.770 / +7.186 | +0.288 / +0.189 | 0 | 59,848 of 59,848 | equivalent |
+| `bat_us1g_mac` | 11,267 | 5 | 641,728 (481,333) | 0.422 | +5.456 / +7.344 | +0.312 / +0.136 | 0 | 11,207 of 11,207 | equivalent |
+| `bat_disc` | 105,448 | 1 | 1,564,070 (70,850) | 0.459 | +2.398 / +4.076 | +0.268 / +0.190 | 0 | 101,501 of 101,501 | equivalent |
+| `bat_dba` | 33,819 | 7 | 1,234,007 (728,250) | 0.439 | +2.808 / +4.018 | +0.259 / +0.157 | 0 | 34,285 of 34,285 | equivalent |
+| `bat_grant` | 45,270 | 4 | 1,268,453 (602,601) | 0.434 | +2.754 / +3.957 | +0.197 / +0.120 | 0 | 44,829 of 44,829 | equivalent |
+| `bat_stats` (with `US1G_EN = 1`) | 92,992 | 34 | 4,522,100 (3,273,070) | 0.425 | +2.108 / +6.027 | +0.189 / +0.177 | 0 | 90,952 of 90,952 | equivalent |
+| `bat_regs` (with `STATS_EN = 1`, `US1G_EN = 1`) | 16,629 | 2 | 299,786 (98,977) | 0.478 | +4.096 / +4.533 | +0.349 / +0.142 | 0 | 19,106 of 19,106 | equivalent |
 
 ## Known issues
 
