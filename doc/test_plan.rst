@@ -53,6 +53,11 @@ means that the test is not the main cover for any finding.
        not registered dropped.
      - every client frame leaves once and in order, or is counted
      - S6
+   * - ``full_ds_bcast``
+     - As ``top_ds_bcast`` on the full build, with the allocator, the counters
+       and the 1.25 Gb/s path built in.
+     - every client frame leaves once and in order, or is counted
+     - \-
    * - ``top_ds_errors``
      - TUSER error, two oversize frames, an underrun, each ended with an
        error block and counted, with good frames around them.
@@ -74,6 +79,11 @@ means that the test is not the main cover for any finding.
        windows, LLID state, RTT against the fiber.
      - ranging within 1 TQ
      - R3
+   * - ``full_register``
+     - As ``top_register`` on the full build, with the allocator, the counters
+       and the 1.25 Gb/s path built in.
+     - ranging within 1 TQ
+     - \-
    * - ``top_timestamp``
      - As ``top_register``, with each ONU clock checked against
        ``localTime`` less Lds and its fiber.
@@ -83,6 +93,11 @@ means that the test is not the main cover for any finding.
      - Client traffic both ways on 4 ONUs with two LLIDs each under host
        grants, then a long idle stretch and traffic again.
      - per-LLID order, arrivals in their windows without overlap
+     - \-
+   * - ``full_traffic``
+     - As ``top_traffic`` on the full build, with the allocator, the counters
+       and the 1.25 Gb/s path built in.
+     - every client frame leaves once and in order, or is counted
      - \-
    * - ``top_us_backpressure``
      - Upstream client holding TREADY low for long stretches. Whole frames
@@ -96,11 +111,21 @@ means that the test is not the main cover for any finding.
        owners, re-registration.
      - reset alone, in mid-traffic, first-cycle access
      - R7
+   * - ``full_rst_datapath``
+     - As ``top_rst_datapath`` on the full build, with the allocator, the
+       counters and the 1.25 Gb/s path built in.
+     - reset in mid-traffic
+     - \-
    * - ``top_rst_apb``
      - ``i_presetn`` in mid-traffic with non-default configuration. Traffic
        continues, configuration survives, access in the first cycle after.
      - reset alone, in mid-traffic, first-cycle access
      - R8
+   * - ``full_rst_apb``
+     - As ``top_rst_apb`` on the full build, with the allocator, the counters
+       and the 1.25 Gb/s path built in.
+     - reset in mid-traffic
+     - \-
    * - ``top_random_init``
      - Registration of 2 ONUs from random initial state of every flop.
      - nothing relies on initial values
@@ -160,6 +185,11 @@ means that the test is not the main cover for any finding.
        bound, and a window access cut by ``i_presetn``.
      - PREADY bound on every RAM window
      - R6
+   * - ``full_apb_windows``
+     - As ``top_apb_windows`` on the full build, with the allocator, the
+       counters and the 1.25 Gb/s path built in.
+     - \-
+     - \-
    * - ``top_apb_cut``
      - ``i_presetn`` cuts an access to each RAM window short, in the first or
        second cycle of its access phase and for one or two cycles, under
@@ -168,6 +198,11 @@ means that the test is not the main cover for any finding.
        LLID_CFG write still takes effect.
      - PREADY bound after ``i_presetn``
      - R6
+   * - ``full_apb_cut``
+     - As ``top_apb_cut`` on the full build, with the allocator, the counters
+       and the 1.25 Gb/s path built in.
+     - \-
+     - \-
    * - ``top_wrap``
      - ``localTime`` started 200,000 TQ before the 2^32 wrap. A discovery
        window spans the wrap, a REGISTER_REQ sent before it arrives after
@@ -292,6 +327,15 @@ means that the test is not the main cover for any finding.
        rates register, 1G ones with and without FEC.
      - \-
      - C5, M12
+   * - ``full_1g_disc_deny``
+     - Full build. 127 10G ONUs and one 1G ONU, two links each, take all 256
+       LLIDs, then one more ONU of each rate waits. Each late ONU receives at
+       least one deny and holds no LLID, ``DENY`` equals the REGISTERs with the
+       deny flag seen on the line, ``REG_DONE`` is 256 with no ``DEREG``, the
+       1G ONU's ``LLID_STATE`` carries the 1G bit, and every rate switch has
+       its receiver reset pulse.
+     - deny with no free LLID, at both rates
+     - \-
    * - ``full_1g_gap``
      - Full build. 10G and 1G windows, unicast and discovery, in both
        orders and in random mixes at the least gap, with bursts landing
@@ -303,6 +347,86 @@ means that the test is not the main cover for any finding.
        window's earliest arrival, and every 10G codeword is decoded.
      - upstream arrivals never overlap, at both rates
      - C4
+   * - ``full_1g_gap_max``
+     - ``full_1g_gap`` with ``LASER_ON_1G`` and ``SYNC_TIME_1G`` at 16,383,
+       ``LASER_OFF_1G`` at 600 and ``WIN_TOL`` at 255, so that ``G1`` differs
+       from ``G`` and each term is at its largest. The same checks.
+     - upstream arrivals never overlap, at both rates
+     - C4
+   * - ``full_1g_dereg``
+     - Full build, four 1G ONUs. Three 1G LLIDs are deregistered by the host
+       behind their host grant, with the GATE on the line and with the burst on
+       the fiber. Each goes to QUARANTINE with the 1G bit and gets its
+       deregister REGISTER, the three grants count three of ``GATE_CANCEL``,
+       ``BURST_MISSED`` and ``BURST_DEREG`` together, the burst on the fiber
+       counts ``BURST_DEREG`` and not ``BURST_MISSED`` on its link, and no
+       frame of theirs is delivered. The fourth ONU, no longer polled, is
+       deregistered between ``ONU_TIMEOUT`` and ``ONU_TIMEOUT`` plus a 4,096-TQ
+       unit and 13,200 TQ after the start of its ``LAST_SEEN`` unit, and all
+       register again, none on an LLID in quarantine.
+     - deregistration with a grant in flight, at 1G
+     - \-
+   * - ``full_1g_wrap``
+     - Full build. ``localTime`` starts 200,000 TQ before the 2^32 wrap. Two 1G
+       ONUs register and send, and a third registers in a discovery window
+       opened across the wrap. At least one grant or window spans the wrap and
+       at least two 1G bursts are timed across it. RTT within 1 TQ of the
+       fiber, three registrations and no ``DEREG``, every frame delivered, and
+       every rate switch with its pulse.
+     - localTime wrap at 1G
+     - \-
+   * - ``full_1g_mixed_dba``
+     - Full build with the allocator on. 32 10G and 32 1G ONUs, every LLID with
+       a backlog of 40 frames, over 8 allocation cycles. Every backlogged ONU
+       of each rate carries payload, the allocator drops no REPORT, no 1G grant
+       but an ACK is below ``T1(0)`` of the bench's grant arithmetic, every
+       frame arrives in order, no two arrivals overlap, and more than 16 rate
+       switches each have their receiver reset pulse. The grants are not
+       compared with the allocation model.
+     - upstream arrivals never overlap, at both rates
+     - \-
+   * - ``top_1g_register``
+     - Full build. The reset values of ``LASER_ON_1G``, ``LASER_OFF_1G``,
+       ``SYNC_TIME_1G`` and the ``CTRL`` rate bits, then a 1G ONU at 3 km
+       without FEC and one at 17 km with FEC, each registering with one
+       REGISTER_REQ. ``LLID_STATE`` and the FEC the ONU was told, every 1G
+       discovery GATE's flag bit 4, sync time and length, and every
+       REGISTER_ACK grant, against the interface specification (Grant
+       arithmetic) computed in the bench. RTT within 1 TQ of the fiber and the
+       ONU clocks within 0.81 TQ of each other.
+     - 1G registration in one discovery cycle
+     - M3
+   * - ``top_1g_register_max``
+     - ``top_1g_register`` with ``LASER_ON_1G`` and ``SYNC_TIME_1G`` at 16,383
+       and ``LASER_OFF_1G`` at 200. The same checks.
+     - 1G registration in one discovery cycle
+     - M3
+   * - ``top_1g_traffic``
+     - Full build. Two 1G ONUs with two links each from 0.5 to 19.5 km and a
+       third with FEC, then 15 random frames of 60 to 1,996 bytes a link
+       upstream and 200 downstream. The scoreboard matches every frame with the
+       one the ONU model sent, ``US_FRAME`` equals the frames delivered, every
+       fault counter of the port and of the 1G path stays zero, and
+       ``LLID_STATE`` shows the rate and FEC of each link.
+     - every client frame leaves once and in order, or is counted
+     - \-
+   * - ``top_1g_ranging``
+     - Full build. Nine 1G ONUs from 0 to 20 km whose round trips step one line
+       bit apart, so they fall on each line bit of a UI. Each RTT within 1 TQ
+       of its fiber round trip plus Lds and equal to the value that the bench
+       takes from the arrival of the LLID's last REPORT, and the ONU clocks
+       within 0.81 TQ of each other.
+     - ranging within 1 TQ at 1G
+     - \-
+   * - ``top_1g_alternate``
+     - Full build. A 10G and a 1G ONU at one distance, with laser-off times of
+       32 and 60 TQ so that ``G`` and ``G1`` differ, and 12 pairs of host
+       grants written back to back in both orders. From the logged grants and
+       the RTT registers, each window that follows one of the other rate starts
+       at least the gap of the first one's rate after its end, with one pair in
+       each order exactly at it. Every frame delivered and 24 ``BURST_OK``.
+     - the least gap between windows of different rates
+     - \-
    * - ``top_1g_context``
      - Full build. Two 1G windows of different LLIDs at the least gap, the
        first ending in a 2,000-byte FEC frame and its REPORT, the second a
@@ -310,21 +434,67 @@ means that the test is not the main cover for any finding.
        the REPORT's RTT is taken from its own start.
      - ranging within 1 TQ at 1G
      - M2, M15
+   * - ``top_1g_fec_min``
+     - Full build. One 1G ONU with FEC fills two back-to-back host grants of
+       65,535 TQ, up to three times, with 2,560 frames of 64 bytes. Every frame
+       delivered, none cut or missed, every fault counter zero, and none
+       reaching the client later than 1,230 cycles after its last code-group.
+     - FEC at the full 1G line rate
+     - M1
+   * - ``top_1g_fec_mix``
+     - As ``top_1g_fec_min`` with every 40th frame of 2,000 bytes.
+     - FEC at the full 1G line rate
+     - M1
+   * - ``top_1g_line_errors``
+     - Full build, a plain and an FEC 1G ONU. Three rounds of every fault the
+       fiber model makes (code violation, disparity error, CRC-8, FCS, FEC
+       symbols and failed codewords, K28.5 in a plain frame), with every port
+       and 1G counter equal to the faults made. FEC bursts at a bit error ratio
+       of 10^-4 with every frame delivered and no codeword failed. First starts
+       40 line bits inside and outside ``WIN_TOL``, early and late, taken with
+       a new RTT or discarded with the RTT kept, and bursts 600 TQ past their
+       grant cut at the limit and counted.
+     - frames counted with a reason
+     - M6
    * - ``top_1g_discovery``
-     - Full build. 1G discovery windows with one ONU, two ONUs apart at
-       different bit phases, two that overlap in part, and two at equal RTT
-       that answer at the same time and never lock. No collision for the
-       first two, one ``COLLISION`` for each of the others.
+     - Full build. One 1G ONU at 6 km, then two at 2 and 14 km in the same
+       discovery windows, whose bursts never meet: no collision, no unexpected
+       burst, and three registrations with one REGISTER_REQ each. Then two ONUs
+       with FEC on one fiber length that answer at the start of each window, so
+       that their bursts overlap exactly and never lock: ``COLLISION`` equals
+       the windows in which the fiber model saw the bursts overlap (at least
+       two), and neither registers.
      - \-
      - M4, M17
    * - ``top_1g_switch_errors``
-     - Full build. A 10G burst of coding errors followed at the least gap by
-       a 1G burst of errored frames, frames whose start is lost among good
-       ones, and 1G outcomes while the 10G path sends its own. Every drop
-       counts once on the port in the cycle it is decided and once on its
-       link within 16 cycles, and the MIB agrees with the model.
+     - Full build, a 10G and a 1G ONU. Six rounds of a 10G burst of twelve
+       frames, eight of them under 64 bytes, and a 1G burst granted right after
+       it with six frames, three under 64 bytes, one with a code violation and
+       one with a K28.5. ``US_CODE_DROP`` of the 10G link equals the short
+       frames sent, that of the 1G link the frames the fiber model dropped, the
+       port's the sum of both links, and ``US1G_CODE_ERR`` the errors made.
+       Only the totals after the run are compared, not the cycle of each count.
      - every client frame leaves once, or is counted with a reason
      - M8, M10, M13
+   * - ``top_1g_backpressure``
+     - Full build. One 10G and two 1G ONUs with FEC send 40 frames a link while
+       the client takes a beat in four cycles and is held stalled 12 times for
+       2,000 to 8,000 cycles. Some frames are dropped, the frames missing at
+       the client equal ``US_OVERFLOW_DROP``, and ``US_FRAME`` equals the
+       frames delivered.
+     - every client frame leaves once and in order, or is counted
+     - \-
+   * - ``top_1g_resets``
+     - Full build, two 1G ONUs. ``i_presetn`` during 1G traffic:
+       ``LASER_ON_1G`` reads its written value in the first cycle after it, no
+       frame is lost and no LLID deregistered. ``i_rst_n`` with 1G frames on
+       the line and in the path: an ID read in the first cycle,
+       ``o_pma_rx_rate`` low, ``LASER_ON_1G`` at its reset value,
+       ``US1G_CODE_ERR``, ``FEC1G_CW_CORR`` and ``US1G_BUF_DROP`` zero, no
+       frame from before the reset leaves after the sweep, and the ONUs time
+       out, register again and deliver every frame.
+     - reset in mid-traffic
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -396,6 +566,10 @@ means that the test is not the main cover for any finding.
        passes match the model's exact sums.
      - \-
      - C1
+   * - ``alloc_1g_mixed_dba``
+     - As ``full_1g_mixed_dba`` on the allocator build, without the counters.
+     - upstream arrivals never overlap, at both rates
+     - \-
    * - ``top_stats_mib``
      - Statistics build. Traffic both ways on eight links with every kind
        of drop: unregistered link, oversize, client error and underrun
@@ -494,9 +668,28 @@ means that the test is not the main cover for any finding.
        frames, GATE lead check, throughput, reset during the sweep.
      - \-
      - \-
+   * - ``ds_mac_smoke_fv``
+     - As ``ds_mac_smoke`` with the formal checkers of ``bat_ds_mac`` bound,
+       which are not shipped RTL.
+     - \-
+     - \-
+   * - ``ds_mac_mpcp_1g``
+     - ``bat_ds_mac_mpcp`` with random configuration and descriptors. Every
+       GATE (discovery flag and bit 4, grants, sync time of the window's rate)
+       and REGISTER (sync time and laser times of the ONU's rate, FEC byte only
+       with the register flag and FEC) is compared byte by byte with the frame
+       layouts written in the bench. The test fails unless frames for both
+       rates and a set FEC byte were seen.
+     - MPCP fields of both upstream rates
+     - \-
    * - ``ds_pcs_smoke``
      - ``bat_ds_pcs`` alone with random traffic from random initial state,
        descrambled and checked.
+     - \-
+     - \-
+   * - ``ds_pcs_smoke_fv``
+     - As ``ds_pcs_smoke`` with the formal checkers of ``bat_ds_pcs`` bound,
+       which are not shipped RTL.
      - \-
      - \-
    * - ``ds_pcs_overflow``
@@ -680,6 +873,29 @@ means that the test is not the main cover for any finding.
        frame leaves whole and nothing is counted.
      - \-
      - M9
+   * - ``us1g_pcs_lock``
+     - Single bit errors at every UI of a gap, three strikes that heal, four
+       that lose lock in a gap and inside plain and FEC frames of unicast and
+       discovery bursts, four with three valid code-groups between them and
+       with four, noise after the laser goes off, lock at every bit of the word
+       followed by three violations before the first start, and code violations
+       and disparity errors in gaps and frames. The unit's outputs are compared
+       cycle by cycle with the generator's receiver model, and the generator
+       checks that the model delivers the frames meant to pass and none of
+       those meant to be lost.
+     - lock kept through tolerated errors, lost on the fourth strike
+     - M6, M20
+   * - ``us1g_pcs_relock``
+     - Lock lost by four strikes at the end of a discovery burst, then a second
+       burst with the least sync time whose /I/ start at bit 1 to 31 from the
+       word of the fourth strike, plain and FEC, each accepted with its
+       arrival. Signal detect low for one word at each of the five words after
+       the loss, and bursts that overlap at another alignment. The unit's
+       outputs are compared cycle by cycle with the generator's receiver model,
+       and the generator checks that the model delivers the frames meant to
+       pass and none of those meant to be lost.
+     - relock right after a lost lock
+     - M39, M45, M46
    * - ``us1g_pcs_delimiters``
      - Starts of both kinds with 0 to 4 bit errors at every UI, the end of
        the data with every single bit error in /T/ /R/ and with two, a plain
@@ -702,6 +918,172 @@ means that the test is not the main cover for any finding.
        or not when the start came 11 or 10 cycles before it.
      - \-
      - M14
+   * - ``us1g_pcs_wrap``
+     - ``us1g_pcs_timing`` with ``localTime`` starting 296 TQ before the 2^32
+       wrap, so the windows, arrival times and limits of the first cases
+       straddle it. The same checks.
+     - localTime wrap at 1G
+     - \-
+   * - ``us1g_pcs_reset``
+     - From random initial state. ``i_rst_n`` in the sync time after the lock,
+       inside the first frame, in the cycle of the first decision and in a long
+       gap, plain and FEC, then a window armed right after a reset and an
+       ordinary one. The frames cut by the reset do not leave and the rest of
+       their burst is unexpected. The unit's outputs are compared cycle by
+       cycle with the generator's receiver model, and the generator checks that
+       the model delivers the frames meant to pass and none of those meant to
+       be lost.
+     - reset in mid-traffic
+     - \-
+   * - ``us1g_fec_core_correct``
+     - ``bat_us1g_fec_dec`` with 1,000 RS(255,239) blocks shortened to 1 to 239
+       data bytes, each with 0 to 8 errors, some only in the parity or at both
+       ends, in groups paced as a long frame brings them. The bench hands the
+       decoder the check bytes of each block at full, line or random cadence
+       and compares each record (tag, verdict and corrections) with the errors
+       made, or with galois's decoder beyond 8 errors, and its time with the
+       latency bound.
+     - \-
+     - \-
+   * - ``us1g_fec_core_miscorrect``
+     - 10,000 blocks with 9 to 12 errors, 5% of them on the taps of a shifted
+       generator codeword so that they lie within 8 of another codeword. The
+       bench hands the decoder the check bytes of each block at full, line or
+       random cadence and compares each record (tag, verdict and corrections)
+       with the errors made, or with galois's decoder beyond 8 errors, and its
+       time with the latency bound.
+     - miscorrection as the code gives it
+     - \-
+   * - ``us1g_fec_core_backtoback``
+     - 400 blocks whose runs end exactly 48 cycles apart, one in ten with 9 to
+       12 errors, so every stage gets a block at its budget. The bench hands
+       the decoder the check bytes of each block at full, line or random
+       cadence and compares each record (tag, verdict and corrections) with the
+       errors made, or with galois's decoder beyond 8 errors, and its time with
+       the latency bound.
+     - decoder throughput at its budget
+     - \-
+   * - ``us1g_fec_core_abort``
+     - Runs aborted after 1 to 15 check bytes, each followed by a whole run in
+       the next cycle, among 300 blocks. The bench hands the decoder the check
+       bytes of each block at full, line or random cadence and compares each
+       record (tag, verdict and corrections) with the errors made, or with
+       galois's decoder beyond 8 errors, and its time with the latency bound.
+     - \-
+     - M28
+   * - ``us1g_fec_core_reset``
+     - From random initial state. Resets of 1 to 4 cycles inside a block,
+       between blocks and while earlier blocks are solved, with ``o_valid`` low
+       during each and the next block starting in the first cycle after it. The
+       bench hands the decoder the check bytes of each block at full, line or
+       random cadence and compares each record (tag, verdict and corrections)
+       with the errors made, or with galois's decoder beyond 8 errors, and its
+       time with the latency bound.
+     - reset in mid-traffic
+     - \-
+   * - ``us1g_fec_correct``
+     - ``bat_us1g_fec`` with 300 FEC frames whose last block takes each length
+       1 to 239, 0 to 8 errors a block, plain frames among them and new LLIDs
+       after burst gaps, then each error count 1 to 8 in the parity only.
+       Frames are built with scapy and zlib's FCS and the parity by galois.
+       Every byte that leaves, its flags and context, every coding drop, and
+       every codeword's verdict and ``o_sym1g`` against galois are checked,
+       with each decision against the stage times and the queue, store and
+       buffer bounds.
+     - \-
+     - \-
+   * - ``us1g_fec_miscorrect``
+     - 10,000 codewords of 9 to 12 errors in frames of every length, most of
+       them short. Frames are built with scapy and zlib's FCS and the parity by
+       galois. Every byte that leaves, its flags and context, every coding
+       drop, and every codeword's verdict and ``o_sym1g`` against galois are
+       checked, with each decision against the stage times and the queue, store
+       and buffer bounds.
+     - miscorrection as the code gives it
+     - M5
+   * - ``us1g_fec_budget``
+     - Back-to-back minimum FEC frames through a long burst, then 6 rounds of a
+       maximum FEC frame followed by minimum frames, every codeword with
+       errors, the fullest correction store behind a plain maximum frame, FEC
+       frames under 64 bytes, lines that break the gap behind maximum frames
+       (against the queue bound only) and maximum frames back to back. Frames
+       are built with scapy and zlib's FCS and the parity by galois. Every byte
+       that leaves, its flags and context, every coding drop, and every
+       codeword's verdict and ``o_sym1g`` against galois are checked, with each
+       decision against the stage times and the queue, store and buffer bounds.
+     - FEC at the full 1G line rate, buffer bound
+     - M1, M19, M27, M33, M44
+   * - ``us1g_fec_mixed``
+     - Bursts of different links at the least gap, a maximum FEC frame and
+       REPORT followed by a discovery burst, PCS errors of every kind, frames
+       ended early, FEC frames under 64 bytes cut in their parity, and cuts at
+       every 16th parity byte. Frames are built with scapy and zlib's FCS and
+       the parity by galois. Every byte that leaves, its flags and context,
+       every coding drop, and every codeword's verdict and ``o_sym1g`` against
+       galois are checked, with each decision against the stage times and the
+       queue, store and buffer bounds.
+     - every frame leaves once with its own context, or is counted
+     - M19, M24, M28, M29, M34
+   * - ``us1g_fec_reset``
+     - From random initial state. Resets while frames arrive, wait for decoding
+       and leave, each followed by a frame in its first cycle. Frames are built
+       with scapy and zlib's FCS and the parity by galois. Every byte that
+       leaves, its flags and context, every coding drop, and every codeword's
+       verdict and ``o_sym1g`` against galois are checked, with each decision
+       against the stage times and the queue, store and buffer bounds.
+     - reset in mid-traffic
+     - \-
+   * - ``us1g_mac_checks``
+     - ``bat_us1g_mac`` with 300 client and MPCP frames with CRC-8, LLID, FCS
+       and bad-mark faults, bytes two a cycle with empty and one-byte cycles,
+       and random client ready. The generator builds the frames with scapy and
+       zlib and gives each frame's outcome by the check order of the unit
+       notes. Each outcome and its cycle, every beat (data, keep, last, err,
+       link), every MPCP message field and the time of each beat offered are
+       compared with it.
+     - frames counted with a reason
+     - M38
+   * - ``us1g_mac_mpcp``
+     - 300 frames, four in five MPCP, few faults. The RTT of each message
+       against the generator, with the start 9, 10 and 11 UI past a TQ each
+       required at least once. The generator builds the frames with scapy and
+       zlib and gives each frame's outcome by the check order of the unit
+       notes. Each outcome and its cycle, every beat (data, keep, last, err,
+       link), every MPCP message field and the time of each beat offered are
+       compared with it.
+     - ranging within 1 TQ at 1G
+     - M36
+   * - ``us1g_mac_backtoback``
+     - 400 frames back to back with no gap, mostly of 64 to 67 bytes, one in
+       twenty of 2,000 bytes and three in ten REPORTs, with ready high or
+       random. The generator builds the frames with scapy and zlib and gives
+       each frame's outcome by the check order of the unit notes. Each outcome
+       and its cycle, every beat (data, keep, last, err, link), every MPCP
+       message field and the time of each beat offered are compared with it.
+     - frames at the full 1G line rate
+     - M38
+   * - ``us1g_mac_overflow``
+     - The FIFO filled to an exact level with the client stalled: a frame one
+       beat too large is dropped and one that fills it exactly is committed.
+       With the FIFO full, REPORT, REGISTER_ACK and REGISTER_REQ still leave as
+       messages, another opcode and client frames are dropped, then frames that
+       fit while the client drains. The generator builds the frames with scapy
+       and zlib and gives each frame's outcome by the check order of the unit
+       notes. Each outcome and its cycle, every beat (data, keep, last, err,
+       link), every MPCP message field and the time of each beat offered are
+       compared with it.
+     - buffer bound
+     - M35, M37
+   * - ``us1g_mac_reset``
+     - From random initial state. ``i_rst_n`` of 1 to 3 cycles in a frame well
+       after the previous outcome, sometimes with a frame in the first cycle
+       after it. No frame is left half delivered. The generator builds the
+       frames with scapy and zlib and gives each frame's outcome by the check
+       order of the unit notes. Each outcome and its cycle, every beat (data,
+       keep, last, err, link), every MPCP message field and the time of each
+       beat offered are compared with it.
+     - reset in mid-traffic
+     - \-
    * - ``disc_smoke``
      - Reset hold, registration, MPCP timeout, host deregistration and
        quarantine release, ONU deregister request, refused and missing
@@ -710,6 +1092,16 @@ means that the test is not the main cover for any finding.
      - R7
    * - ``disc_smoke_rinit``
      - As ``disc_smoke`` from random initial state.
+     - nothing relies on initial values
+     - \-
+   * - ``disc_smoke_fv``
+     - As ``disc_smoke`` with the formal checkers of ``bat_disc`` bound, which
+       are not shipped RTL.
+     - \-
+     - \-
+   * - ``disc_smoke_fv_rinit``
+     - As ``disc_smoke_rinit`` with the formal checkers of ``bat_disc`` bound,
+       which are not shipped RTL.
      - nothing relies on initial values
      - \-
    * - ``disc_quar_release``
@@ -731,6 +1123,11 @@ means that the test is not the main cover for any finding.
        rows.
      - no LLID released before its deregister REGISTER is queued, none lost
      - \-
+   * - ``disc_quar_release_fv``
+     - As ``disc_quar_release`` with the formal checkers of ``bat_disc`` and
+       the ownership checker of the proof bound.
+     - no LLID released before its deregister REGISTER is queued, none lost
+     - \-
    * - ``disc_rate``
      - ``bat_disc`` with REGISTER_REQs from windows of both rates and
        ``FEC_1G`` toggled. The rate and FEC bits set with the state and
@@ -742,6 +1139,21 @@ means that the test is not the main cover for any finding.
        end.
      - \-
      - C2, C3, M12
+   * - ``disc_rate_1g_unit``
+     - ``bat_disc`` with discovery requests under ``DISC_RATE`` 0, 1 and 2 and
+       random overheads, each rate and length against the rule of the unit
+       notes (32,817 and 65,535 TQ at the largest overheads). Registration at
+       each rate with and without FEC (REGISTER fields, ACK length,
+       ``LLID_STATE`` bits and outputs), a missing REGISTER_ACK at each rate,
+       rate bits kept at deregistration and cleared at release, and a deny at
+       the request's rate. The expected values are computed in the bench.
+     - \-
+     - \-
+   * - ``disc_rate_1g_unit_fv``
+     - As ``disc_rate_1g_unit`` with the formal checkers of ``bat_disc`` bound,
+       which are not shipped RTL.
+     - \-
+     - \-
    * - ``grant_smoke``
      - Placement against a model with GATE grouping, backpressure, cancels,
        a full arrival list, reset in mid-traffic and 40 s of idle before a
@@ -837,6 +1249,13 @@ means that the test is not the main cover for any finding.
        cycle.
      - \-
      - \-
+   * - ``stats_port_1g``
+     - ``bat_stats_port`` with and without the 1G path against a counter model
+       in the bench: random amounts with clears, every counter at its largest
+       amount in the clear cycle, the wrap at 2^32 and a reset in mid-count.
+       Without the 1G path the same inputs leave every count as at 10G.
+     - no event lost
+     - M43
    * - ``stats_rate``
      - ``bat_stats`` with every lane at its worst-case rate (the sent lane at
        1 in 2 cycles) and random links,
@@ -851,10 +1270,20 @@ means that the test is not the main cover for any finding.
        cycles on every lane and across the fast RAMs.
      - forwarding
      - \-
+   * - ``stats_repeat_fv``
+     - As ``stats_repeat`` with the formal checkers of ``bat_stats`` bound,
+       which are not shipped RTL.
+     - forwarding
+     - \-
    * - ``stats_snapshot``
      - Snapshots back to back on links under full traffic, each checked
        between the events before and after it. At the end each link's
        snapshots and its counters add up to its events exactly.
+     - snapshot meeting events
+     - \-
+   * - ``stats_snapshot_fv``
+     - As ``stats_snapshot`` with the formal checkers of ``bat_stats`` bound,
+       which are not shipped RTL.
      - snapshot meeting events
      - \-
    * - ``stats_clear``
@@ -862,9 +1291,19 @@ means that the test is not the main cover for any finding.
        link's clear allowed on either side and all others exact.
      - clear meeting events
      - \-
+   * - ``stats_clear_fv``
+     - As ``stats_clear`` with the formal checkers of ``bat_stats`` bound,
+       which are not shipped RTL.
+     - clear meeting events
+     - \-
    * - ``stats_reset``
      - ``i_rst_n`` during a snapshot and during CLEAR_ALL with traffic
        running through the sweep. No count from before the reset is read.
+     - reset in mid-traffic
+     - \-
+   * - ``stats_reset_fv``
+     - As ``stats_reset`` with the formal checkers of ``bat_stats`` bound,
+       which are not shipped RTL.
      - reset in mid-traffic
      - \-
    * - ``stats_sent_rate``
@@ -888,6 +1327,41 @@ means that the test is not the main cover for any finding.
        cycles and a clear among them.
      - no event lost, MIB read bound, queue depths
      - C6, M10
+   * - ``stats_lane1g_rate``
+     - As ``stats_rate`` on ``bat_stats`` with the 1G path built in, whose lane
+       3 also carries 1G coding drops, 1 to 7 joined in one event, at up to one
+       in 8 cycles.
+     - no event lost, MIB read bound, queue depths
+     - \-
+   * - ``stats_lane1g_repeat``
+     - As ``stats_repeat`` on ``bat_stats`` with the 1G path built in, whose
+       lane 3 also carries 1G coding drops, 1 to 7 joined in one event, at up
+       to one in 8 cycles.
+     - forwarding
+     - \-
+   * - ``stats_lane1g_snapshot``
+     - As ``stats_snapshot`` on ``bat_stats`` with the 1G path built in, whose
+       lane 3 also carries 1G coding drops, 1 to 7 joined in one event, at up
+       to one in 8 cycles.
+     - snapshot meeting events
+     - \-
+   * - ``stats_lane1g_snapshot_fv``
+     - As ``stats_lane1g_snapshot`` with the formal checkers of ``bat_stats``
+       bound, which are not shipped RTL.
+     - snapshot meeting events
+     - \-
+   * - ``stats_lane1g_clear``
+     - As ``stats_clear`` on ``bat_stats`` with the 1G path built in, whose
+       lane 3 also carries 1G coding drops, 1 to 7 joined in one event, at up
+       to one in 8 cycles.
+     - clear meeting events
+     - \-
+   * - ``stats_lane1g_reset``
+     - As ``stats_reset`` on ``bat_stats`` with the 1G path built in, whose
+       lane 3 also carries 1G coding drops, 1 to 7 joined in one event, at up
+       to one in 8 cycles.
+     - reset in mid-traffic
+     - \-
    * - ``dba_recip``
      - The reciprocal divider for divisors 27 and 5 over every 21-bit
        input, one per cycle, then random inputs with gaps and a reset with
@@ -969,6 +1443,39 @@ means that the test is not the main cover for any finding.
        against values computed in the testbench as well as the model.
      - trimmed first LLID sets OVERLOAD, ``H0`` in the capacity
      - A6, A2 (unit level)
+   * - ``dba_1g_sizing``
+     - ``bat_dba`` with 11 LLIDs of both rates, 1G ones with and without FEC
+       and 1G overheads unlike the 10G ones, REPORTs of 1 to 12,345 bytes and
+       none. In the first pass each gets exactly its ``T`` or ``T1`` (a poll
+       for those without a REPORT), and in the next only those with a REPORT.
+       The expected lengths are the formulas ``T(b)`` and ``T1(b)`` of the
+       interface specification, written in the bench.
+     - every 1G grant sized at its own rate
+     - \-
+   * - ``dba_1g_split``
+     - A 1G LLID reporting 200,000 bytes in the longest allocation cycle. Its
+       grant past 65,535 TQ goes out as the ceiling and floor of half of its
+       length less ``OG1``. The expected lengths are the formulas ``T(b)`` and
+       ``T1(b)`` of the interface specification, written in the bench.
+     - grant split at 1G
+     - \-
+   * - ``dba_1g_clamp``
+     - A 1G LLID with FEC at the largest maximum rate reporting 2^32 - 1 bytes
+       beside a 10G LLID reporting 5,000. The 10G LLID gets its ``T`` and the
+       1G LLID the rest of the capacity, split, since its footprint is held at
+       2^19 - 1 and still exceeds any share. The expected lengths are the
+       formulas ``T(b)`` and ``T1(b)`` of the interface specification, written
+       in the bench.
+     - footprint limit at 1G
+     - \-
+   * - ``dba_1g_trim``
+     - Capacity between the REPORT-only footprints ``F1(0)`` without and with
+       FEC. A 1G LLID without FEC is trimmed to the capacity less ``OG1``, and
+       one with FEC gets no grant and one overload pulse. The expected lengths
+       are the formulas ``T(b)`` and ``T1(b)`` of the interface specification,
+       written in the bench.
+     - trim at 1G
+     - \-
 
 The allocator's testbench compares each pass with the model once the pass is
 over. The model takes LLID_CFG writes and registrations up to the boundary
