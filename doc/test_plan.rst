@@ -920,8 +920,8 @@ means that the test is not the main cover for any finding.
      - M14
    * - ``us1g_pcs_wrap``
      - ``us1g_pcs_timing`` with ``localTime`` starting 296 TQ before the 2^32
-       wrap, so the windows, arrival times and limits of the first cases
-       straddle it. The same checks.
+       wrap, so that the wrap falls among the first windows. The same checks,
+       and nothing checks which window or arrival the wrap falls in.
      - localTime wrap at 1G
      - \-
    * - ``us1g_pcs_reset``
@@ -941,8 +941,7 @@ means that the test is not the main cover for any finding.
        ends, in groups paced as a long frame brings them. The bench hands the
        decoder the check bytes of each block at full, line or random cadence
        and compares each record (tag, verdict and corrections) with the errors
-       made, or with galois's decoder beyond 8 errors, and its time with the
-       latency bound.
+       made, or with galois's decoder beyond 8 errors.
      - \-
      - \-
    * - ``us1g_fec_core_miscorrect``
@@ -950,17 +949,17 @@ means that the test is not the main cover for any finding.
        generator codeword so that they lie within 8 of another codeword. The
        bench hands the decoder the check bytes of each block at full, line or
        random cadence and compares each record (tag, verdict and corrections)
-       with the errors made, or with galois's decoder beyond 8 errors, and its
-       time with the latency bound.
+       with the errors made, or with galois's decoder beyond 8 errors.
      - miscorrection as the code gives it
      - \-
    * - ``us1g_fec_core_backtoback``
      - 400 blocks whose runs end exactly 48 cycles apart, one in ten with 9 to
        12 errors, so every stage gets a block at its budget. The bench hands
-       the decoder the check bytes of each block at full, line or random
-       cadence and compares each record (tag, verdict and corrections) with the
-       errors made, or with galois's decoder beyond 8 errors, and its time with
-       the latency bound.
+       the decoder the check bytes of each block at full cadence and compares
+       each record (tag, verdict and corrections) with the errors made, or with
+       galois's decoder beyond 8 errors. Only this test checks each record
+       against the latency bound and the stage handshakes against their
+       assertions.
      - decoder throughput at its budget
      - \-
    * - ``us1g_fec_core_abort``
@@ -968,7 +967,7 @@ means that the test is not the main cover for any finding.
        the next cycle, among 300 blocks. The bench hands the decoder the check
        bytes of each block at full, line or random cadence and compares each
        record (tag, verdict and corrections) with the errors made, or with
-       galois's decoder beyond 8 errors, and its time with the latency bound.
+       galois's decoder beyond 8 errors.
      - \-
      - M28
    * - ``us1g_fec_core_reset``
@@ -977,8 +976,7 @@ means that the test is not the main cover for any finding.
        during each and the next block starting in the first cycle after it. The
        bench hands the decoder the check bytes of each block at full, line or
        random cadence and compares each record (tag, verdict and corrections)
-       with the errors made, or with galois's decoder beyond 8 errors, and its
-       time with the latency bound.
+       with the errors made, or with galois's decoder beyond 8 errors.
      - reset in mid-traffic
      - \-
    * - ``us1g_fec_correct``
