@@ -321,10 +321,13 @@ GATE for 10G ONUs, is the same frame as in release 1.0. The register values
 in a REGISTER or discovery GATE (the burst overheads, the sync time and
 ``OLT_MAC``) are sampled when the MAC loads the frame's descriptor as its
 next MPCP frame. That is the first cycle in which the descriptor is presented
-while no other MPCP frame waits, so a write that completes in cycle ``w``
-reaches the frames loaded from ``w + 1``. A REGISTER presented while a GATE
-waits takes its place, and the GATE is loaded again, with the values of that
-cycle, once the REGISTER has been taken. A loaded frame can wait about 120
+while no other MPCP frame waits and none was sent in the two cycles before,
+so a write that completes in cycle ``w`` reaches the frames loaded from
+``w + 1``. A frame waits up to and including the cycle in which it is taken,
+and the two cycles after a frame is taken for sending (a cancelled GATE is
+not sent) are left for the start of its read. A REGISTER presented while a
+GATE waits takes its place, and the GATE is loaded again, with the values of
+that cycle, in the third cycle after the REGISTER is taken. A loaded frame can wait about 120
 cycles for a 2,000-byte client frame to end.
 
 The burst overheads reach an ONU only in the REGISTER that it gets, and
