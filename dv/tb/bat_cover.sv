@@ -319,11 +319,13 @@ module bat_cover_us_sync
     input cfg_t                   i_cfg,
     input time_t                  i_now,
     input logic                   o_pma_rx_reset,
+    input logic                   o_pma_rx_rate,
     input logic                   i_win_valid,
     input win_t                   i_win,
     input logic                   o_win_pop,
     input us_slot_t   [SLOTS-1:0] o_slot,
     input burst_tag_t             o_tag,
+    input bat_us1g_pkg::us1g_pcs_evt_t i_evt1g,
     input evt_vec_t               o_evt
 );
 
@@ -449,6 +451,23 @@ module bat_cover_us_sync
 
   c_rx_reset_pulse :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pma_rx_reset);
+
+  // RATE SWITCHES
+  logic rate_q;
+  always @(posedge i_clk) rate_q <= o_pma_rx_rate;
+
+  c_rate_switch_to_1g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pma_rx_reset && o_pma_rx_rate && !rate_q);
+
+  c_rate_switch_to_10g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_pma_rx_reset && !o_pma_rx_rate && rate_q);
+
+  // 1G BURSTS
+  c_burst_1g_ok :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt1g.accept);
+
+  c_collision_1g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_evt1g.collision);
 
   // EVENTS
   c_ev_burst_ok :
@@ -686,7 +705,11 @@ module bat_cover_us_mac
     input logic                         i_msg_ready,
     input logic                         o_rpt_valid,
     input logic                         i_rpt_ready,
-    input evt_vec_t                     o_evt
+    input logic                         o_us1g_beat_ready,
+    input logic                         i_msg1g_valid,
+    input evt_vec_t                     o_evt,
+    // The 10G message before the merge is not visible at the ports
+    input logic                         msg10_valid
 );
 
   localparam int LONGEST_BEATS = 125;  // 1,996 bytes without FCS
@@ -697,9 +720,16 @@ module bat_cover_us_mac
   int   beats;
   int   hold;
   logic rst_n_q;
+  logic last_taken_q;  // the previous cycle took a frame's last beat
+  logic last_1g_q;  // that frame came from the 1G path
+  logic first_beat;
+
+  assign first_beat = o_tvalid && i_tready && beats == 0;
 
   always @(posedge i_clk) begin
     rst_n_q <= i_rst_n;
+    last_taken_q <= i_rst_n && o_tvalid && i_tready && o_tlast;
+    if (o_tvalid && i_tready && o_tlast) last_1g_q <= o_us1g_beat_ready;
     hold <= (i_rst_n && o_tvalid && !i_tready) ? hold + 1 : 0;
     if (!i_rst_n) begin
       beats <= 0;
@@ -730,6 +760,19 @@ module bat_cover_us_mac
   c_longest_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
       o_tvalid && i_tready && o_tlast && beats == LONGEST_BEATS - 1);
+
+  // MERGE ORDERS
+  // Frames back to back on the client stream, so both sources had one waiting
+  c_merge_1g_after_10g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_beat && last_taken_q && !last_1g_q && o_us1g_beat_ready);
+
+  c_merge_10g_after_1g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      first_beat && last_taken_q && last_1g_q && !o_us1g_beat_ready);
+
+  c_merge_msg_both :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) msg10_valid && i_msg1g_valid);
 
   c_shortest_frame :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -774,6 +817,9 @@ module bat_cover_disc
     input logic                   i_msg_valid,
     input mpcp_msg_t              i_msg,
     input logic                   o_msg_ready,
+    input logic                   o_req_valid,
+    input grant_req_t             o_req,
+    input logic                   i_req_ready,
     input logic                   o_reg_valid,
     input reg_desc_t              o_reg,
     input logic                   i_reg_ready,
@@ -871,6 +917,18 @@ module bat_cover_disc
   // An LLID handed out again once its quarantine has released it
   c_llid_reused :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) reused);
+
+  // 1G DISCOVERY
+  c_disc_window_1g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid && i_req_ready && o_req.disc && o_req.rate_1g);
+
+  c_register_req_1g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      msg_taken && i_msg.kind == MSG_REG_REQ && i_msg.disc && i_msg.rate_1g && i_msg.flags == REQ_FLAG_REGISTER);
+
+  c_register_1g :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_reg_valid && i_reg_ready && o_reg.flags == REG_FLAG_REGISTER && o_reg.rate_1g);
 
   c_request_in_hold :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_msg_valid && i_msg.kind == MSG_REG_REQ && o_disc_hold);

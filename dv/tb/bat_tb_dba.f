@@ -11,3 +11,6 @@ dv/tb/bat_tb_pma.sv
 dv/tb/bat_tb.sv
 dv/tb/bat_cover.sv
 dv/tb/bat_cover_dba.sv
+dv/tb/bat_cover_us1g_pcs.sv
+dv/tb/bat_cover_us1g_fec.sv
+dv/tb/bat_cover_us1g_mac.sv

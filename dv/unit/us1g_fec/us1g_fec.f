@@ -12,3 +12,4 @@ rtl/bat_us1g_fec_store.sv
 rtl/bat_us1g_fec.sv
 formal/bat_fv_us1g_fec_chk.sv
 dv/unit/us1g_fec/tb_us1g_fec.sv
+dv/tb/bat_cover_us1g_fec.sv

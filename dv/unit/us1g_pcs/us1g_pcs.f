@@ -7,3 +7,4 @@ rtl/bat_us1g_pcs_frame.sv
 rtl/bat_us1g_pcs_win.sv
 rtl/bat_us1g_pcs.sv
 dv/unit/us1g_pcs/tb_us1g_pcs.sv
+dv/tb/bat_cover_us1g_pcs.sv
