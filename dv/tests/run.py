@@ -462,7 +462,7 @@ def main():
     parser.add_argument("--coverage", action="store_true",
                         help="run the coverage list under Verilator and check the coverage")
     parser.add_argument("--lint", action="store_true", help="read each testbench of the list with Verilator")
-    parser.add_argument("--only", help="run one test; exit 0 pass, 1 fail, 2 error")
+    parser.add_argument("--only", help="run these tests, names split by commas; exit 0 pass, 1 fail, 2 error")
     parser.add_argument("--inputs", type=Path,
                         help="with --only, take each seed's generated inputs from INPUTS/seed<N> of an earlier run")
     parser.add_argument("--first-failure", action="store_true",
@@ -480,11 +480,16 @@ def main():
     except ListError as error:
         print(f"test: {error}")
         return 2
-    if options.only:
-        if options.only not in chosen:
-            print(f"test: {options.only} is not in the list")
+    names = options.only.split(",") if options.only else []
+    if names:
+        missing = [name for name in names if name not in chosen]
+        if missing:
+            print(f"test: {', '.join(missing)} not in the list")
             return 2
-        chosen = {options.only: chosen[options.only]}
+        if len(names) > 1 and (options.inputs or options.first_failure):
+            print("test: --inputs and --first-failure take one test")
+            return 2
+        chosen = {name: chosen[name] for name in names}
     if not chosen:
         print("test: the list holds no test")
         return 2
@@ -522,11 +527,13 @@ def main():
         jobs = verilator_jobs(options, runnable) if verilator else simulator_jobs(options, runnable)
         outcomes.update(run_pool(jobs, options.jobs))
     counts = report(chosen.values(), outcomes, known)
-    if options.only:
-        seeds = chosen[options.only].seeds
+    if names:
+        runs = [(name, seed) for name in names for seed in chosen[name].seeds]
         if options.first_failure:
-            seeds = [seed for seed in seeds if (options.only, seed) in outcomes]
-        statuses = {outcomes.get((options.only, seed), Outcome("ERROR")).status for seed in seeds}
+            runs = [run for run in runs if run in outcomes]
+        statuses = {outcomes.get(run, Outcome("ERROR")).status for run in runs}
+        if verilator:
+            coverage_report.check(options.build, chosen.values(), chosen.values(), partial=True)
         return 2 if "ERROR" in statuses else 1 if "FAIL" in statuses else 0
 
     covered = True
