@@ -12,6 +12,11 @@ EXCLUDE = Path("dv/tests/coverage_exclude.txt")
 PLAN = Path("doc/test_plan.rst")
 SHIPPED = ["rtl/bat_olt_min.f", "rtl/bat_olt_dba.f", "rtl/bat_olt.f"]
 TARGET = 90.0
+# Units held to the target on their own, each its top file and the files of
+# its submodules (the files whose names extend its own)
+UNIT_TARGETS = ["bat_us1g_pcs", "bat_us1g_fec", "bat_us1g_mac", "bat_us_mac_merge", "bat_us_sync_arm",
+                "bat_us_sync", "bat_us_mac", "bat_grant", "bat_dba", "bat_disc", "bat_regs", "bat_stats",
+                "bat_ds_mac"]
 
 
 class ListError(Exception):
@@ -234,9 +239,25 @@ def figures(files, names, exclusions=None):
     return counts
 
 
-def check(build, chosen, tests):
+def unit_files(unit, names):
+    return [name for name in names if Path(name).stem == unit or Path(name).stem.startswith(unit + "_")]
+
+
+def units_of(names):
+    """Each file under the shortest file name that its own name extends."""
+    stems = {Path(name).stem for name in names}
+    units = {}
+    for name in names:
+        stem = Path(name).stem
+        parents = [other for other in stems if stem == other or stem.startswith(other + "_")]
+        units.setdefault(min(parents, key=len), []).append(name)
+    return units
+
+
+def check(build, chosen, tests, partial=False):
     """Merges the coverage of the runs of the chosen tests, prints the summary
-    and returns whether every check passed."""
+    and returns whether every check passed. A partial check is of a few
+    tests, and only prints."""
     folder = build / "coverage"
     shutil.rmtree(folder, ignore_errors=True)
     folder.mkdir(parents=True)
@@ -268,15 +289,17 @@ def check(build, chosen, tests):
         print(f"coverage: {error}")
         return False
     problems = check_exclusions(exclusions, files)
-    problems += check_left_out({test.name for test in chosen}, tests, left_out)
+    if not partial:
+        problems += check_left_out({test.name for test in chosen}, tests, left_out)
     if not listed:
         problems.append(f"{PLAN} lists no cover point")
 
     # A package or a file of bare instances has no coverage point, so it has
     # no data although a testbench compiles it
     counted = [name for name in shipped if name in files]
-    problems += [f"{name} is shipped but no testbench of the coverage list compiles it"
-                 for name in shipped if name not in compiled]
+    if not partial:
+        problems += [f"{name} is shipped but no testbench of the coverage list compiles it"
+                     for name in shipped if name not in compiled]
     text = [f"coverage data from {len(data)} of {len(runs)} runs (a failing run writes none)",
             f"shipped RTL of {', '.join(SHIPPED)}, each file counted once; branches are the arms of each if, "
             "case and conditional that Verilator's line coverage records", "",
@@ -286,12 +309,37 @@ def check(build, chosen, tests):
         text.append(f"{name:40} {percent(*counts[:2]):6.1f}% {counts[0]:4}/{counts[1]:<4} "
                     f"{percent(*counts[2:]):6.1f}% {counts[2]:4}/{counts[3]:<4}")
     text.append(f"{len(exclusions)} lines excluded by {EXCLUDE}")
+
+    # Units, a unit being its top file and its submodules' files
+    text += ["", f"{'unit':40} {'lines':17} {'branches':17}"]
+    units = units_of(counted)
+    rows = [(unit, sorted(units[unit])) for unit in sorted(units) if len(units[unit]) > 1]
+    rows += [(unit, unit_files(unit, counted)) for unit in UNIT_TARGETS if unit not in dict(rows)]
+    for unit, names in sorted(rows):
+        if not names:
+            continue
+        counts = figures(files, names, exclusions)
+        mark = " *" if unit in UNIT_TARGETS else ""
+        text.append(f"{unit:40} {percent(*counts[:2]):6.1f}% {counts[0]:4}/{counts[1]:<4} "
+                    f"{percent(*counts[2:]):6.1f}% {counts[2]:4}/{counts[3]:<4}{mark}")
+    text.append(f"* held to {TARGET:.0f}% on its own, after exclusions")
+    for unit in UNIT_TARGETS:
+        names = unit_files(unit, counted)
+        if not names:
+            if not partial:
+                problems.append(f"unit {unit} has no coverage data")
+            continue
+        counts = figures(files, names, exclusions)
+        for kind, hit, total in (("line", *counts[:2]), ("branch", *counts[2:])):
+            if percent(hit, total) < TARGET:
+                problems.append(f"unit {unit}: {kind} coverage {percent(hit, total):.1f}% is below {TARGET:.0f}%")
     pointless = [name for name in shipped if name in compiled and name not in files]
     if pointless:
         text.append(f"compiled, with no coverage point: {' '.join(pointless)}")
 
     points = cover_points(data)
-    problems += check_points(points, listed, unreachable)
+    if not partial:
+        problems += check_points(points, listed, unreachable)
     text += ["", f"{'cover point':36} {'bound in':24} {'hits':>9}  tests"]
     for name, (hits, hit_by, instances) in sorted(points.items()):
         note = " (unreachable in the plan)" if name in unreachable else ""
@@ -309,6 +357,8 @@ def check(build, chosen, tests):
         f"coverage: lines {percent(*kept[:2]):.1f}%, branches {percent(*kept[2:]):.1f}% after exclusions "
         f"({percent(*raw[:2]):.1f}% and {percent(*raw[2:]):.1f}% before) against {TARGET:.0f}%, "
         f"{reached} of {len(points)} cover points hit: {'NOT MET' if problems else 'met'}"]
+    if partial:
+        text.append("partial: a few tests only, so the figures are not checked against the target")
     (folder / "summary.txt").write_text("\n".join(text) + "\n")
     print("\n".join(text))
     print(f"coverage: annotated sources in {folder / 'annotated'}, summary in {folder / 'summary.txt'}")
