@@ -288,7 +288,9 @@ def check(build, chosen, tests, partial=False):
     except ListError as error:
         print(f"coverage: {error}")
         return False
-    problems = check_exclusions(exclusions, files)
+    # A partial run compiles only some files, so only their exclusions are checked
+    problems = check_exclusions({key: row for key, row in exclusions.items() if key[0] in files or not partial},
+                                files)
     if not partial:
         problems += check_left_out({test.name for test in chosen}, tests, left_out)
     if not listed:
