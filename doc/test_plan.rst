@@ -1425,6 +1425,189 @@ in a run of the whole list under Verilator.
      - ``bat_stats_port``
      - CNT_CLEAR in the cycle of an event
      - ``stats_port_smoke``, ``stats_rate``
+   * - ``c_pcs1g_lock``
+     - ``bat_us1g_pcs``
+     - comma alignment locks at the start of a burst (the gearbox's burst start
+       marker)
+     - not measured
+   * - ``c_pcs1g_lock_lost``
+     - ``bat_us1g_pcs``
+     - the fourth strike loses the lock
+     - not measured
+   * - ``c_pcs1g_relock``
+     - ``bat_us1g_pcs``
+     - a lock after a lost lock with no receiver reset pulse between them, so
+       in the same burst or a later burst of the same window
+     - not measured
+   * - ``c_pcs1g_os_idle1``
+     - ``bat_us1g_pcs``
+     - /I1/ (K28.5 at an even position and D5.6) decoded
+     - not measured
+   * - ``c_pcs1g_os_idle2``
+     - ``bat_us1g_pcs``
+     - /I2/ (K28.5 at an even position and D16.2) decoded
+     - not measured
+   * - ``c_pcs1g_os_start``
+     - ``bat_us1g_pcs``
+     - /S/ at an even position decoded
+     - not measured
+   * - ``c_pcs1g_os_fec_start``
+     - ``bat_us1g_pcs``
+     - /SF/ at an even position decoded
+     - not measured
+   * - ``c_pcs1g_os_term``
+     - ``bat_us1g_pcs``
+     - /T/ decoded
+     - not measured
+   * - ``c_pcs1g_os_extend``
+     - ``bat_us1g_pcs``
+     - /R/ decoded
+     - not measured
+   * - ``c_pcs1g_os_errprop``
+     - ``bat_us1g_pcs``
+     - /V/ decoded
+     - not measured
+   * - ``c_pcs1g_fec_data_end``
+     - ``bat_us1g_pcs``
+     - the last FCS byte of an FEC frame leaves, found by the /T/ /R/ after the
+       data
+     - not measured
+   * - ``c_pcs1g_fec_parity_end``
+     - ``bat_us1g_pcs``
+     - an FEC frame ends whole after its parity, by the /T/ /R/ after it
+     - not measured
+   * - ``c_pcs1g_code_error``
+     - ``bat_us1g_pcs``
+     - ``o_code_err`` counts an invalid code-group
+     - not measured
+   * - ``c_pcs1g_accept``
+     - ``bat_us1g_pcs``
+     - a burst accepted in its window
+     - not measured
+   * - ``c_pcs1g_cut``
+     - ``bat_us1g_pcs``
+     - a frame cut at the window's limit
+     - not measured
+   * - ``c_pcs1g_collision``
+     - ``bat_us1g_pcs``
+     - a collision reported in a discovery window
+     - not measured
+   * - ``c_pcs1g_disparity_error``
+     - ``bat_us1g_pcs_frame``
+     - the first code-group of a word is valid only in the column of the other
+       running disparity
+     - not measured
+   * - ``c_pcs1g_code_violation``
+     - ``bat_us1g_pcs_frame``
+     - the first code-group of a word is in neither column
+     - not measured
+   * - ``c_fec1g_frame_fec``
+     - ``bat_us1g_fec``
+     - an FEC frame enters the frame buffer
+     - not measured
+   * - ``c_fec1g_frame_plain``
+     - ``bat_us1g_fec``
+     - a plain frame enters the frame buffer
+     - not measured
+   * - ``c_fec1g_frame_marked``
+     - ``bat_us1g_fec``
+     - a frame leaves marked bad
+     - not measured
+   * - ``c_fec1g_cw_corrected``
+     - ``bat_us1g_fec``
+     - a codeword corrected
+     - not measured
+   * - ``c_fec1g_cw_failed``
+     - ``bat_us1g_fec``
+     - an uncorrectable codeword
+     - not measured
+   * - ``c_fec1g_buf_high_water``
+     - ``bat_us1g_fec``
+     - the frame buffer holds at least 1,000 words (2,000 bytes, a maximum
+       frame whole), against the budget's 2,044 bytes and 32 of padding
+     - not measured
+   * - ``c_mac1g_client``
+     - ``bat_us1g_mac``
+     - a frame committed to the output FIFO
+     - not measured
+   * - ``c_mac1g_mpcp``
+     - ``bat_us1g_mac``
+     - a frame passed on as an MPCP message
+     - not measured
+   * - ``c_mac1g_crc8``
+     - ``bat_us1g_mac``
+     - a frame dropped for its CRC-8
+     - not measured
+   * - ``c_mac1g_llid``
+     - ``bat_us1g_mac``
+     - a frame dropped for its LLID
+     - not measured
+   * - ``c_mac1g_fcs``
+     - ``bat_us1g_mac``
+     - a frame dropped for its FCS
+     - not measured
+   * - ``c_mac1g_mpcp_drop``
+     - ``bat_us1g_mac``
+     - an MPCPDU dropped (unknown opcode or decoder mark)
+     - not measured
+   * - ``c_mac1g_overflow``
+     - ``bat_us1g_mac``
+     - a frame dropped because the output FIFO is full
+     - not measured
+   * - ``c_mac1g_marked``
+     - ``bat_us1g_mac``
+     - a frame with a failed codeword reaches the MAC
+     - not measured
+   * - ``c_mac1g_register_req``
+     - ``bat_us1g_mac``
+     - a REGISTER_REQ parsed in a discovery window
+     - not measured
+   * - ``c_mac1g_fifo_held``
+     - ``bat_us1g_mac``
+     - the output FIFO offers a beat that is not taken
+     - not measured
+   * - ``c_merge_1g_after_10g``
+     - ``bat_us_mac``
+     - a 1G frame's first beat taken in the cycle after a 10G frame's last beat
+     - not measured
+   * - ``c_merge_10g_after_1g``
+     - ``bat_us_mac``
+     - a 10G frame's first beat taken in the cycle after a 1G frame's last beat
+     - not measured
+   * - ``c_merge_msg_both``
+     - ``bat_us_mac``
+     - MPCP messages of both paths offered to the merge in one cycle (reads
+       ``msg10_valid``)
+     - not measured
+   * - ``c_rate_switch_to_1g``
+     - ``bat_us_sync``
+     - ``o_pma_rx_rate`` rises with the receiver reset pulse, a 1G window after
+       a 10G one
+     - not measured
+   * - ``c_rate_switch_to_10g``
+     - ``bat_us_sync``
+     - ``o_pma_rx_rate`` falls with the pulse, a 10G window after a 1G one
+     - not measured
+   * - ``c_burst_1g_ok``
+     - ``bat_us_sync``
+     - a 1G burst accepted, from ``i_evt1g``
+     - not measured
+   * - ``c_collision_1g``
+     - ``bat_us_sync``
+     - a 1G collision, from ``i_evt1g``
+     - not measured
+   * - ``c_disc_window_1g``
+     - ``bat_disc``
+     - a 1G discovery window requested
+     - not measured
+   * - ``c_register_req_1g``
+     - ``bat_disc``
+     - a REGISTER_REQ of a 1G discovery window taken
+     - not measured
+   * - ``c_register_1g``
+     - ``bat_disc``
+     - a REGISTER sent with the 1G overheads
+     - not measured
    * - ``c_ev_*``, the event name in lower case
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every
@@ -1710,21 +1893,21 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
        ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,
-       ``disc_rate_1g_unit``, ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
+       ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
        ``full_1g_dereg``, ``full_1g_disc``, ``full_1g_disc_deny``,
        ``full_1g_gap``, ``full_1g_gap_max``, ``full_1g_mixed_dba``,
        ``full_1g_wrap``, ``stats_lane1g_clear``, ``stats_lane1g_repeat``,
        ``stats_lane1g_reset``, ``stats_lane1g_snapshot``,
        ``stats_lane1g_snapshot_fv``, ``stats_rate_1g``, ``top_1g_alternate``,
        ``top_1g_backpressure``, ``top_1g_context``, ``top_1g_discovery``,
-       ``top_1g_fec_min``, ``top_1g_fec_mix``, ``top_1g_line_errors``,
+       ``top_1g_fec_min``, ``top_1g_fec_mix``,
        ``top_1g_ranging``, ``top_1g_register``, ``top_1g_register_max``,
        ``top_1g_resets``, ``top_1g_switch_errors``, ``us1g_fec_budget``,
        ``us1g_fec_core_abort``, ``us1g_fec_core_backtoback``,
        ``us1g_fec_core_correct``, ``us1g_fec_core_miscorrect``,
        ``us1g_fec_core_reset``, ``us1g_fec_correct``,
        ``us1g_fec_miscorrect``, ``us1g_fec_reset``, ``us1g_mac_backtoback``,
-       ``us1g_mac_mpcp``, ``us1g_mac_overflow``, ``us1g_mac_reset``,
+       ``us1g_mac_mpcp``, ``us1g_mac_reset``,
        ``us1g_pcs_delimiters``, ``us1g_pcs_lock``, ``us1g_pcs_payload``,
        ``us1g_pcs_reset``, ``us1g_pcs_start``, ``us1g_pcs_wrap``
      - It came with the 1.25 Gb/s path. It runs on the simulator in
