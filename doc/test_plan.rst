@@ -1097,12 +1097,35 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/tb/bat_cover.sv``,
 with those of the allocator in ``dv/tb/bat_cover_dba.sv`` and those of the
 statistics in ``dv/tb/bat_cover_stats.sv``, which only the file lists with
-those units include. Each group is a module bound to one unit. Most groups
-read only the unit's ports. The allocator's scan, REPORT table and excess
-phase decide their rules inside a pass, so their groups also read named
+those units include. The groups of the 1G units are in
+``dv/tb/bat_cover_us1g_pcs.sv``, ``dv/tb/bat_cover_us1g_fec.sv`` and
+``dv/tb/bat_cover_us1g_mac.sv``, which the 1G unit benches and the allocator
+and full builds include. Each group is a module bound to one unit. Most
+groups read only the unit's ports. The allocator's scan, REPORT table and
+excess phase decide their rules inside a pass, so their groups also read named
 pipeline signals of those submodules, and the queue group of
 ``bat_stats_group`` reads the pop of each slow queue. A rename of such a
 signal breaks the coverage build, which ``make lint`` reads as well.
+
+The 1G groups read these named signals, because the ports cannot tell:
+
+- ``bat_us1g_pcs``: the gearbox's burst start marker (``cg_word``), which is
+  the lock, the decoded code-groups (``dec``) and the lost lock (``lost``).
+- ``bat_us1g_pcs_frame``: the running disparity, the open frame's state
+  (``state_r``) and the code-group history (``word``, ``ahead``, ``hist_r``,
+  ``plain_at``, ``fec_at``). The disparity error and the code violation are
+  taken at the first code-group of each word, which the step classes in the
+  column of the registered running disparity.
+- ``bat_us1g_fec``: the frame buffer's pointers (``write_r``,
+  ``read_ptr_r``).
+- ``bat_us_mac``: the 10G message before the merge (``msg10_valid``).
+
+The high-water point of the 1G frame buffer is a level of 1,000 words (2,000
+bytes), a maximum frame held whole. The unit notes (bat_us1g_fec, Budgets)
+put the most that any line holds at 2,044 bytes and 32 bytes of padding, so
+the point marks the neighbourhood of that bound, which only a 2,000-byte frame
+reaches. Overflow of the buffer is a fault that the line rate cannot cause and
+has no point.
 
 A point is counted in every testbench whose file list includes its file, and
 Verilator counts it with ``--coverage-user``. The coverage summary lists each
@@ -1712,13 +1735,25 @@ conditional operator, and the summary reports those as branches. The summary
 gives both figures before and after the exclusions below, each file's own
 figures, and every cover point with its hits and the tests that hit it.
 
+The summary also gives the figures of each unit, a unit being its top file
+and the files of its submodules, whose names extend the top file's name
+(``bat_us1g_pcs`` with ``bat_us1g_pcs_align`` to ``bat_us1g_pcs_win``). The
+units of the 1.25 Gb/s path and its control plane are held to 90% of their
+lines and of their branches on their own, after the exclusions:
+``bat_us1g_pcs``, ``bat_us1g_fec``, ``bat_us1g_mac``, ``bat_us_mac_merge``,
+``bat_us_sync_arm``, ``bat_us_sync``, ``bat_us_mac``, ``bat_grant``,
+``bat_dba``, ``bat_disc``, ``bat_regs``, ``bat_stats`` and ``bat_ds_mac``.
+``bat_us_mac_merge`` and ``bat_us_sync_arm`` also count in the figures of
+``bat_us_mac`` and ``bat_us_sync``.
+
 ``make coverage`` runs the tests of ``dv/tests/coverage.txt`` under Verilator,
 each on the seeds that this list gives, and fails when:
 
 - a test fails that is not in ``dv/tests/known_fail.txt``,
 - a test does not build or cannot start (missing input, failed generator),
   whether it is a known failure or not,
-- a figure after the exclusions is below 90%,
+- a figure after the exclusions is below 90%, over the whole RTL or over one
+  of the units above,
 - a cover point is not hit and the plan does not list it as unreachable, or a
   point listed as unreachable is hit,
 - the points compiled into the testbenches and the table above differ,
@@ -1727,7 +1762,10 @@ each on the seeds that this list gives, and fails when:
 - a test of the test list is neither in the coverage list nor in the table of
   tests left out below, or is in both.
 
-A run that fails writes no coverage data, so the summary states how many runs
+To see what a few tests reach, ``dv/tests/run.py --verilator --only
+<test>,<test>`` runs them on their seeds of the test list and prints their
+merged summary, which is not checked against the target. A run that fails
+writes no coverage data, so the summary states how many runs
 contributed. The time limits of the test list are set for the simulator, and
 a run under Verilator gets six times as long. Each testbench still stops at
 its own cycle limit.
