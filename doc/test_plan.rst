@@ -1135,7 +1135,12 @@ that no stimulus can reach it. ``make coverage`` also fails when a compiled
 point is missing from the table or a point of the table is not compiled.
 
 The last column gives the first two tests, in list order, that hit each point
-in a run of the whole list under Verilator.
+in a run of the whole list under Verilator. For the points of the 1G path
+(``c_pcs1g_*`` to ``c_register_1g``) it gives the tests of the coverage list
+that hit them in a run of the 1G unit tests alone under Verilator
+(``us1g_pcs_timing``, ``us1g_fec_mixed``, ``us1g_mac_checks``,
+``us1g_mac_overflow``, ``us_mac_smoke``, ``us_sync_smoke`` and
+``disc_rate_1g_unit``, with other 1G unit tests that are not in the list).
 
 .. list-table::
    :header-rows: 1
@@ -1452,185 +1457,185 @@ in a run of the whole list under Verilator.
      - ``bat_us1g_pcs``
      - comma alignment locks at the start of a burst (the gearbox's burst start
        marker)
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_lock_lost``
      - ``bat_us1g_pcs``
      - the fourth strike loses the lock
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_relock``
      - ``bat_us1g_pcs``
      - a lock after a lost lock with no receiver reset pulse between them, so
        in the same burst or a later burst of the same window
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_idle1``
      - ``bat_us1g_pcs``
      - /I1/ (K28.5 at an even position and D5.6) decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_idle2``
      - ``bat_us1g_pcs``
      - /I2/ (K28.5 at an even position and D16.2) decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_start``
      - ``bat_us1g_pcs``
      - /S/ at an even position decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_fec_start``
      - ``bat_us1g_pcs``
      - /SF/ at an even position decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_term``
      - ``bat_us1g_pcs``
      - /T/ decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_extend``
      - ``bat_us1g_pcs``
      - /R/ decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_os_errprop``
      - ``bat_us1g_pcs``
      - /V/ decoded
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_fec_data_end``
      - ``bat_us1g_pcs``
      - the last FCS byte of an FEC frame leaves, found by the /T/ /R/ after the
        data
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_fec_parity_end``
      - ``bat_us1g_pcs``
      - an FEC frame ends whole after its parity, by the /T/ /R/ after it
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_code_error``
      - ``bat_us1g_pcs``
      - ``o_code_err`` counts an invalid code-group
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_accept``
      - ``bat_us1g_pcs``
      - a burst accepted in its window
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_cut``
      - ``bat_us1g_pcs``
      - a frame cut at the window's limit
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_collision``
      - ``bat_us1g_pcs``
      - a collision reported in a discovery window
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_disparity_error``
      - ``bat_us1g_pcs_frame``
      - the first code-group of a word is valid only in the column of the other
        running disparity
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_pcs1g_code_violation``
      - ``bat_us1g_pcs_frame``
      - the first code-group of a word is in neither column
-     - not measured
+     - ``us1g_pcs_timing``
    * - ``c_fec1g_frame_fec``
      - ``bat_us1g_fec``
      - an FEC frame enters the frame buffer
-     - not measured
+     - ``us1g_fec_mixed``
    * - ``c_fec1g_frame_plain``
      - ``bat_us1g_fec``
      - a plain frame enters the frame buffer
-     - not measured
+     - ``us1g_fec_mixed``
    * - ``c_fec1g_frame_marked``
      - ``bat_us1g_fec``
      - a frame leaves marked bad
-     - not measured
+     - not measured, ``top_1g_line_errors`` sends them
    * - ``c_fec1g_cw_corrected``
      - ``bat_us1g_fec``
      - a codeword corrected
-     - not measured
+     - ``us1g_fec_mixed``
    * - ``c_fec1g_cw_failed``
      - ``bat_us1g_fec``
      - an uncorrectable codeword
-     - not measured
+     - not measured, ``top_1g_line_errors`` sends them
    * - ``c_fec1g_buf_high_water``
      - ``bat_us1g_fec``
      - the frame buffer holds at least 1,000 words (2,000 bytes, a maximum
        frame whole), against the budget's 2,044 bytes and 32 of padding
-     - not measured
+     - ``us1g_fec_mixed``
    * - ``c_mac1g_client``
      - ``bat_us1g_mac``
      - a frame committed to the output FIFO
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_mac1g_mpcp``
      - ``bat_us1g_mac``
      - a frame passed on as an MPCP message
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_mac1g_crc8``
      - ``bat_us1g_mac``
      - a frame dropped for its CRC-8
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_mac1g_llid``
      - ``bat_us1g_mac``
      - a frame dropped for its LLID
-     - not measured
+     - ``us1g_mac_checks``
    * - ``c_mac1g_fcs``
      - ``bat_us1g_mac``
      - a frame dropped for its FCS
-     - not measured
+     - ``us1g_mac_checks``
    * - ``c_mac1g_mpcp_drop``
      - ``bat_us1g_mac``
      - an MPCPDU dropped (unknown opcode or decoder mark)
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_mac1g_overflow``
      - ``bat_us1g_mac``
      - a frame dropped because the output FIFO is full
-     - not measured
+     - ``us1g_mac_overflow``
    * - ``c_mac1g_marked``
      - ``bat_us1g_mac``
      - a frame with a failed codeword reaches the MAC
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_mac1g_register_req``
      - ``bat_us1g_mac``
      - a REGISTER_REQ parsed in a discovery window
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_mac1g_fifo_held``
      - ``bat_us1g_mac``
      - the output FIFO offers a beat that is not taken
-     - not measured
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
    * - ``c_merge_1g_after_10g``
      - ``bat_us_mac``
      - a 1G frame's first beat taken in the cycle after a 10G frame's last beat
-     - not measured
+     - ``us_mac_smoke``
    * - ``c_merge_10g_after_1g``
      - ``bat_us_mac``
      - a 10G frame's first beat taken in the cycle after a 1G frame's last beat
-     - not measured
+     - ``us_mac_smoke``
    * - ``c_merge_msg_both``
      - ``bat_us_mac``
      - MPCP messages of both paths offered to the merge in one cycle (reads
        ``msg10_valid``)
-     - not measured
+     - ``us_mac_smoke``
    * - ``c_rate_switch_to_1g``
      - ``bat_us_sync``
      - ``o_pma_rx_rate`` rises with the receiver reset pulse, a 1G window after
        a 10G one
-     - not measured
+     - ``us_sync_smoke``
    * - ``c_rate_switch_to_10g``
      - ``bat_us_sync``
      - ``o_pma_rx_rate`` falls with the pulse, a 10G window after a 1G one
-     - not measured
+     - ``us_sync_smoke``
    * - ``c_burst_1g_ok``
      - ``bat_us_sync``
      - a 1G burst accepted, from ``i_evt1g``
-     - not measured
+     - ``us_sync_smoke``
    * - ``c_collision_1g``
      - ``bat_us_sync``
      - a 1G collision, from ``i_evt1g``
-     - not measured
+     - ``us_sync_smoke``
    * - ``c_disc_window_1g``
      - ``bat_disc``
      - a 1G discovery window requested
-     - not measured
+     - ``disc_rate_1g_unit``
    * - ``c_register_req_1g``
      - ``bat_disc``
      - a REGISTER_REQ of a 1G discovery window taken
-     - not measured
+     - ``disc_rate_1g_unit``
    * - ``c_register_1g``
      - ``bat_disc``
      - a REGISTER sent with the 1G overheads
-     - not measured
+     - ``disc_rate_1g_unit``
    * - ``c_ev_*``, the event name in lower case
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every
@@ -1834,6 +1839,17 @@ hits (the last column of the cover point table), and at least one of each
 build. A run was then dropped when the merged figures and cover points of the
 others were the same without it. A test that is left out still runs on the
 simulator in ``make test`` with all its seeds.
+
+For the 1G cover points we added three runs. ``us1g_mac_overflow`` (4.8 s
+under Verilator with coverage) is the only unit run that fills the 1G output
+FIFO, and ``disc_rate_1g_unit`` (0.9 s) registers 1G ONUs in the discovery
+bench. Only ``us1g_fec_miscorrect`` and ``top_1g_line_errors`` send an
+uncorrectable 1G codeword. The generator of the first did not finish its
+10,000 codewords in 4 minutes, so the list takes the second, on the full
+build that ``top_1g_traffic`` already compiles. The other 1G points are hit
+by unit runs that the list already held (``us1g_pcs_timing``,
+``us1g_fec_mixed``, ``us1g_mac_checks``, ``us_mac_smoke``,
+``us_sync_smoke``).
 
 .. list-table::
    :header-rows: 1
