@@ -1846,7 +1846,10 @@ FIFO, and ``disc_rate_1g_unit`` (0.9 s) registers 1G ONUs in the discovery
 bench. Only ``us1g_fec_miscorrect`` and ``top_1g_line_errors`` send an
 uncorrectable 1G codeword. The generator of the first did not finish its
 10,000 codewords in 4 minutes, so the list takes the second, on the full
-build that ``top_1g_traffic`` already compiles. The other 1G points are hit
+build that ``top_1g_traffic`` already compiles. ``us1g_pcs_start`` (39.7 s)
+brings ``bat_us1g_pcs`` from 89.2% of its lines and 86.2% of its branches in
+``us1g_pcs_timing`` alone to 93.4% and 92.2%, the most of the five 1G receiver
+tests that we measured, and is in the list for that. The other 1G points are hit
 by unit runs that the list already held (``us1g_pcs_timing``,
 ``us1g_fec_mixed``, ``us1g_mac_checks``, ``us_mac_smoke``,
 ``us_sync_smoke``).
@@ -1963,7 +1966,7 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``us1g_fec_miscorrect``, ``us1g_fec_reset``, ``us1g_mac_backtoback``,
        ``us1g_mac_mpcp``, ``us1g_mac_reset``,
        ``us1g_pcs_delimiters``, ``us1g_pcs_lock``, ``us1g_pcs_payload``,
-       ``us1g_pcs_reset``, ``us1g_pcs_start``, ``us1g_pcs_wrap``
+       ``us1g_pcs_reset``, ``us1g_pcs_wrap``
      - It came with the 1.25 Gb/s path. It runs on the simulator in
        ``make test`` with all its seeds. Its coverage under Verilator has not
        been measured, and the coverage list reaches the 1G units through the
