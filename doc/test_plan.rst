@@ -1840,19 +1840,18 @@ build. A run was then dropped when the merged figures and cover points of the
 others were the same without it. A test that is left out still runs on the
 simulator in ``make test`` with all its seeds.
 
-For the 1G cover points we added three runs. ``us1g_mac_overflow`` (4.8 s
-under Verilator with coverage) is the only unit run that fills the 1G output
-FIFO, and ``disc_rate_1g_unit`` (0.9 s) registers 1G ONUs in the discovery
-bench. Only ``us1g_fec_miscorrect`` and ``top_1g_line_errors`` send an
-uncorrectable 1G codeword. The generator of the first did not finish its
-10,000 codewords in 4 minutes, so the list takes the second, on the full
-build that ``top_1g_traffic`` already compiles. ``us1g_pcs_start`` (39.7 s)
-brings ``bat_us1g_pcs`` from 89.2% of its lines and 86.2% of its branches in
+For the 1G path we added four runs. ``us1g_mac_overflow`` (4.8 s under
+Verilator with coverage) is the only unit run that fills the 1G output FIFO,
+and ``disc_rate_1g_unit`` (0.9 s) registers 1G ONUs in the discovery bench.
+Only ``us1g_fec_miscorrect`` and ``top_1g_line_errors`` send an uncorrectable
+1G codeword. The generator of the first did not finish its 10,000 codewords in
+4 minutes, so the list takes the second, on the full build that
+``top_1g_traffic`` already compiles. ``us1g_pcs_start`` (39.7 s) brings
+``bat_us1g_pcs`` from 89.2% of its lines and 86.2% of its branches in
 ``us1g_pcs_timing`` alone to 93.4% and 92.2%, the most of the five 1G receiver
-tests that we measured, and is in the list for that. The other 1G points are hit
-by unit runs that the list already held (``us1g_pcs_timing``,
-``us1g_fec_mixed``, ``us1g_mac_checks``, ``us_mac_smoke``,
-``us_sync_smoke``).
+tests that we measured, and is in the list for that. The other 1G points are
+hit by unit runs that the list already held (``us1g_pcs_timing``,
+``us1g_fec_mixed``, ``us1g_mac_checks``, ``us_mac_smoke``, ``us_sync_smoke``).
 
 .. list-table::
    :header-rows: 1
