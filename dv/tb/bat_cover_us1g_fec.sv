@@ -6,12 +6,12 @@ module bat_cover_us1g_fec
 #(
     parameter int PTR_W = 12
 ) (
-    input logic                        i_clk,
-    input logic                        i_rst_n,
-    input us1g_byte_t     [       1:0] i_byte,
-    input us1g_ctx_t                   i_ctx,
-    input us1g_fec_byte_t [       1:0] o_byte,
-    input us1g_fec_evt_t               o_evt,
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input us1g_byte_t     [      1:0] i_byte,
+    input us1g_ctx_t                  i_ctx,
+    input us1g_fec_byte_t [      1:0] o_byte,
+    input us1g_fec_evt_t              o_evt,
     // The buffer level is not visible at the ports
     input logic           [PTR_W-1:0] write_r,
     input logic           [PTR_W-1:0] read_ptr_r
@@ -52,8 +52,4 @@ module bat_cover_us1g_fec
 
 endmodule
 
-bind bat_us1g_fec bat_cover_us1g_fec #(
-    .PTR_W(PTR_W)
-) u_cover_us1g_fec (
-    .*
-);
+bind bat_us1g_fec bat_cover_us1g_fec #(.PTR_W(PTR_W)) u_cover_us1g_fec (.*);

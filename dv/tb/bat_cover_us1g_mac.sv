@@ -3,14 +3,13 @@ module bat_cover_us1g_mac
   import bat_pkg::*;
   import bat_us1g_pkg::*;
 (
-    input logic           i_clk,
-    input logic           i_rst_n,
-    input us1g_ctx_t      i_ctx,
-    input us1g_out_t      o_out1g,
-    input logic           o_msg1g_valid,
-    input mpcp_msg_t      o_msg1g,
-    input logic           o_us1g_beat_valid,
-    input logic           i_us1g_beat_ready
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input us1g_out_t o_out1g,
+    input logic      o_msg1g_valid,
+    input mpcp_msg_t o_msg1g,
+    input logic      o_us1g_beat_valid,
+    input logic      i_us1g_beat_ready
 );
 
   // FRAME OUTCOMES

@@ -3,18 +3,17 @@ module bat_cover_us1g_pcs
   import bat_pkg::*;
   import bat_us1g_pkg::*;
 (
-    input logic                                   i_clk,
-    input logic                                   i_rst_n,
-    input logic                                   i_rx_reset,
-    input logic                                   i_sd,
-    input us1g_pcs_evt_t                          o_evt1g,
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_rx_reset,
+    input us1g_pcs_evt_t                    o_evt1g,
     input us1g_byte_t    [CG_PER_CYCLE-1:0] o_byte,
-    input us1g_ctx_t                              o_ctx,
+    input us1g_ctx_t                        o_ctx,
     input logic          [             1:0] o_code_err,
     // The lock and the code-groups are not visible at the ports
-    input us1g_word_t                             cg_word,
+    input us1g_word_t                       cg_word,
     input us1g_dec_t     [CG_PER_CYCLE-1:0] dec,
-    input logic                                   lost
+    input logic                             lost
 );
 
   logic lost_since_lock;  // lock was lost and no receiver reset followed
@@ -54,7 +53,7 @@ module bat_cover_us1g_pcs
   end
 
   always_comb begin
-    fec_data_end = 1'b0;
+    fec_data_end   = 1'b0;
     fec_parity_end = 1'b0;
     for (int k = 0; k < CG_PER_CYCLE; k++) begin
       if (o_byte[k].valid && (o_byte[k].first ? o_ctx.fec : fec_frame)) begin
@@ -73,7 +72,8 @@ module bat_cover_us1g_pcs
       for (int k = 0; k < CG_PER_CYCLE; k++) if (dec[k].valid) prev_r <= dec[k];
       if (i_rx_reset || cg_word.start) lost_since_lock <= 1'b0;
       if (lost) lost_since_lock <= 1'b1;
-      for (int k = 0; k < CG_PER_CYCLE; k++) if (o_byte[k].valid && o_byte[k].first) fec_frame <= o_ctx.fec;
+      for (int k = 0; k < CG_PER_CYCLE; k++)
+      if (o_byte[k].valid && o_byte[k].first) fec_frame <= o_ctx.fec;
     end
   end
 
@@ -141,16 +141,16 @@ module bat_cover_us1g_pcs_frame
 #(
     parameter int HIST = 8
 ) (
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input logic                       alive,
-    input logic                       rd,
-    input logic       [          2:0] frame,
-    input us1g_word_t                 word,
-    input logic       [          3:0] ahead,
-    input us1g_dec_t  [     HIST-1:0] hist_r,
-    input logic       [     HIST-1:0] plain_at,
-    input logic       [     HIST-1:0] fec_at
+    input logic                  i_clk,
+    input logic                  i_rst_n,
+    input logic                  alive,
+    input logic                  rd,
+    input logic       [     2:0] frame,
+    input us1g_word_t            word,
+    input logic       [     3:0] ahead,
+    input us1g_dec_t  [HIST-1:0] hist_r,
+    input logic       [HIST-1:0] plain_at,
+    input logic       [HIST-1:0] fec_at
 );
 
   localparam logic [2:0] OUTSIDE = 3'd0;
