@@ -37,7 +37,8 @@ module bat_cover_us1g_fec
   cover property (@(posedge i_clk) disable iff (!i_rst_n) first_plain);
 
   c_fec1g_frame_marked :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_byte[0].valid && o_byte[0].last && o_byte[0].bad);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_byte[0].valid && o_byte[0].last && o_byte[0].bad) || (o_byte[1].valid && o_byte[1].last && o_byte[1].bad));
 
   // CODEWORDS
   c_fec1g_cw_corrected :
