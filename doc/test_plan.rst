@@ -1540,7 +1540,8 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_fec1g_frame_marked``
      - ``bat_us1g_fec``
      - a frame leaves marked bad
-     - not measured, ``top_1g_line_errors`` sends them
+     - ``top_1g_line_errors``, inferred from ``c_mac1g_marked``, because the
+       run gave the point its first, slot-0 condition
    * - ``c_fec1g_cw_corrected``
      - ``bat_us1g_fec``
      - a codeword corrected
@@ -1548,7 +1549,7 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_fec1g_cw_failed``
      - ``bat_us1g_fec``
      - an uncorrectable codeword
-     - not measured, ``top_1g_line_errors`` sends them
+     - ``top_1g_line_errors``
    * - ``c_fec1g_buf_high_water``
      - ``bat_us1g_fec``
      - the frame buffer holds at least 1,000 words (2,000 bytes, a maximum
