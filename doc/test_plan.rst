@@ -1136,11 +1136,8 @@ point is missing from the table or a point of the table is not compiled.
 
 The last column gives the first two tests, in list order, that hit each point
 in a run of the whole list under Verilator. For the points of the 1G path
-(``c_pcs1g_*`` to ``c_register_1g``) it gives the tests of the coverage list
-that hit them in a run of the 1G unit tests alone under Verilator
-(``us1g_pcs_timing``, ``us1g_fec_mixed``, ``us1g_mac_checks``,
-``us1g_mac_overflow``, ``us_mac_smoke``, ``us_sync_smoke`` and
-``disc_rate_1g_unit``, with other 1G unit tests that are not in the list).
+(``c_pcs1g_*`` to ``c_register_1g``) it is from the ``make coverage`` run of
+the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
 
 .. list-table::
    :header-rows: 1
@@ -1457,40 +1454,40 @@ that hit them in a run of the 1G unit tests alone under Verilator
      - ``bat_us1g_pcs``
      - comma alignment locks at the start of a burst (the gearbox's burst start
        marker)
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_lock_lost``
      - ``bat_us1g_pcs``
      - the fourth strike loses the lock
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_relock``
      - ``bat_us1g_pcs``
      - a lock after a lost lock with no receiver reset pulse between them, so
        in the same burst or a later burst of the same window
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``us1g_pcs_timing``
    * - ``c_pcs1g_os_idle1``
      - ``bat_us1g_pcs``
      - /I1/ (K28.5 at an even position and D5.6) decoded
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_os_idle2``
      - ``bat_us1g_pcs``
      - /I2/ (K28.5 at an even position and D16.2) decoded
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_os_start``
      - ``bat_us1g_pcs``
      - /S/ at an even position decoded
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_os_fec_start``
      - ``bat_us1g_pcs``
      - /SF/ at an even position decoded
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_os_term``
      - ``bat_us1g_pcs``
      - /T/ decoded
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_os_extend``
      - ``bat_us1g_pcs``
      - /R/ decoded
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_os_errprop``
      - ``bat_us1g_pcs``
      - /V/ decoded
@@ -1499,23 +1496,23 @@ that hit them in a run of the 1G unit tests alone under Verilator
      - ``bat_us1g_pcs``
      - the last FCS byte of an FEC frame leaves, found by the /T/ /R/ after the
        data
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_fec_parity_end``
      - ``bat_us1g_pcs``
      - an FEC frame ends whole after its parity, by the /T/ /R/ after it
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_code_error``
      - ``bat_us1g_pcs``
      - ``o_code_err`` counts an invalid code-group
-     - ``us1g_pcs_timing``
+     - ``top_1g_line_errors``, ``us1g_pcs_timing``
    * - ``c_pcs1g_accept``
      - ``bat_us1g_pcs``
      - a burst accepted in its window
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_pcs1g_cut``
      - ``bat_us1g_pcs``
      - a frame cut at the window's limit
-     - ``us1g_pcs_timing``
+     - ``top_1g_line_errors``, ``us1g_pcs_timing``
    * - ``c_pcs1g_collision``
      - ``bat_us1g_pcs``
      - a collision reported in a discovery window
@@ -1524,19 +1521,19 @@ that hit them in a run of the 1G unit tests alone under Verilator
      - ``bat_us1g_pcs_frame``
      - the first code-group of a word is valid only in the column of the other
        running disparity
-     - ``us1g_pcs_timing``
+     - ``top_1g_line_errors``, ``us1g_pcs_timing``
    * - ``c_pcs1g_code_violation``
      - ``bat_us1g_pcs_frame``
      - the first code-group of a word is in neither column
-     - ``us1g_pcs_timing``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_fec1g_frame_fec``
      - ``bat_us1g_fec``
      - an FEC frame enters the frame buffer
-     - ``us1g_fec_mixed``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_fec1g_frame_plain``
      - ``bat_us1g_fec``
      - a plain frame enters the frame buffer
-     - ``us1g_fec_mixed``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_fec1g_frame_marked``
      - ``bat_us1g_fec``
      - a frame leaves marked bad
@@ -1545,7 +1542,7 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_fec1g_cw_corrected``
      - ``bat_us1g_fec``
      - a codeword corrected
-     - ``us1g_fec_mixed``
+     - ``top_1g_line_errors``, ``us1g_fec_mixed``
    * - ``c_fec1g_cw_failed``
      - ``bat_us1g_fec``
      - an uncorrectable codeword
@@ -1558,15 +1555,15 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_mac1g_client``
      - ``bat_us1g_mac``
      - a frame committed to the output FIFO
-     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_mac1g_mpcp``
      - ``bat_us1g_mac``
      - a frame passed on as an MPCP message
-     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_mac1g_crc8``
      - ``bat_us1g_mac``
      - a frame dropped for its CRC-8
-     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+     - ``top_1g_line_errors``, ``us1g_mac_checks``
    * - ``c_mac1g_llid``
      - ``bat_us1g_mac``
      - a frame dropped for its LLID
@@ -1574,7 +1571,7 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_mac1g_fcs``
      - ``bat_us1g_mac``
      - a frame dropped for its FCS
-     - ``us1g_mac_checks``
+     - ``top_1g_line_errors``, ``us1g_mac_checks``
    * - ``c_mac1g_mpcp_drop``
      - ``bat_us1g_mac``
      - an MPCPDU dropped (unknown opcode or decoder mark)
@@ -1586,11 +1583,11 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_mac1g_marked``
      - ``bat_us1g_mac``
      - a frame with a failed codeword reaches the MAC
-     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+     - ``top_1g_line_errors``, ``us1g_mac_checks``
    * - ``c_mac1g_register_req``
      - ``bat_us1g_mac``
      - a REGISTER_REQ parsed in a discovery window
-     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_mac1g_fifo_held``
      - ``bat_us1g_mac``
      - the output FIFO offers a beat that is not taken
@@ -1612,7 +1609,7 @@ that hit them in a run of the 1G unit tests alone under Verilator
      - ``bat_us_sync``
      - ``o_pma_rx_rate`` rises with the receiver reset pulse, a 1G window after
        a 10G one
-     - ``us_sync_smoke``
+     - ``us_sync_smoke``, ``top_1g_traffic``
    * - ``c_rate_switch_to_10g``
      - ``bat_us_sync``
      - ``o_pma_rx_rate`` falls with the pulse, a 10G window after a 1G one
@@ -1620,7 +1617,7 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_burst_1g_ok``
      - ``bat_us_sync``
      - a 1G burst accepted, from ``i_evt1g``
-     - ``us_sync_smoke``
+     - ``us_sync_smoke``, ``top_1g_traffic``
    * - ``c_collision_1g``
      - ``bat_us_sync``
      - a 1G collision, from ``i_evt1g``
@@ -1628,15 +1625,15 @@ that hit them in a run of the 1G unit tests alone under Verilator
    * - ``c_disc_window_1g``
      - ``bat_disc``
      - a 1G discovery window requested
-     - ``disc_rate_1g_unit``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_register_req_1g``
      - ``bat_disc``
      - a REGISTER_REQ of a 1G discovery window taken
-     - ``disc_rate_1g_unit``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_register_1g``
      - ``bat_disc``
      - a REGISTER sent with the 1G overheads
-     - ``disc_rate_1g_unit``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_ev_*``, the event name in lower case
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every
@@ -1864,12 +1861,14 @@ hit by unit runs that the list already held (``us1g_pcs_timing``,
      - branches
      - cover points
      - CPU time
-   * - the coverage list, ``make coverage``
-     - 36
-     - 97.2% (96.2%)
-     - 97.4% (96.2%)
-     - 137 of 139, and the missing one hit by ``disc_smoke`` since
-     - 21.5 minutes for the target with its builds on 6 cores
+   * - the coverage list, ``make coverage``, without ``us1g_pcs_start``
+     - 33
+     - 97.3% (96.2%)
+     - 97.4% (96.3%)
+     - 181 of 183, the missing ones unreachable and ``c_fec1g_frame_marked``
+       (see its row)
+     - 58.2 minutes wall for the target with its builds at ``JOBS=3`` on a
+       shared machine
    * - every test of the test list on all its seeds, ``make coverage`` when
        it ran the whole list (RTL of release 1.0)
      - 220
@@ -1879,11 +1878,13 @@ hit by unit runs that the list already held (``us1g_pcs_timing``,
      - 284 minutes of runs, builds not counted
 
 The figures are after the exclusions, with those before them in
-parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path,
-when the coverage list still held five small 1G unit runs and
-``top_apb_windows``, which were then left out, and before ``disc_smoke`` gained the directed case that hits
-``c_report_meets_host``, which no run of the list hit at the time. It has
-not been repeated since. The rest of this paragraph is of release 1.0. The
+parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path
+and the list as it is now less ``us1g_pcs_start``. That run found
+``bat_us1g_pcs`` at 89.5% of its lines and 88.3% of its branches, and its
+data merged with the one ``us1g_pcs_start`` run gives 93.4% and 92.8%. Every
+other unit held to the target was at 93% or more of both (``bat_regs`` 93.7%
+and 93.0%, the rest 96.9% or more). The list as it is now has not been run
+whole. The rest of this paragraph is of release 1.0. The
 first row was then from the CI run of that RTL, and the
 second from the last run of the whole list, before the schedule busy rule
 and its tests, whose run time is the sum of the run times that the runner
