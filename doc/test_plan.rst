@@ -1602,12 +1602,35 @@ Cover points
 The cover points are ``cover property`` statements in ``dv/tb/bat_cover.sv``,
 with those of the allocator in ``dv/tb/bat_cover_dba.sv`` and those of the
 statistics in ``dv/tb/bat_cover_stats.sv``, which only the file lists with
-those units include. Each group is a module bound to one unit. Most groups
-read only the unit's ports. The allocator's scan, REPORT table and excess
-phase decide their rules inside a pass, so their groups also read named
+those units include. The groups of the 1G units are in
+``dv/tb/bat_cover_us1g_pcs.sv``, ``dv/tb/bat_cover_us1g_fec.sv`` and
+``dv/tb/bat_cover_us1g_mac.sv``, which the 1G unit benches and the allocator
+and full builds include. Each group is a module bound to one unit. Most
+groups read only the unit's ports. The allocator's scan, REPORT table and
+excess phase decide their rules inside a pass, so their groups also read named
 pipeline signals of those submodules, and the queue group of
 ``bat_stats_group`` reads the pop of each slow queue. A rename of such a
 signal breaks the coverage build, which ``make lint`` reads as well.
+
+The 1G groups read these named signals, because the ports cannot tell:
+
+- ``bat_us1g_pcs``: the gearbox's burst start marker (``cg_word``), which is
+  the lock, the decoded code-groups (``dec``) and the lost lock (``lost``).
+- ``bat_us1g_pcs_frame``: the running disparity, the open frame's state
+  (``state_r``) and the code-group history (``word``, ``ahead``, ``hist_r``,
+  ``plain_at``, ``fec_at``). The disparity error and the code violation are
+  taken at the first code-group of each word, which the step classes in the
+  column of the registered running disparity.
+- ``bat_us1g_fec``: the frame buffer's pointers (``write_r``,
+  ``read_ptr_r``).
+- ``bat_us_mac``: the 10G message before the merge (``msg10_valid``).
+
+The high-water point of the 1G frame buffer is a level of 1,000 words (2,000
+bytes), a maximum frame held whole. The unit notes (bat_us1g_fec, Budgets)
+put the most that any line holds at 2,044 bytes and 32 bytes of padding, so
+the point marks the neighbourhood of that bound, which only a 2,000-byte frame
+reaches. Overflow of the buffer is a fault that the line rate cannot cause and
+has no point.
 
 A point is counted in every testbench whose file list includes its file, and
 Verilator counts it with ``--coverage-user``. The coverage summary lists each
@@ -1617,7 +1640,9 @@ that no stimulus can reach it. ``make coverage`` also fails when a compiled
 point is missing from the table or a point of the table is not compiled.
 
 The last column gives the first two tests, in list order, that hit each point
-in a run of the whole list under Verilator.
+in a run of the whole list under Verilator. For the points of the 1G path
+(``c_pcs1g_*`` to ``c_register_1g``) it is from the ``make coverage`` run of
+the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
 
 .. list-table::
    :header-rows: 1
@@ -1930,6 +1955,190 @@ in a run of the whole list under Verilator.
      - ``bat_stats_port``
      - CNT_CLEAR in the cycle of an event
      - ``stats_port_smoke``, ``stats_rate``
+   * - ``c_pcs1g_lock``
+     - ``bat_us1g_pcs``
+     - comma alignment locks at the start of a burst (the gearbox's burst start
+       marker)
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_lock_lost``
+     - ``bat_us1g_pcs``
+     - the fourth strike loses the lock
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_relock``
+     - ``bat_us1g_pcs``
+     - a lock after a lost lock with no receiver reset pulse between them, so
+       in the same burst or a later burst of the same window
+     - ``top_1g_traffic``, ``us1g_pcs_timing``
+   * - ``c_pcs1g_os_idle1``
+     - ``bat_us1g_pcs``
+     - /I1/ (K28.5 at an even position and D5.6) decoded
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_os_idle2``
+     - ``bat_us1g_pcs``
+     - /I2/ (K28.5 at an even position and D16.2) decoded
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_os_start``
+     - ``bat_us1g_pcs``
+     - /S/ at an even position decoded
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_os_fec_start``
+     - ``bat_us1g_pcs``
+     - /SF/ at an even position decoded
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_os_term``
+     - ``bat_us1g_pcs``
+     - /T/ decoded
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_os_extend``
+     - ``bat_us1g_pcs``
+     - /R/ decoded
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_os_errprop``
+     - ``bat_us1g_pcs``
+     - /V/ decoded
+     - ``us1g_pcs_timing``
+   * - ``c_pcs1g_fec_data_end``
+     - ``bat_us1g_pcs``
+     - the last FCS byte of an FEC frame leaves, found by the /T/ /R/ after the
+       data
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_fec_parity_end``
+     - ``bat_us1g_pcs``
+     - an FEC frame ends whole after its parity, by the /T/ /R/ after it
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_code_error``
+     - ``bat_us1g_pcs``
+     - ``o_code_err`` counts an invalid code-group
+     - ``top_1g_line_errors``, ``us1g_pcs_timing``
+   * - ``c_pcs1g_accept``
+     - ``bat_us1g_pcs``
+     - a burst accepted in its window
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_pcs1g_cut``
+     - ``bat_us1g_pcs``
+     - a frame cut at the window's limit
+     - ``top_1g_line_errors``, ``us1g_pcs_timing``
+   * - ``c_pcs1g_collision``
+     - ``bat_us1g_pcs``
+     - a collision reported in a discovery window
+     - ``us1g_pcs_timing``
+   * - ``c_pcs1g_disparity_error``
+     - ``bat_us1g_pcs_frame``
+     - the first code-group of a word is valid only in the column of the other
+       running disparity
+     - ``top_1g_line_errors``, ``us1g_pcs_timing``
+   * - ``c_pcs1g_code_violation``
+     - ``bat_us1g_pcs_frame``
+     - the first code-group of a word is in neither column
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_fec1g_frame_fec``
+     - ``bat_us1g_fec``
+     - an FEC frame enters the frame buffer
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_fec1g_frame_plain``
+     - ``bat_us1g_fec``
+     - a plain frame enters the frame buffer
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_fec1g_frame_marked``
+     - ``bat_us1g_fec``
+     - a frame leaves marked bad
+     - ``top_1g_line_errors``, inferred from ``c_mac1g_marked``, because the
+       run gave the point its first, slot-0 condition
+   * - ``c_fec1g_cw_corrected``
+     - ``bat_us1g_fec``
+     - a codeword corrected
+     - ``top_1g_line_errors``, ``us1g_fec_mixed``
+   * - ``c_fec1g_cw_failed``
+     - ``bat_us1g_fec``
+     - an uncorrectable codeword
+     - ``top_1g_line_errors``
+   * - ``c_fec1g_buf_high_water``
+     - ``bat_us1g_fec``
+     - the frame buffer holds at least 1,000 words (2,000 bytes, a maximum
+       frame whole), against the budget's 2,044 bytes and 32 of padding
+     - ``us1g_fec_mixed``
+   * - ``c_mac1g_client``
+     - ``bat_us1g_mac``
+     - a frame committed to the output FIFO
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_mac1g_mpcp``
+     - ``bat_us1g_mac``
+     - a frame passed on as an MPCP message
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_mac1g_crc8``
+     - ``bat_us1g_mac``
+     - a frame dropped for its CRC-8
+     - ``top_1g_line_errors``, ``us1g_mac_checks``
+   * - ``c_mac1g_llid``
+     - ``bat_us1g_mac``
+     - a frame dropped for its LLID
+     - ``us1g_mac_checks``
+   * - ``c_mac1g_fcs``
+     - ``bat_us1g_mac``
+     - a frame dropped for its FCS
+     - ``top_1g_line_errors``, ``us1g_mac_checks``
+   * - ``c_mac1g_mpcp_drop``
+     - ``bat_us1g_mac``
+     - an MPCPDU dropped (unknown opcode or decoder mark)
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+   * - ``c_mac1g_overflow``
+     - ``bat_us1g_mac``
+     - a frame dropped because the output FIFO is full
+     - ``us1g_mac_overflow``
+   * - ``c_mac1g_marked``
+     - ``bat_us1g_mac``
+     - a frame with a failed codeword reaches the MAC
+     - ``top_1g_line_errors``, ``us1g_mac_checks``
+   * - ``c_mac1g_register_req``
+     - ``bat_us1g_mac``
+     - a REGISTER_REQ parsed in a discovery window
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_mac1g_fifo_held``
+     - ``bat_us1g_mac``
+     - the output FIFO offers a beat that is not taken
+     - ``us1g_mac_checks``, ``us1g_mac_overflow``
+   * - ``c_merge_1g_after_10g``
+     - ``bat_us_mac``
+     - a 1G frame's first beat taken in the cycle after a 10G frame's last beat
+     - ``us_mac_smoke``
+   * - ``c_merge_10g_after_1g``
+     - ``bat_us_mac``
+     - a 10G frame's first beat taken in the cycle after a 1G frame's last beat
+     - ``us_mac_smoke``
+   * - ``c_merge_msg_both``
+     - ``bat_us_mac``
+     - MPCP messages of both paths offered to the merge in one cycle (reads
+       ``msg10_valid``)
+     - ``us_mac_smoke``
+   * - ``c_rate_switch_to_1g``
+     - ``bat_us_sync``
+     - ``o_pma_rx_rate`` rises with the receiver reset pulse, a 1G window after
+       a 10G one
+     - ``us_sync_smoke``, ``top_1g_traffic``
+   * - ``c_rate_switch_to_10g``
+     - ``bat_us_sync``
+     - ``o_pma_rx_rate`` falls with the pulse, a 10G window after a 1G one
+     - ``us_sync_smoke``
+   * - ``c_burst_1g_ok``
+     - ``bat_us_sync``
+     - a 1G burst accepted, from ``i_evt1g``
+     - ``us_sync_smoke``, ``top_1g_traffic``
+   * - ``c_collision_1g``
+     - ``bat_us_sync``
+     - a 1G collision, from ``i_evt1g``
+     - ``us_sync_smoke``
+   * - ``c_disc_window_1g``
+     - ``bat_disc``
+     - a 1G discovery window requested
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_register_req_1g``
+     - ``bat_disc``
+     - a REGISTER_REQ of a 1G discovery window taken
+     - ``top_1g_traffic``, ``top_1g_line_errors``
+   * - ``c_register_1g``
+     - ``bat_disc``
+     - a REGISTER sent with the 1G overheads
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_ev_*``, the event name in lower case
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every
@@ -2034,13 +2243,25 @@ conditional operator, and the summary reports those as branches. The summary
 gives both figures before and after the exclusions below, each file's own
 figures, and every cover point with its hits and the tests that hit it.
 
+The summary also gives the figures of each unit, a unit being its top file
+and the files of its submodules, whose names extend the top file's name
+(``bat_us1g_pcs`` with ``bat_us1g_pcs_align`` to ``bat_us1g_pcs_win``). The
+units of the 1.25 Gb/s path and its control plane are held to 90% of their
+lines and of their branches on their own, after the exclusions:
+``bat_us1g_pcs``, ``bat_us1g_fec``, ``bat_us1g_mac``, ``bat_us_mac_merge``,
+``bat_us_sync_arm``, ``bat_us_sync``, ``bat_us_mac``, ``bat_grant``,
+``bat_dba``, ``bat_disc``, ``bat_regs``, ``bat_stats`` and ``bat_ds_mac``.
+``bat_us_mac_merge`` and ``bat_us_sync_arm`` also count in the figures of
+``bat_us_mac`` and ``bat_us_sync``.
+
 ``make coverage`` runs the tests of ``dv/tests/coverage.txt`` under Verilator,
 each on the seeds that this list gives, and fails when:
 
 - a test fails that is not in ``dv/tests/known_fail.txt``,
 - a test does not build or cannot start (missing input, failed generator),
   whether it is a known failure or not,
-- a figure after the exclusions is below 90%,
+- a figure after the exclusions is below 90%, over the whole RTL or over one
+  of the units above,
 - a cover point is not hit and the plan does not list it as unreachable, or a
   point listed as unreachable is hit,
 - the points compiled into the testbenches and the table above differ,
@@ -2049,7 +2270,10 @@ each on the seeds that this list gives, and fails when:
 - a test of the test list is neither in the coverage list nor in the table of
   tests left out below, or is in both.
 
-A run that fails writes no coverage data, so the summary states how many runs
+To see what a few tests reach, ``dv/tests/run.py --verilator --only
+<test>,<test>`` runs them on their seeds of the test list and prints their
+merged summary, which is not checked against the target. A run that fails
+writes no coverage data, so the summary states how many runs
 contributed. The time limits of the test list are set for the simulator, and
 a run under Verilator gets six times as long. Each testbench still stops at
 its own cycle limit.
@@ -2119,6 +2343,19 @@ build. A run was then dropped when the merged figures and cover points of the
 others were the same without it. A test that is left out still runs on the
 simulator in ``make test`` with all its seeds.
 
+For the 1G path we added four runs. ``us1g_mac_overflow`` (4.8 s under
+Verilator with coverage) is the only unit run that fills the 1G output FIFO,
+and ``disc_rate_1g_unit`` (0.9 s) registers 1G ONUs in the discovery bench.
+Only ``us1g_fec_miscorrect`` and ``top_1g_line_errors`` send an uncorrectable
+1G codeword. The generator of the first did not finish its 10,000 codewords in
+4 minutes, so the list takes the second, on the full build that
+``top_1g_traffic`` already compiles. ``us1g_pcs_start`` (39.7 s) brings
+``bat_us1g_pcs`` from 89.2% of its lines and 86.2% of its branches in
+``us1g_pcs_timing`` alone to 93.4% and 92.2%, the most of the five 1G receiver
+tests that we measured, and is in the list for that. The other 1G points are
+hit by unit runs that the list already held (``us1g_pcs_timing``,
+``us1g_fec_mixed``, ``us1g_mac_checks``, ``us_mac_smoke``, ``us_sync_smoke``).
+
 .. list-table::
    :header-rows: 1
    :widths: 34 8 12 12 14 20
@@ -2129,12 +2366,14 @@ simulator in ``make test`` with all its seeds.
      - branches
      - cover points
      - CPU time
-   * - the coverage list, ``make coverage``
-     - 36
-     - 97.2% (96.2%)
-     - 97.4% (96.2%)
-     - 137 of 139, and the missing one hit by ``disc_smoke`` since
-     - 21.5 minutes for the target with its builds on 6 cores
+   * - the coverage list, ``make coverage``, without ``us1g_pcs_start``
+     - 33
+     - 97.3% (96.2%)
+     - 97.4% (96.3%)
+     - 181 of 183, the missing ones unreachable and ``c_fec1g_frame_marked``
+       (see its row)
+     - 58.2 minutes wall for the target with its builds at ``JOBS=3`` on a
+       shared machine
    * - every test of the test list on all its seeds, ``make coverage`` when
        it ran the whole list (RTL of release 1.0)
      - 220
@@ -2144,11 +2383,13 @@ simulator in ``make test`` with all its seeds.
      - 284 minutes of runs, builds not counted
 
 The figures are after the exclusions, with those before them in
-parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path,
-when the coverage list still held five small 1G unit runs and
-``top_apb_windows``, which were then left out, and before ``disc_smoke`` gained the directed case that hits
-``c_report_meets_host``, which no run of the list hit at the time. It has
-not been repeated since. The rest of this paragraph is of release 1.0. The
+parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path
+and the list as it is now less ``us1g_pcs_start``. That run found
+``bat_us1g_pcs`` at 89.5% of its lines and 88.3% of its branches, and its
+data merged with the one ``us1g_pcs_start`` run gives 93.4% and 92.8%. Every
+other unit held to the target was at 93% or more of both (``bat_regs`` 93.7%
+and 93.0%, the rest 96.9% or more). The list as it is now has not been run
+whole. The rest of this paragraph is of release 1.0. The
 first row was then from the CI run of that RTL, and the
 second from the last run of the whole list, before the schedule busy rule
 and its tests, whose run time is the sum of the run times that the runner
@@ -2215,23 +2456,23 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
        ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,
-       ``disc_rate_1g_unit``, ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
+       ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
        ``full_1g_dereg``, ``full_1g_disc``, ``full_1g_disc_deny``,
        ``full_1g_gap``, ``full_1g_gap_max``, ``full_1g_mixed_dba``,
        ``full_1g_wrap``, ``stats_lane1g_clear``, ``stats_lane1g_repeat``,
        ``stats_lane1g_reset``, ``stats_lane1g_snapshot``,
        ``stats_lane1g_snapshot_fv``, ``stats_rate_1g``, ``top_1g_alternate``,
        ``top_1g_backpressure``, ``top_1g_context``, ``top_1g_discovery``,
-       ``top_1g_fec_min``, ``top_1g_fec_mix``, ``top_1g_line_errors``,
+       ``top_1g_fec_min``, ``top_1g_fec_mix``,
        ``top_1g_ranging``, ``top_1g_register``, ``top_1g_register_max``,
        ``top_1g_resets``, ``top_1g_switch_errors``, ``us1g_fec_budget``,
        ``us1g_fec_core_abort``, ``us1g_fec_core_backtoback``,
        ``us1g_fec_core_correct``, ``us1g_fec_core_miscorrect``,
        ``us1g_fec_core_reset``, ``us1g_fec_correct``,
        ``us1g_fec_miscorrect``, ``us1g_fec_reset``, ``us1g_mac_backtoback``,
-       ``us1g_mac_mpcp``, ``us1g_mac_overflow``, ``us1g_mac_reset``,
+       ``us1g_mac_mpcp``, ``us1g_mac_reset``,
        ``us1g_pcs_delimiters``, ``us1g_pcs_lock``, ``us1g_pcs_payload``,
-       ``us1g_pcs_reset``, ``us1g_pcs_start``, ``us1g_pcs_wrap``
+       ``us1g_pcs_reset``, ``us1g_pcs_wrap``
      - It came with the 1.25 Gb/s path. It runs on the simulator in
        ``make test`` with all its seeds. Its coverage under Verilator has not
        been measured, and the coverage list reaches the 1G units through the
