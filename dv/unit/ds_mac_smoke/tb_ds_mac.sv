@@ -178,6 +178,13 @@ module tb_ds_mac;
     gate_desc_t gate_d;
     bit cancel;
     longint take_cycle;
+    cfg_t cfg_load;  // configuration of the cycle it was loaded in
+    longint present_cycle = -1;
+    longint load_cycle = -1;
+    int loads = 0;
+    logic [15:0] lead;  // GATE_LEAD of its late check
+    tq_t ts_take;
+    longint sop_cycle = -1;
   endclass
 
   client_frame client_expect[$];
@@ -277,16 +284,60 @@ module tb_ds_mac;
   mpcp_frame reg_queue[$];
   mpcp_frame gate_queue[$];
 
+  // Candidate model. A descriptor is loaded in the first cycle it is
+  // presented while no other MPCP frame waits, and a REGISTER presented while
+  // a GATE waits is loaded in its place. A frame waits up to and including
+  // the cycle of its take, so a displaced GATE is loaded again in the cycle
+  // after the REGISTER's take.
+  typedef enum {
+    CAND_NONE,
+    CAND_REG,
+    CAND_GATE
+  } cand_e;
+
+  cand_e cand = CAND_NONE;
+  longint sample_change = -1;  // cycle of the last i_cfg change of the sampling test
+  longint last_reg_take = -1;
+  bit sample_mode = 1'b0;
+  // GATE_LEAD of i_cfg one and two cycles back. A take in t is checked with
+  // the value of t - 2, which a write completing in t - 3 has set.
+  logic [15:0] lead_1 = 16'(LEAD);
+  logic [15:0] lead_2 = 16'(LEAD);
+
+  function automatic void load(input mpcp_frame m);
+    m.cfg_load = cfg;
+    m.load_cycle = cycle;
+    m.loads++;
+  endfunction
+
   // The GATE check uses the timestamp the frame would carry: localTime of
   // the cycle its /S/ block leaves, four cycles after the take.
   int gates_sent_at_boundary = 0;
   int gates_late_at_boundary = 0;
 
   always @(posedge clk) begin
+    if (!rst_n) cand = CAND_NONE;
+    else begin
+      if (reg_valid && reg_queue[0].present_cycle < 0) reg_queue[0].present_cycle = cycle;
+      if (gate_valid && gate_queue[0].present_cycle < 0) gate_queue[0].present_cycle = cycle;
+      if (sample_mode && ((reg_valid && reg_ready && cand != CAND_REG)
+          || (gate_valid && gate_ready && cand != CAND_GATE)))
+        fail($sformatf("take of a descriptor that is not the loaded candidate (%s)", cand.name()));
+      if ((reg_valid && reg_ready) || (gate_valid && gate_ready)) cand = CAND_NONE;
+      else if (reg_valid && cand != CAND_REG) begin
+        cand = CAND_REG;
+        load(reg_queue[0]);
+      end else if (gate_valid && cand == CAND_NONE) begin
+        cand = CAND_GATE;
+        load(gate_queue[0]);
+      end
+    end
+
     if (reg_valid && reg_ready) begin
       mpcp_frame m;
       m = reg_queue.pop_front();
       m.take_cycle = cycle;
+      last_reg_take = cycle;
       reg_expect.push_back(m);
       expect_count[EV_DS_REG_SENT]++;
     end
@@ -296,10 +347,12 @@ module tb_ds_mac;
       m = gate_queue.pop_front();
       m.take_cycle = cycle;
       ts = time_round(time_add(now, 32'd3, 3'd1));
-      m.cancel = tq_before(m.gate_d.grants[0].start, ts + tq_t'(cfg.gate_lead)) ||
+      m.ts_take = ts;
+      m.lead = lead_2;
+      m.cancel = tq_before(m.gate_d.grants[0].start, ts + tq_t'(lead_2)) ||
           (!m.gate_d.disc && !llid_active[m.gate_d.llid]);
-      if (m.gate_d.grants[0].start - ts == tq_t'(cfg.gate_lead)) gates_sent_at_boundary++;
-      if (m.gate_d.grants[0].start - ts == tq_t'(cfg.gate_lead) - 1) gates_late_at_boundary++;
+      if (m.gate_d.grants[0].start - ts == tq_t'(lead_2)) gates_sent_at_boundary++;
+      if (m.gate_d.grants[0].start - ts == tq_t'(lead_2) - 1) gates_late_at_boundary++;
       gate_outcome.push_back(m);
       if (m.cancel) expect_count[EV_DS_GATE_CANCEL]++;
       else begin
@@ -311,6 +364,8 @@ module tb_ds_mac;
     gate_valid <= gate_queue.size() > 0;
     if (reg_queue.size() > 0) reg_desc <= reg_queue[0].reg_d;
     if (gate_queue.size() > 0) gate_desc <= gate_queue[0].gate_d;
+    lead_2 = lead_1;
+    lead_1 = cfg.gate_lead;
   end
 
   task automatic send_register(input llid_t llid, input logic [7:0] flags);
@@ -323,6 +378,7 @@ module tb_ds_mac;
     m.reg_d.pending = 8'(rand_range(0, 7));
     m.reg_d.rate_1g = 1'b0;
     m.reg_d.fec = 1'b0;
+    m.cfg_load = cfg;
     reg_queue.push_back(m);
   endtask
 
@@ -340,6 +396,7 @@ module tb_ds_mac;
       m.gate_d.grants[g].start = now.tq + tq_t'(ahead) + 32'(1000 * g);
       m.gate_d.grants[g].len   = 16'(rand_range(100, 4000));
     end
+    m.cfg_load = cfg;
     gate_queue.push_back(m);
   endtask
 
@@ -418,7 +475,7 @@ module tb_ds_mac;
     for (int i = 0; i < 60; i++) want.push_back(8'h00);
     for (int i = 0; i < 6; i++) begin
       want[i]   = is_reg ? m.reg_d.mac[47-8*i-:8] : MPCP_DA[47-8*i-:8];
-      want[6+i] = cfg.olt_mac[47-8*i-:8];
+      want[6+i] = m.cfg_load.olt_mac[47-8*i-:8];
     end
     want[12] = 8'h88;
     want[13] = 8'h08;
@@ -426,33 +483,49 @@ module tb_ds_mac;
     ts = {payload[16], payload[17], payload[18], payload[19]};
     for (int i = 16; i < 20; i++) want[i] = payload[i];
     if (is_reg) begin
+      logic [15:0] sync_time;
+      logic [15:0] laser_on;
+      logic [15:0] laser_off;
+      sync_time = m.reg_d.rate_1g ? m.cfg_load.sync_time_1g : m.cfg_load.sync_time;
+      laser_on = m.reg_d.rate_1g ? m.cfg_load.laser_on_1g : m.cfg_load.laser_on;
+      laser_off = m.reg_d.rate_1g ? m.cfg_load.laser_off_1g : m.cfg_load.laser_off;
       want[21] = m.reg_d.llid;
       want[22] = m.reg_d.flags;
-      want[23] = cfg.sync_time[15:8];
-      want[24] = cfg.sync_time[7:0];
+      want[23] = sync_time[15:8];
+      want[24] = sync_time[7:0];
       want[25] = m.reg_d.pending;
-      want[26] = cfg.laser_on[15:8];
-      want[27] = cfg.laser_on[7:0];
-      want[28] = cfg.laser_off[15:8];
-      want[29] = cfg.laser_off[7:0];
+      want[26] = laser_on[15:8];
+      want[27] = laser_on[7:0];
+      want[28] = laser_off[15:8];
+      want[29] = laser_off[7:0];
+      want[30] = {7'b0, m.reg_d.flags == REG_FLAG_REGISTER && m.reg_d.fec};
       if (llid != LLID_BCAST) fail("REGISTER without the broadcast LLID");
     end else begin
-      want[20] = {4'b0, m.gate_d.disc, m.gate_d.count};
+      want[20] = {3'b0, m.gate_d.disc && m.gate_d.rate_1g, m.gate_d.disc, m.gate_d.count};
       for (int g = 0; g < int'(m.gate_d.count); g++) begin
         for (int i = 0; i < 4; i++) want[21+6*g+i] = m.gate_d.grants[g].start[31-8*i-:8];
         want[25+6*g] = m.gate_d.grants[g].len[15:8];
         want[26+6*g] = m.gate_d.grants[g].len[7:0];
       end
       if (m.gate_d.disc) begin
-        want[27] = cfg.sync_time[15:8];
-        want[28] = cfg.sync_time[7:0];
+        logic [15:0] sync_time;
+        sync_time = m.gate_d.rate_1g ? m.cfg_load.sync_time_1g : m.cfg_load.sync_time;
+        want[27] = sync_time[15:8];
+        want[28] = sync_time[7:0];
       end
       if (llid != (m.gate_d.disc ? LLID_BCAST : {8'h00, m.gate_d.llid}))
         fail("GATE with the wrong preamble LLID");
-      if (tq_before(m.gate_d.grants[0].start, ts + tq_t'(cfg.gate_lead)))
+      if (tq_before(m.gate_d.grants[0].start, ts + tq_t'(m.lead)))
         fail("GATE sent later than its lead");
     end
-    if (payload != want) fail($sformatf("MPCP frame content %p, expected %p", payload, want));
+    m.sop_cycle = mon_sop_cycle;
+    if (payload != want) begin
+      fail($sformatf("MPCP frame content %p, expected %p", payload, want));
+      if (sample_mode)
+        $display("  %s presented in %0d, loaded %0d times, last in %0d, taken in %0d; i_cfg changed in %0d; last REGISTER taken in %0d",
+                 is_reg ? "REGISTER" : "GATE", m.present_cycle, m.loads, m.load_cycle, m.take_cycle,
+                 sample_change, last_reg_take);
+    end
     if (mon_sop_cycle != m.take_cycle + TAKE_TO_START)
       fail($sformatf("MPCP /S/ %0d cycles after its take", mon_sop_cycle - m.take_cycle));
     if (ts != ts_expected)
@@ -654,7 +727,313 @@ module tb_ds_mac;
     return llid_t'(2 * rand_range(0, 63));
   endfunction
 
+  // SAMPLING OF CONFIGURATION
+  // The sampling test changes i_cfg at the negative edge, so a value set in
+  // cycle c is the one the unit samples at the edge that ends c. A register
+  // write that completes in cycle w shows on i_cfg from cycle w + 1, so a
+  // change in cycle c stands for a write that completes in c - 1.
+  typedef enum {
+    SC_REG,
+    SC_DISC,
+    SC_DISPLACE
+  } scenario_e;
+
+  localparam int NO_CHANGE = 100000;
+  localparam int CLIENT_LENGTH = 1996;
+
+  int edge_hits[3][2][2];  // scenario, client frame, change in the load cycle or the next
+  int lead_hits[2][2][5];  // client frame, raise or lower, change cycle less take cycle plus 3
+  int wait_hits[2];  // GATE_LEAD raised and lowered while a GATE waits, by outcome
+  int sample_cases = 0;
+  int take_after[2] = '{2, 120};  // take cycle less presentation, from the last case
+
+  task automatic to_cycle(input longint c);
+    @(negedge clk);
+    while (cycle < c) @(negedge clk);
+    if (cycle != c) fail($sformatf("sequence missed cycle %0d", c));
+  endtask
+
+  function automatic logic [15:0] other16(input logic [15:0] old, input int low, input int high);
+    logic [15:0] value;
+    do value = 16'(rand_range(low, high)); while (value[15:8] == old[15:8] || value[7:0] == old[7:0]);
+    return value;
+  endfunction
+
+  // Every field of a REGISTER or discovery GATE, each byte changed
+  function automatic cfg_t changed_cfg(input cfg_t old);
+    cfg_t next;
+    next = old;
+    do next.olt_mac[31:0] = rand32();
+    while (next.olt_mac[31:24] == old.olt_mac[31:24] || next.olt_mac[23:16] == old.olt_mac[23:16]
+           || next.olt_mac[15:8] == old.olt_mac[15:8] || next.olt_mac[7:0] == old.olt_mac[7:0]);
+    next.sync_time_1g = other16(old.sync_time_1g, 4, 16383);
+    next.laser_on_1g = other16(old.laser_on_1g, 0, 16383);
+    next.laser_off_1g = other16(old.laser_off_1g, 0, 65535);
+    next.sync_time = other16(old.sync_time, 0, 65535);
+    next.laser_on = other16(old.laser_on, 0, 65535);
+    next.laser_off = other16(old.laser_off, 0, 65535);
+    return next;
+  endfunction
+
+  function automatic void random_mpcp_cfg();
+    cfg.olt_mac = {16'(rand32()), rand32()};
+    cfg.sync_time_1g = 16'(rand_range(4, 16383));
+    cfg.laser_on_1g = 16'(rand_range(0, 16383));
+    cfg.laser_off_1g = 16'(rand32());
+    cfg.sync_time = 16'(rand32());
+    cfg.laser_on = 16'(rand32());
+    cfg.laser_off = 16'(rand32());
+  endfunction
+
+  function automatic mpcp_frame new_register();
+    mpcp_frame m;
+    m = new();
+    m.is_reg = 1'b1;
+    m.reg_d.mac = {16'(rand32()), rand32()};
+    m.reg_d.llid = llid_t'(rand32());
+    m.reg_d.flags = rand_range(0, 3) == 0 ? REG_FLAG_DENY : REG_FLAG_REGISTER;
+    m.reg_d.pending = 8'(rand32());
+    m.reg_d.rate_1g = 1'b1;
+    m.reg_d.fec = rand_range(0, 1) == 1;
+    m.cfg_load = cfg;
+    return m;
+  endfunction
+
+  function automatic mpcp_frame new_gate(input bit disc, input tq_t start);
+    mpcp_frame m;
+    m = new();
+    m.gate_d.disc = disc;
+    m.gate_d.llid = disc ? '0 : registered_link();
+    m.gate_d.count = disc ? 3'd1 : 3'(rand_range(1, GATE_GRANTS_MAX));
+    m.gate_d.win_idx = 9'(rand32());
+    m.gate_d.rate_1g = disc;
+    for (int g = 0; g < GATE_GRANTS_MAX; g++) begin
+      m.gate_d.grants[g].start = start + 32'(1000 * g);
+      m.gate_d.grants[g].len   = 16'(rand_range(100, 4000));
+    end
+    m.cfg_load = cfg;
+    return m;
+  endfunction
+
+  // Starts a client frame and returns in its third cycle on the line
+  task automatic start_client();
+    int n;
+    client(CLIENT_LENGTH, registered_link());
+    n = 0;
+    while (!mon_in_frame && n < 200) begin
+      @(negedge clk);
+      n++;
+    end
+    if (!mon_in_frame) fail("client frame did not start");
+    repeat (2) @(negedge clk);
+  endtask
+
+  // One write of the frame fields in cycle present + offset. The first
+  // descriptor is presented in present, and for SC_DISPLACE a REGISTER
+  // follows while the 1G discovery GATE waits.
+  task automatic sample_case(input scenario_e scenario, input bit with_client, input int offset,
+                             inout int span);
+    mpcp_frame first;
+    mpcp_frame second;
+    mpcp_frame frames[$];
+    cfg_t next;
+    longint base;
+    longint present;
+    longint second_push;
+    longint change;
+    longint last;
+
+    wait_idle(5000);
+    @(negedge clk);
+    random_mpcp_cfg();
+    next = changed_cfg(cfg);
+    if (with_client) start_client();
+    base = cycle + 4;
+    present = base + 1;
+    change = present + offset;
+    second_push = with_client ? base + 6 : base + 1;
+    if (scenario == SC_REG) first = new_register();
+    else first = new_gate(1'b1, now.tq + FAR);
+    frames.push_back(first);
+    if (scenario == SC_DISPLACE) begin
+      second = new_register();
+      frames.push_back(second);
+    end
+    last = change > second_push ? change : second_push;
+
+    for (longint x = cycle + 1; x <= last; x++) begin
+      to_cycle(x);
+      if (x == base) begin
+        if (first.is_reg) reg_queue.push_back(first);
+        else gate_queue.push_back(first);
+      end
+      if (scenario == SC_DISPLACE && x == second_push) reg_queue.push_back(second);
+      if (x == change) begin
+        cfg = next;
+        sample_change = x;
+      end
+    end
+    wait_idle(5000);
+    check_events();
+    sample_cases++;
+
+    if (first.present_cycle != present)
+      fail($sformatf("descriptor presented in %0d, not %0d", first.present_cycle, present));
+    if (scenario == SC_DISPLACE && first.loads < 2)
+      fail("the REGISTER was not presented while the GATE waited");
+    foreach (frames[i]) begin
+      if (frames[i].sop_cycle < 0) fail("MPCP frame not seen on the line");
+      else if (int'(frames[i].sop_cycle - present) > span) span = int'(frames[i].sop_cycle - present);
+      if (change == frames[i].load_cycle) edge_hits[scenario][with_client][0]++;
+      if (change == frames[i].load_cycle + 1) edge_hits[scenario][with_client][1]++;
+    end
+  endtask
+
+  task automatic sample_sweep(input scenario_e scenario, input bit with_client);
+    int span;
+    span = 0;
+    for (int offset = -2; offset <= span + 1 && offset < 400; offset++)
+      sample_case(scenario, with_client, offset, span);
+    $display("%0s %0s: write cycles from p - 2 to p + %0d, last MPCP /S/ at p + %0d",
+             scenario.name(), with_client ? "behind a client frame" : "on an idle line", span + 1,
+             span);
+  endtask
+
+  // A unicast GATE whose first grant starts margin TQ after its predicted
+  // timestamp, with GATE_LEAD changed in up to two cycles given from the
+  // predicted take.
+  task automatic lead_case(input bit with_client, input logic [15:0] lead_old, input int margin,
+                           input int offset_a, input logic [15:0] lead_a, input int offset_b,
+                           input logic [15:0] lead_b, output mpcp_frame gate,
+                           output longint change_a, output longint change_b);
+    longint base;
+    longint present;
+    longint predicted;
+    longint last;
+    longint fifths;
+    tq_t ts;
+
+    wait_idle(5000);
+    @(negedge clk);
+    cfg.gate_lead = lead_old;
+    repeat (4) @(negedge clk);
+    if (with_client) start_client();
+    base = cycle + 4;
+    present = base + 1;
+    predicted = present + take_after[with_client];
+    change_a = predicted + offset_a;
+    change_b = offset_b == NO_CHANGE ? -1 : predicted + offset_b;
+    last = change_a > change_b ? change_a : change_b;
+    if (last < base) last = base;
+
+    for (longint x = cycle + 1; x <= last; x++) begin
+      to_cycle(x);
+      if (x == base) begin
+        // localTime of the /S/ block, four cycles after the predicted take
+        fifths = 5 * longint'(now.tq) + longint'(now.fifth) + 4 * (predicted + 4 - base);
+        ts = tq_t'((fifths + 2) / 5);
+        gate = new_gate(1'b0, ts + tq_t'(margin));
+        gate_queue.push_back(gate);
+      end
+      if (x == change_a) cfg.gate_lead = lead_a;
+      if (x == change_b) cfg.gate_lead = lead_b;
+    end
+    wait_idle(5000);
+    check_events();
+    sample_cases++;
+    if (gate.take_cycle <= 0) fail("GATE not taken");
+    else take_after[with_client] = int'(gate.take_cycle - gate.present_cycle);
+    cfg.gate_lead = 16'(LEAD);
+  endtask
+
+  function automatic bit late(input mpcp_frame gate, input logic [15:0] lead);
+    return tq_before(gate.gate_d.grants[0].start, gate.ts_take + tq_t'(lead));
+  endfunction
+
+  // One change of GATE_LEAD in each cycle from three before the take to
+  // the one after it, raised and lowered. On an idle line the first grant
+  // sits exactly at the edge and the step is 1 TQ, behind a client frame
+  // the step is 75 TQ.
+  task automatic lead_sweep(input bit with_client);
+    mpcp_frame gate;
+    longint change_a;
+    longint change_b;
+    logic [15:0] low;
+    logic [15:0] high;
+    int margin;
+    int d;
+    low = 16'(LEAD);
+    high = with_client ? 16'(LEAD + 75) : 16'(LEAD + 1);
+    for (int round = 0; round < 8; round++) begin
+      for (int raise = 0; raise < 2; raise++) begin
+        for (int offset = -3; offset <= 1; offset++) begin
+          if (lead_hits[with_client][raise][offset+3] > 0) continue;
+          margin = with_client ? LEAD + 37 : LEAD;
+          if (raise == 1)
+            lead_case(with_client, low, margin, offset, high, NO_CHANGE, '0, gate, change_a,
+                      change_b);
+          else
+            lead_case(with_client, high, margin, offset, low, NO_CHANGE, '0, gate, change_a,
+                      change_b);
+          d = int'(change_a - gate.take_cycle);
+          if (d >= -3 && d <= 1 && late(gate, low) != late(gate, high))
+            lead_hits[with_client][raise][d+3]++;
+        end
+      end
+    end
+  endtask
+
+  // GATE_LEAD raised and lowered again while the GATE waits behind a client
+  // frame, both changes decided before the take.
+  task automatic lead_waits();
+    mpcp_frame gate;
+    longint change_a;
+    longint change_b;
+    for (int i = 0; i < 4; i++) begin
+      if (i % 2 == 0)
+        lead_case(1'b1, 16'(LEAD), LEAD + 37, -50, 16'd2000, -20, 16'(LEAD), gate, change_a,
+                  change_b);
+      else
+        lead_case(1'b1, 16'(LEAD + 75), LEAD + 37, -50, 16'd0, -20, 16'(LEAD + 75), gate, change_a,
+                  change_b);
+      if (change_a >= gate.present_cycle && change_b <= gate.take_cycle - 3
+          && late(gate, i % 2 == 0 ? 16'd2000 : 16'd0) != gate.cancel)
+        wait_hits[gate.cancel]++;
+    end
+  endtask
+
+  task automatic sample_test();
+    int seed;
+    if ($value$plusargs("seed=%d", seed)) rng = rng ^ (32'(seed) * 32'h9E37_79B9);
+    if (rng == 0) rng = SEED;
+    for (int with_client = 0; with_client < 2; with_client++) begin
+      sample_sweep(SC_REG, 1'(with_client));
+      sample_sweep(SC_DISC, 1'(with_client));
+      sample_sweep(SC_DISPLACE, 1'(with_client));
+    end
+    for (int with_client = 0; with_client < 2; with_client++) lead_sweep(1'(with_client));
+    lead_waits();
+
+    foreach (edge_hits[s, c, e])
+      if (edge_hits[s][c][e] == 0)
+        fail($sformatf("no write in the %s cycle of a load, scenario %0d, client frame %0d",
+                       e == 0 ? "same" : "next", s, c));
+    foreach (lead_hits[c, r, d])
+      if (lead_hits[c][r][d] == 0)
+        fail($sformatf("no deciding GATE_LEAD %s in take %0d, client frame %0d",
+                       r == 1 ? "raise" : "lowering", d - 3, c));
+    if (wait_hits[0] == 0 || wait_hits[1] == 0)
+      fail("GATE_LEAD not raised and lowered while a GATE waited, for each outcome");
+    $display("sampling: %0d cases, GATE_LEAD hits %p, raise and lowering while waiting %p",
+             sample_cases, lead_hits, wait_hits);
+  endtask
+
   initial begin
+    string test;
+    if ($value$plusargs("test=%s", test)) begin
+      if (test == "mpcp_sample") sample_mode = 1'b1;
+      else $fatal(1, "tb_ds_mac: unknown test %s", test);
+    end
     cfg = '0;
     cfg.olt_mac = 48'h02BA_0000_0001;
     cfg.laser_on = 16'd32;
@@ -682,6 +1061,17 @@ module tb_ds_mac;
     end
     while (beat_queue.size() > 0 || tvalid) @(posedge clk);
     if (sweep_cycles != LLID_N) fail($sformatf("sweep lasted %0d cycles", sweep_cycles));
+
+    if (sample_mode) begin
+      sample_test();
+      wait_idle(5000);
+      check_events();
+      if (errors == 0) $display("PASS ds_mac_mpcp_sample");
+      else $display("FAIL ds_mac_mpcp_sample: %0d errors", errors);
+      $display("%0d passed, %0d failed", errors == 0 ? 1 : 0, errors == 0 ? 0 : 1);
+      if (errors != 0) $fatal(1, "ds_mac_mpcp_sample failed");
+      $finish;
+    end
 
     // Directed client frames
     foreach (DIRECTED_LENGTHS[i]) client(DIRECTED_LENGTHS[i], registered_link());
