@@ -1555,10 +1555,10 @@ frame samples its configuration gave the rows M45 to M49.
        request), so the interface now says that the host changes a rate's
        overheads only while no ONU of that rate is registered or
        registering.
-     - none yet (``ds_mac_mpcp_1g`` with writes of ``SYNC_TIME_1G``,
-       ``LASER_ON_1G`` and ``OLT_MAC_LO`` completing in each cycle from
-       ``p - 1`` to the /S/, with and without a client frame, and with a
-       REGISTER displacing a 1G discovery GATE)
+     - ``ds_mac_mpcp_sample`` (writes of the overheads, sync times and
+       ``OLT_MAC_LO`` in each cycle from ``p - 3`` to the /S/, with and
+       without a client frame, and with a REGISTER displacing a 1G
+       discovery GATE)
    * - M48
      - A unicast GATE waits behind a client frame and is taken in ``t``.
        Its timestamp ``T`` is written 4 cycles later and its first grant
@@ -1576,9 +1576,9 @@ frame samples its configuration gave the rows M45 to M49.
        at the take uses ``GATE_LEAD`` as it stood three cycles before, so a
        write that completes in ``w`` applies to GATEs taken from ``w + 3``.
        With that rule no sticky reading remains.
-     - none yet (a GATE at the lateness edge with ``GATE_LEAD`` writes
-       completing in ``t - 2``, ``t - 1`` and ``t``, and a raise and
-       lowering while it waits)
+     - ``ds_mac_mpcp_sample`` (a GATE at the lateness edge with
+       ``GATE_LEAD`` writes completing in each cycle from ``t - 4`` to
+       ``t``, and a raise and lowering while it waits)
    * - M49
      - ``OLT_MAC_LO`` and ``OLT_MAC_HI`` are written in two accesses that
        complete in ``c`` and ``c + 2``. A GATE or REGISTER that samples in

@@ -494,6 +494,19 @@ means that the test is not the main cover for any finding.
        frames, GATE lead check, throughput, reset during the sweep.
      - \-
      - \-
+   * - ``ds_mac_mpcp_sample``
+     - ``bat_ds_mac`` alone with ``i_cfg`` driven directly: the burst
+       overheads, sync times and ``OLT_MAC`` changed once in every cycle
+       from before a 1G REGISTER or 1G discovery GATE is presented to after
+       its /S/, on an idle line and behind a 2,000-byte client frame, and
+       with a REGISTER displacing a waiting 1G discovery GATE. Each frame is
+       checked against the values of its load cycle. ``GATE_LEAD`` is
+       raised and lowered in each cycle from three before a GATE's take to
+       the one after, with the first grant at the edge, and raised and
+       lowered again while the GATE waits, with ``o_gate_done`` and
+       ``EV_DS_GATE_CANCEL`` checked.
+     - \-
+     - M47, M48
    * - ``ds_pcs_smoke``
      - ``bat_ds_pcs`` alone with random traffic from random initial state,
        descrambled and checked.
@@ -1705,6 +1718,11 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``us_sync_end_rules_s19``, ``us_sync_end_rules_s24``,
        ``us_sync_end_rules_s29``
      - It is a known failure, and a failing run writes no coverage data.
+   * - ``ds_mac_mpcp_sample``
+     - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in
+       ``make test``. The lines of the MPCP frame builder are reached by
+       ``ds_mac_smoke`` in the coverage list, and what this test adds to
+       the figures has not been measured.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
