@@ -281,7 +281,7 @@ module tb_ds_mac;
   endtask
 
   // MPCP DRIVERS
-  mpcp_frame reg_queue[$];
+  mpcp_frame reg_queue [$];
   mpcp_frame gate_queue[$];
 
   // Candidate model. A descriptor is loaded in the first cycle it is
@@ -305,7 +305,7 @@ module tb_ds_mac;
   logic [15:0] lead_2 = 16'(LEAD);
 
   function automatic void load(input mpcp_frame m);
-    m.cfg_load = cfg;
+    m.cfg_load   = cfg;
     m.load_cycle = cycle;
     m.loads++;
   endfunction
@@ -487,18 +487,18 @@ module tb_ds_mac;
       logic [15:0] laser_on;
       logic [15:0] laser_off;
       sync_time = m.reg_d.rate_1g ? m.cfg_load.sync_time_1g : m.cfg_load.sync_time;
-      laser_on = m.reg_d.rate_1g ? m.cfg_load.laser_on_1g : m.cfg_load.laser_on;
+      laser_on  = m.reg_d.rate_1g ? m.cfg_load.laser_on_1g : m.cfg_load.laser_on;
       laser_off = m.reg_d.rate_1g ? m.cfg_load.laser_off_1g : m.cfg_load.laser_off;
-      want[21] = m.reg_d.llid;
-      want[22] = m.reg_d.flags;
-      want[23] = sync_time[15:8];
-      want[24] = sync_time[7:0];
-      want[25] = m.reg_d.pending;
-      want[26] = laser_on[15:8];
-      want[27] = laser_on[7:0];
-      want[28] = laser_off[15:8];
-      want[29] = laser_off[7:0];
-      want[30] = {7'b0, m.reg_d.flags == REG_FLAG_REGISTER && m.reg_d.fec};
+      want[21]  = m.reg_d.llid;
+      want[22]  = m.reg_d.flags;
+      want[23]  = sync_time[15:8];
+      want[24]  = sync_time[7:0];
+      want[25]  = m.reg_d.pending;
+      want[26]  = laser_on[15:8];
+      want[27]  = laser_on[7:0];
+      want[28]  = laser_off[15:8];
+      want[29]  = laser_off[7:0];
+      want[30]  = {7'b0, m.reg_d.flags == REG_FLAG_REGISTER && m.reg_d.fec};
       if (llid != LLID_BCAST) fail("REGISTER without the broadcast LLID");
     end else begin
       want[20] = {3'b0, m.gate_d.disc && m.gate_d.rate_1g, m.gate_d.disc, m.gate_d.count};
@@ -510,8 +510,8 @@ module tb_ds_mac;
       if (m.gate_d.disc) begin
         logic [15:0] sync_time;
         sync_time = m.gate_d.rate_1g ? m.cfg_load.sync_time_1g : m.cfg_load.sync_time;
-        want[27] = sync_time[15:8];
-        want[28] = sync_time[7:0];
+        want[27]  = sync_time[15:8];
+        want[28]  = sync_time[7:0];
       end
       if (llid != (m.gate_d.disc ? LLID_BCAST : {8'h00, m.gate_d.llid}))
         fail("GATE with the wrong preamble LLID");
@@ -521,10 +521,13 @@ module tb_ds_mac;
     m.sop_cycle = mon_sop_cycle;
     if (payload != want) begin
       fail($sformatf("MPCP frame content %p, expected %p", payload, want));
-      if (sample_mode)
-        $display("  %s presented in %0d, loaded %0d times, last in %0d, taken in %0d; i_cfg changed in %0d; last REGISTER taken in %0d",
-                 is_reg ? "REGISTER" : "GATE", m.present_cycle, m.loads, m.load_cycle, m.take_cycle,
-                 sample_change, last_reg_take);
+      if (sample_mode) begin
+        $display("  %s presented in %0d, last loaded in %0d of %0d loads, taken in %0d",
+                 is_reg ? "REGISTER" : "GATE", m.present_cycle, m.load_cycle, m.loads,
+                 m.take_cycle);
+        $display("  i_cfg changed in %0d, last REGISTER taken in %0d", sample_change,
+                 last_reg_take);
+      end
     end
     if (mon_sop_cycle != m.take_cycle + TAKE_TO_START)
       fail($sformatf("MPCP /S/ %0d cycles after its take", mon_sop_cycle - m.take_cycle));
@@ -755,7 +758,9 @@ module tb_ds_mac;
 
   function automatic logic [15:0] other16(input logic [15:0] old, input int low, input int high);
     logic [15:0] value;
-    do value = 16'(rand_range(low, high)); while (value[15:8] == old[15:8] || value[7:0] == old[7:0]);
+    do begin
+      value = 16'(rand_range(low, high));
+    end while (value[15:8] == old[15:8] || value[7:0] == old[7:0]);
     return value;
   endfunction
 
@@ -763,9 +768,11 @@ module tb_ds_mac;
   function automatic cfg_t changed_cfg(input cfg_t old);
     cfg_t next;
     next = old;
-    do next.olt_mac[31:0] = rand32();
-    while (next.olt_mac[31:24] == old.olt_mac[31:24] || next.olt_mac[23:16] == old.olt_mac[23:16]
-           || next.olt_mac[15:8] == old.olt_mac[15:8] || next.olt_mac[7:0] == old.olt_mac[7:0]);
+    do begin
+      next.olt_mac[31:0] = rand32();
+    end while (next.olt_mac[31:24] == old.olt_mac[31:24] ||
+               next.olt_mac[23:16] == old.olt_mac[23:16] ||
+               next.olt_mac[15:8] == old.olt_mac[15:8] || next.olt_mac[7:0] == old.olt_mac[7:0]);
     next.sync_time_1g = other16(old.sync_time_1g, 4, 16383);
     next.laser_on_1g = other16(old.laser_on_1g, 0, 16383);
     next.laser_off_1g = other16(old.laser_off_1g, 0, 65535);
@@ -883,7 +890,8 @@ module tb_ds_mac;
       fail("the REGISTER was not presented while the GATE waited");
     foreach (frames[i]) begin
       if (frames[i].sop_cycle < 0) fail("MPCP frame not seen on the line");
-      else if (int'(frames[i].sop_cycle - present) > span) span = int'(frames[i].sop_cycle - present);
+      else if (int'(frames[i].sop_cycle - present) > span)
+        span = int'(frames[i].sop_cycle - present);
       if (change == frames[i].load_cycle) edge_hits[scenario][with_client][0]++;
       if (change == frames[i].load_cycle + 1) edge_hits[scenario][with_client][1]++;
     end
@@ -962,7 +970,7 @@ module tb_ds_mac;
     logic [15:0] high;
     int margin;
     int d;
-    low = 16'(LEAD);
+    low  = 16'(LEAD);
     high = with_client ? 16'(LEAD + 75) : 16'(LEAD + 1);
     for (int round = 0; round < 8; round++) begin
       for (int raise = 0; raise < 2; raise++) begin
@@ -996,8 +1004,9 @@ module tb_ds_mac;
       else
         lead_case(1'b1, 16'(LEAD + 75), LEAD + 37, -50, 16'd0, -20, 16'(LEAD + 75), gate, change_a,
                   change_b);
-      if (change_a >= gate.present_cycle && change_b <= gate.take_cycle - 3
-          && late(gate, i % 2 == 0 ? 16'd2000 : 16'd0) != gate.cancel)
+      if (change_a >= gate.present_cycle && change_b <= gate.take_cycle - 3 && late(
+              gate, i % 2 == 0 ? 16'd2000 : 16'd0
+          ) != gate.cancel)
         wait_hits[gate.cancel]++;
     end
   endtask
@@ -1016,12 +1025,20 @@ module tb_ds_mac;
 
     foreach (edge_hits[s, c, e])
       if (edge_hits[s][c][e] == 0)
-        fail($sformatf("no write in the %s cycle of a load, scenario %0d, client frame %0d",
-                       e == 0 ? "same" : "next", s, c));
+        fail($sformatf(
+             "no write in the %s cycle of a load, scenario %0d, client frame %0d",
+             e == 0 ? "same" : "next",
+             s,
+             c
+             ));
     foreach (lead_hits[c, r, d])
       if (lead_hits[c][r][d] == 0)
-        fail($sformatf("no deciding GATE_LEAD %s in take %0d, client frame %0d",
-                       r == 1 ? "raise" : "lowering", d - 3, c));
+        fail($sformatf(
+             "no deciding GATE_LEAD %s in take %0d, client frame %0d",
+             r == 1 ? "raise" : "lowering",
+             d - 3,
+             c
+             ));
     if (wait_hits[0] == 0 || wait_hits[1] == 0)
       fail("GATE_LEAD not raised and lowered while a GATE waited, for each outcome");
     $display("sampling: %0d cases, GATE_LEAD hits %p, raise and lowering while waiting %p",
