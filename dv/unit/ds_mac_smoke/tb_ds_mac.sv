@@ -522,7 +522,7 @@ module tb_ds_mac;
     if (payload != want) begin
       fail($sformatf("MPCP frame content %p, expected %p", payload, want));
       if (sample_mode) begin
-        $display("  %s presented in %0d, last loaded in %0d of %0d loads, taken in %0d",
+        $display("  %0s presented in %0d, last loaded in %0d of %0d loads, taken in %0d",
                  is_reg ? "REGISTER" : "GATE", m.present_cycle, m.load_cycle, m.loads,
                  m.take_cycle);
         $display("  i_cfg changed in %0d, last REGISTER taken in %0d", sample_change,
