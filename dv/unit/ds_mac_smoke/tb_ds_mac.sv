@@ -285,10 +285,11 @@ module tb_ds_mac;
   mpcp_frame gate_queue[$];
 
   // Candidate model. A descriptor is loaded in the first cycle it is
-  // presented while no other MPCP frame waits, and a REGISTER presented while
-  // a GATE waits is loaded in its place. A frame waits up to and including
-  // the cycle of its take, so a displaced GATE is loaded again in the cycle
-  // after the REGISTER's take.
+  // presented while no other MPCP frame waits and none was sent in the two
+  // cycles before, and a REGISTER presented while a GATE waits is loaded in
+  // its place. A frame waits up to and including the cycle of its take, so a
+  // displaced GATE is loaded again in the third cycle after the REGISTER's
+  // take. A cancelled GATE is not sent and holds nothing back.
   typedef enum {
     CAND_NONE,
     CAND_REG,
@@ -296,6 +297,7 @@ module tb_ds_mac;
   } cand_e;
 
   cand_e cand = CAND_NONE;
+  int load_hold = 0;  // cycles left in which nothing loads after a frame is sent
   longint sample_change = -1;  // cycle of the last i_cfg change of the sampling test
   longint last_reg_take = -1;
   bit sample_mode = 1'b0;
@@ -303,6 +305,13 @@ module tb_ds_mac;
   // the value of t - 2, which a write completing in t - 3 has set.
   logic [15:0] lead_1 = 16'(LEAD);
   logic [15:0] lead_2 = 16'(LEAD);
+
+  function automatic bit gate_cancelled(input mpcp_frame m);
+    tq_t ts;
+    ts = time_round(time_add(now, 32'd3, 3'd1));
+    return tq_before(m.gate_d.grants[0].start, ts + tq_t'(lead_2)) ||
+        (!m.gate_d.disc && !llid_active[m.gate_d.llid]);
+  endfunction
 
   function automatic void load(input mpcp_frame m);
     m.cfg_load   = cfg;
@@ -316,14 +325,19 @@ module tb_ds_mac;
   int gates_late_at_boundary = 0;
 
   always @(posedge clk) begin
-    if (!rst_n) cand = CAND_NONE;
-    else begin
+    if (!rst_n) begin
+      cand = CAND_NONE;
+      load_hold = 0;
+    end else begin
       if (reg_valid && reg_queue[0].present_cycle < 0) reg_queue[0].present_cycle = cycle;
       if (gate_valid && gate_queue[0].present_cycle < 0) gate_queue[0].present_cycle = cycle;
       if (sample_mode && ((reg_valid && reg_ready && cand != CAND_REG)
           || (gate_valid && gate_ready && cand != CAND_GATE)))
         fail($sformatf("take of a descriptor that is not the loaded candidate (%s)", cand.name()));
-      if ((reg_valid && reg_ready) || (gate_valid && gate_ready)) cand = CAND_NONE;
+      if ((reg_valid && reg_ready) || (gate_valid && gate_ready)) begin
+        cand = CAND_NONE;
+        load_hold = (reg_valid && reg_ready) || !gate_cancelled(gate_queue[0]) ? 2 : 0;
+      end else if (load_hold > 0) load_hold--;
       else if (reg_valid && cand != CAND_REG) begin
         cand = CAND_REG;
         load(reg_queue[0]);
@@ -349,8 +363,7 @@ module tb_ds_mac;
       ts = time_round(time_add(now, 32'd3, 3'd1));
       m.ts_take = ts;
       m.lead = lead_2;
-      m.cancel = tq_before(m.gate_d.grants[0].start, ts + tq_t'(lead_2)) ||
-          (!m.gate_d.disc && !llid_active[m.gate_d.llid]);
+      m.cancel = gate_cancelled(m);
       if (m.gate_d.grants[0].start - ts == tq_t'(lead_2)) gates_sent_at_boundary++;
       if (m.gate_d.grants[0].start - ts == tq_t'(lead_2) - 1) gates_late_at_boundary++;
       gate_outcome.push_back(m);
