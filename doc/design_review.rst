@@ -1572,7 +1572,10 @@ frame samples its configuration gave the rows M45 to M49.
        take rule too when the write falls between the take and the grant
        request), so the interface now says that the host changes a rate's
        overheads only while no ONU of that rate is registered or
-       registering.
+       registering. The test of the row then found that no descriptor
+       loads in the two cycles after a frame is sent, while the frame's
+       first bytes are read, so a displaced GATE loads in the third cycle
+       after the REGISTER's take. The interface states that rule too.
      - ``ds_mac_mpcp_sample`` (writes of the overheads, sync times and
        ``OLT_MAC_LO`` in each cycle from ``p - 3`` to the /S/, with and
        without a client frame, and with a REGISTER displacing a 1G
