@@ -243,6 +243,28 @@ ns at the fast corner).
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
+- The burst overheads reach an ONU only in its REGISTER, while placement
+  reads them for every request, so a change of `LASER_ON_1G`,
+  `SYNC_TIME_1G` or the 10G overheads must wait until no ONU of that rate is
+  registered or registering, and `OLT_MAC` must be changed with MPCP frames
+  stopped (`doc/interface.rst`, MPCP frames). The register file does not
+  enforce either rule.
+- Some 1G tests check less than their names suggest: `top_1g_switch_errors`
+  compares counter totals after the run, not the cycle of each count (that is
+  checked at unit level by `stats_rate_1g`); `full_1g_mixed_dba` and
+  `alloc_1g_mixed_dba` check that every ONU is served in order with valid
+  grants, but compare no grant with the allocation model (`dba_1g_mixed`
+  does, at unit level); `us1g_pcs_wrap` does not check that a window spans
+  the wrap; `top_1g_discovery` has no partial overlap of two bursts;
+  `full_1g_disc_deny` does not check the rate of each deny; and
+  `ds_mac_mpcp_sample` checks the 1G fields of MPCP frames only. The relock
+  after lost lock is tested with signal detect low for one word, not with a
+  receiver reset pulse or a drop of the rate in the same place.
+- Several unit benches change a setting (`i_cfg`, a reset, a time jump) with
+  a blocking write right after a clock edge, which the two simulators may
+  order differently by one cycle: `tb_grant`, `tb_grant_1g`, `tb_dba`,
+  `tb_dba_1g`, `tb_disc` and `tb_us_sync`. No check is known to depend on
+  that cycle, and all of them pass under both simulators where run.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
 
