@@ -101,6 +101,10 @@ def distance(a, b):
     return sum(x != y for x, y in zip(a, b))
 
 
+TOP_BIT = bytes(byte >> 7 for byte in range(256))
+NOISE_CHUNK = 1 << 20  # UI a draw
+
+
 # LINE MODEL
 # A line is one list of UI, bit i of cycle k at index 16 k + i, built burst by
 # burst on top of noise or a dark line.
@@ -112,8 +116,17 @@ class Line:
         self.sent = []  # frames as sent, for the end-to-end check
 
     def noise(self, first, count):
-        for i in range(first, min(first + count, len(self.ui))):
-            self.ui[i] = self.rng.getrandbits(1)
+        end = min(first + count, len(self.ui))
+        if first < 0:
+            for i in range(first, end):
+                self.ui[i] = self.rng.getrandbits(1)
+        else:
+            # One 32-bit draw a UI, of which getrandbits(1) keeps the top bit. A
+            # wide draw takes the same words from the generator, lowest first.
+            for lo in range(first, end, NOISE_CHUNK):
+                hi = min(lo + NOISE_CHUNK, end)
+                words = self.rng.getrandbits(32 * (hi - lo)).to_bytes(4 * (hi - lo), "little")
+                self.ui[lo:hi] = words[3::4].translate(TOP_BIT)
 
     def put(self, at, bits):
         self.ui[at:at + len(bits)] = bits
@@ -789,17 +802,19 @@ class Bench:
         swept = [0]  # cycles of i_rst_n before each cycle
         for value in self.sweep:
             swept.append(swept[-1] + value)
+        # Cycles in which each window is armed, in window order. The time in
+        # TQ, (now0 + 4 c) // 5, reaches the arming time from the cycle found here.
+        armed = [[] for _ in range(self.cycles)]
+        for w in self.windows:
+            past = (w["close"] * 5 - self.now0 + FIFTHS_PER_CYCLE) // FIFTHS_PER_CYCLE  # first cycle past
+            first = -((self.now0 - 5 * (w["acc_lo"] - 4 - w["tol"])) // FIFTHS_PER_CYCLE)
+            for c in range(max(first, w.get("arm_from", 0), 0), min(past + 10, self.cycles)):
+                armed[c].append((w, past))
         for c in range(self.cycles):
-            now_fifths = self.now0 + FIFTHS_PER_CYCLE * c
-            tq = now_fifths // 5
             slots = []
-            for w in self.windows:
-                armed = tq >= w["acc_lo"] - 4 - w["tol"] and c >= w.get("arm_from", 0)
-                past = (w["close"] * 5 - self.now0 + FIFTHS_PER_CYCLE) // FIFTHS_PER_CYCLE  # first cycle past
-                # i_rst_n empties the window list too
-                if not armed or c > past + 9:
-                    continue
+            for w, past in armed[c]:
                 w.setdefault("armed", c)
+                # i_rst_n empties the window list too
                 if swept[c + 1] != swept[w["armed"]]:
                     continue
                 active = w["active"] and (w["inactive_from"] is None or c < w["inactive_from"])
