@@ -1514,8 +1514,11 @@ def build(line, rng, pad_cycles):
 
 
 def read_block(bits, at):
+    chunk = bits[at : at + BLK]
+    if chunk.max(initial=0) <= 1:
+        return int.from_bytes(np.packbits(chunk, bitorder="little").tobytes(), "little")
     value = 0
-    for i, bit in enumerate(bits[at : at + BLK]):
+    for i, bit in enumerate(chunk):
         value |= int(bit) << i
     return value
 
