@@ -1513,9 +1513,10 @@ def build(line, rng, pad_cycles):
     return cycles, bits, sd
 
 
-def read_block(bits, at):
+def read_block(bits, at, binary):
+    """The block at line bit at. A line of 0 and 1 only (binary) is packed in one step."""
     chunk = bits[at : at + BLK]
-    if chunk.max(initial=0) <= 1:
+    if binary:
         return int.from_bytes(np.packbits(chunk, bitorder="little").tobytes(), "little")
     value = 0
     for i, bit in enumerate(chunk):
@@ -1594,13 +1595,14 @@ def settle(record, bits, ebd):
 def fill_blocks(line, bits, ebd):
     """Cut bursts run on into whatever the line holds, so their blocks are read back from it. Each burst with an
     intended end is checked against the end that the line gives, so that a scenario cannot drift from its purpose."""
+    binary = int(bits.max(initial=0)) <= 1
     for item in line.expect:
         if item[0] != "S":
             continue
         record = item[2]
         for block in record["blocks"]:
             if block[0] is None:
-                block[0] = read_block(bits, block[5])
+                block[0] = read_block(bits, block[5], binary)
         want = record["want"]
         if not record["cut"]:
             if want is not None:
