@@ -138,9 +138,9 @@ measured on.
 | 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
 | 1G frames at the full 1.25 Gb/s rate | none lost | none lost: 2,560 back-to-back 64-byte FEC frames, and 2,000-byte FEC frames followed by minimum frames | `make test` (top_1g_fec_min, top_1g_fec_mix, us1g_fec_budget) |
 | 1G frame buffer delivers every frame once, in order, with its own context | proved | bounded proof of 16 cycles at 4 buffer words and 2 queue entries, plain frames; the same checker bound into the unit bench at full size | `make formal`, `make test` (us1g_fec_*) |
-| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +4.13 ns (+1.44 ns in the netlist before repair), full build | `make synth` (outside CI) |
-| size of the full build | none | 456,757 cells, 61,516 registers, 57 SRAM macros, 12.33 mm2 of cells and macros | `make synth` (outside CI) |
-| netlist against RTL, full build | equivalent | equivalent | `make synth-eq` (outside CI) |
+| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.68 ns (estimated period 10.12 ns; -0.88 ns in the netlist before repair, on a net of 15 loads that the repair buffers), full build with `US1G_EN = 1` | `make synth` (outside CI) |
+| size of the full build | none | 535,998 cells, 73,985 registers, 65 SRAM macros, 14.48 mm2 of cells and macros (8.17 of standard cells) | `make synth` (outside CI) |
+| netlist against RTL, full build | equivalent | not proved: two runs on the loaded machine ended without an answer at their time limits of 30 and 62 minutes, with no difference found (Known issues); each unit's own netlist is proved equivalent after layout by `make pnr` | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
 | line and branch coverage, cover points | 90% of lines and of branches, every cover point hit or listed unreachable | 97.2% of lines and 97.4% of branches after exclusions (96.2% and 96.2% before), 137 of 139 cover points hit and one listed unreachable with its reason, from 36 runs of the coverage list; the missing point (`c_report_meets_host`) is hit by a directed case added to `disc_smoke` since, under Verilator, and five small 1G unit runs have left the list since, so the target has not been run again on this exact list | `make coverage` |
 | mutants | every one killed | of the first 30, 27 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason; of the 12 drawn in the 1G units, 8 killed and 4 proved equivalent (mutants 32, 33 and 35 of `bat_us1g_pcs` by a miter of its delineation stage from reset, with five input facts assumed, Known issues), all in CI | `make mutants` |
@@ -192,13 +192,23 @@ ns at the fast corner).
 
 ## Known issues
 
-- The closure of the 1.25 Gb/s path is not done: `make synth` and
-  `make pnr` have not been run on the RTL with the path (the figures above
-  are of the RTL before it), the test plan has no cover points for it yet,
-  and its tests other than those in the coverage list have not been
-  measured under Verilator. Each new unit was synthesized alone while it
-  was built, with setup slack of at least +0.60 ns at 12.8 ns in the
-  netlist (`bat_us1g_pcs`), but not laid out.
+- `make synth-eq` has not proved the netlist of the full build equal to its
+  RTL. Two runs on the loaded machine ended without an answer, at time
+  limits of 30 and 62 minutes, with about 49,000 compare points still open
+  after the first and no difference found. The build has grown from 457,000
+  to 536,000 cells. Each unit's routed netlist is proved equal to its RTL by
+  `make pnr`, so only the glue of `bat_olt` and the synthesis of the whole
+  build are left unproved.
+- The longest paths of the 1G path run 65 to 70 cells deep within one
+  cycle: from `localTime` through the 1G receiver's window check and byte
+  pass into the 1G FEC encoder's store, and from the burst receiver's slot
+  registers through that window check (`bat_us1g_pcs` decides a first start
+  from `i_arm1g` of the same cycle, as its unit notes require) back into the
+  receiver's window tracker. They meet 12.8 ns with +2.68 ns to spare by the
+  synthesis estimate of the whole build, and in the netlist before repair
+  the second has +0.07 ns. The layout of each unit alone times them only in
+  part.
+- The gate-level runs of `make synth-sim` carry no 1G traffic.
 - CI has not been timed on two cores for this version, and scaled from its
   six-core parts it may come close to the two-hour limit. The coverage
   list, with Verilator builds of the full design and its top-level runs,
@@ -209,10 +219,6 @@ ns at the fast corner).
   from the RTL of the gearbox and `bat_time` in
   `dv/mutants/bat_mut_us1g_pcs_frame.sv` but not proved (`doc/formal.rst`,
   Equivalent mutants).
-- `bat_us1g_pcs` decides a first start from `i_arm1g` of the same cycle, as
-  the unit notes require, so a combinational path runs from the burst
-  receiver's slot registers through the PCS's window check to its outputs.
-  It has been timed only in the PCS's own synthesis run.
 - A raise of `WIN_TOL` or `RX_RESET_LEAD` is taken only while the schedule
   is idle (`STATUS.SCHED_BUSY` clear), so raising either in service needs
   discovery, the allocator's LLIDs and host grants stopped until the
