@@ -14,7 +14,7 @@ PARAMS_bat_olt_dba = DBA_EN=1 STATS_EN=0 US1G_EN=1
 PARAMS_bat_olt = DBA_EN=1 STATS_EN=1 US1G_EN=1
 params = $(addprefix -G,$(PARAMS_$(basename $(notdir $(1)))))
 
-.PHONY: builds lint format elab test test-verilator coverage mutants model formal synth pnr venv
+.PHONY: builds lint format elab test test-more test-verilator coverage mutants model formal synth pnr venv
 
 builds:
 	@test -f rtl/bat_olt_min.f || { echo "rtl/bat_olt_min.f is missing"; exit 1; }
@@ -40,6 +40,9 @@ format:
 # TESTS
 test: venv
 	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS)
+
+test-more: venv
+	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --more
 
 test-verilator: venv
 	$(PYTHON) dv/tests/run.py --build $(BUILD) --jobs $(JOBS) --verilator

@@ -18,7 +18,10 @@ cycle.
 
 Every test is one line of the test list (``dv/tests/tests.txt``) and runs on
 fixed seeds with assertions on. ``make test`` runs the list under the
-simulator. ``make coverage`` runs the tests of the coverage list under Verilator
+simulator. Thirty-two top-level and allocator tests of 10 s or more a run
+list further seeds as ``more=``, which ``make test-more`` adds and CI leaves
+out to keep its two-core time, and which a single test run with ``--only``
+and the mutant runs always include. ``make coverage`` runs the tests of the coverage list under Verilator
 (Coverage), which measures line and branch coverage and counts the cover
 points below. A test that is known to fail stays in the list and is named in
 ``dv/tests/known_fail.txt`` with its reason.

@@ -310,6 +310,7 @@ limit (Known issues).
 | `make mutants` | the deliberate RTL faults of `dv/mutants/mutants.tsv`, each on a copy of the RTL and run against the test of its row, seed by seed until one fails, and the equivalence proofs of the mutants in `dv/mutants/equivalent.txt` |
 | `make formal` | the SymbiYosys proofs in `formal/` |
 | `make coverage` | the tests of `dv/tests/coverage.txt` under Verilator with line and branch coverage and the cover points; each testbench is built once for all its runs |
+| `make test-more` | `make test` with the further seeds that some long tests list as `more=`, outside CI |
 | `make test-verilator` | every test of `dv/tests/tests.txt` under Verilator, outside CI |
 | `make pnr` | synthesis, layout and the routed-netlist equivalence proof of each unit of the full build, checked by `syn/check_layout.py` (`PNR_UNITS` picks units) |
 
