@@ -54,6 +54,8 @@ module bat_tb;
   logic pma_tx_laser_en;
   logic [131:0] pma_rx_data;
   logic pma_rx_sd;
+  logic pma_rx_sd_model;  // signal detect of the PMA model
+  logic sd_hold = 1'b0;  // bench hold past a 1G burst
   logic pma_rx_reset;
   logic [15:0] pma_rx1g_data;
   logic pma_rx_rate;
@@ -154,6 +156,8 @@ module bat_tb;
       .o_tready(us_tready)
   );
 
+  assign pma_rx_sd = pma_rx_sd_model | sd_hold;
+
   bat_tb_pma pma (
       .i_clk        (clk),
       .i_cycle      (cycle),
@@ -162,7 +166,7 @@ module bat_tb;
       .i_tx_data    (pma_tx_data),
       .i_tx_laser_en(pma_tx_laser_en),
       .o_rx_data    (pma_rx_data),
-      .o_rx_sd      (pma_rx_sd),
+      .o_rx_sd      (pma_rx_sd_model),
       .i_rx_reset   (pma_rx_reset),
       .o_rx1g_data  (pma_rx1g_data),
       .i_rx_rate    (pma_rx_rate)

@@ -43,27 +43,38 @@ end
 // the receiver's signal detect can stay high as long. With sd_tail_tq set,
 // signal detect is held high that long after each 1G burst, past the window
 // limit, while the line carries no code-groups.
-// The force and release are made at the falling edge. Made at the rising
-// edge, they raced the design's own sample of signal detect at that edge, so
-// whether the design saw a one-cycle drop at the start of the tail depended
-// on the simulator's process order.
+// The hold is a bench flag ORed into the design's signal detect, and the
+// fall is taken from the model's own output. A force on the net also reached
+// the model's port under Verilator and kept its value after the release, so
+// each release looked like another fall and the tails chained.
+// The flag is set and cleared at the falling edge, clear of the design's
+// sample of signal detect at the rising edge.
 int     sd_tail_tq;
 int     sd_tails;
 longint sd_tail_until;
+longint sd_tail_falls[$];  // cycle of each model fall that started a tail
+longint sd_tail_ends[$];  // cycle in which each hold was cleared
 logic   sd_model_seen;
 
 always @(negedge clk) begin
-  sd_model_seen <= pma.o_rx_sd;
-  if (sd_tail_tq > 0 && sd_model_seen === 1'b1 && pma.o_rx_sd === 1'b0 && pma_rx_rate === 1'b1) begin
+  sd_model_seen <= pma_rx_sd_model;
+  if (sd_tail_tq > 0 && sd_model_seen === 1'b1 && pma_rx_sd_model === 1'b0 && pma_rx_rate === 1'b1) begin
     sd_tail_until = cycle + longint'(sd_tail_tq) * 5 / 4;
     sd_tails++;
-    force pma_rx_sd = 1'b1;
+    sd_tail_falls.push_back(cycle);
+    sd_hold <= 1'b1;
   end
   if (sd_tail_until > 0 && cycle >= sd_tail_until) begin
     sd_tail_until = 0;
-    release pma_rx_sd;
+    sd_tail_ends.push_back(cycle);
+    sd_hold <= 1'b0;
   end
 end
+
+// localTime of a bench cycle in whole TQ, on the 32-bit wrap of the windows
+function automatic int unsigned tq_of_cycle(longint at);
+  return 32'((at - time_origin) * 4 / 5);
+endfunction
 
 // ARITHMETIC OF THE SPECIFICATION
 
@@ -652,7 +663,9 @@ task automatic test_1g_gap();
                         sb.us_outstanding()));
   wait_cycles(20_000);
   sd_tail_tq = 0;
-  check(sd_tails >= windows, $sformatf("signal detect held past %0d of %0d 1G bursts", sd_tails, windows));
+  check(sd_tails == windows, $sformatf("signal detect held past %0d falls for %0d 1G bursts", sd_tails, windows));
+  check(sd_tail_ends.size() == sd_tails && !sd_hold,
+        $sformatf("%0d of %0d signal detect tails ended", sd_tail_ends.size(), sd_tails));
 
   // Windows in arrival order, each against the one before it
   for (int r = 0; r < 2; r++)
@@ -665,6 +678,27 @@ task automatic test_1g_gap();
       rates.insert(position, r);
     end
   check(starts.size() == 2 * windows, $sformatf("%0d windows logged for %0d host grants", starts.size(), 2 * windows));
+  // One tail per 1G burst, started by a fall inside the burst's window and
+  // over before the next window's earliest arrival (its start less WIN_TOL).
+  // The fall is allowed 2 TQ past the limit because the model gives signal
+  // detect per cycle of 1.25 TQ, and the hold's end is taken one cycle late,
+  // at the design's first sample of the low level.
+  for (int i = 0; i < starts.size(); i++) begin
+    int in_window = 0;
+    if (rates[i] != 1) continue;
+    for (int t = 0; t < sd_tail_falls.size() && t < sd_tail_ends.size(); t++) begin
+      int unsigned fall = tq_of_cycle(sd_tail_falls[t]);
+      int unsigned stop = tq_of_cycle(sd_tail_ends[t] + 1);
+      if ($signed(fall - starts[i]) < -win_tol_tq || $signed(fall - stops[i]) > win_tol_tq + 2) continue;
+      in_window++;
+      if (i + 1 < starts.size())
+        check($signed(stop - starts[i+1]) < -win_tol_tq,
+              $sformatf("signal detect tail after the 1G window at %0d TQ ends at %0d TQ, not before %0d TQ",
+                        starts[i], stop, starts[i+1] - 32'(win_tol_tq)));
+    end
+    check(in_window == 1, $sformatf("%0d signal detect tails for the 1G window at %0d TQ", in_window, starts[i]));
+  end
+
   exact = 0;
   for (int i = 1; i < starts.size(); i++) begin
     int gap = int'($signed(starts[i] - stops[i-1]));
