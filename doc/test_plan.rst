@@ -325,6 +325,19 @@ means that the test is not the main cover for any finding.
        link within 16 cycles, and the MIB agrees with the model.
      - every client frame leaves once, or is counted with a reason
      - M8, M10, M13
+   * - ``top_1g_onu_requests``
+     - Full build with the per-link model. Three 1G ONUs of two links, one
+       registered with FEC. One frame sent with the next link's LLID, from
+       an ONU without FEC and from the one with FEC, is dropped once and
+       counts once in ``US_LLID_DROP`` on the port and on the window's link,
+       none on the link whose LLID it carried, and the other frames of the
+       burst are delivered. Then link 0 of a 1G ONU without FEC and of the
+       one with FEC asks to deregister in a unicast 1G burst. Each gets a
+       deregister REGISTER, its ``LLID_STATE`` reads QUARANTINE with its 1G
+       and FEC bits, ``DEREG`` counts two, the ONU keeps its other link, and
+       every word of every link's MIB agrees with the model.
+     - ONU deregister request and another link's LLID at 1G
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -1718,7 +1731,7 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``stats_lane1g_snapshot_fv``, ``stats_rate_1g``, ``top_1g_alternate``,
        ``top_1g_backpressure``, ``top_1g_context``, ``top_1g_discovery``,
        ``top_1g_fec_min``, ``top_1g_fec_mix``, ``top_1g_line_errors``,
-       ``top_1g_ranging``, ``top_1g_register``, ``top_1g_register_max``,
+       ``top_1g_onu_requests``, ``top_1g_ranging``, ``top_1g_register``, ``top_1g_register_max``,
        ``top_1g_resets``, ``top_1g_switch_errors``, ``us1g_fec_budget``,
        ``us1g_fec_core_abort``, ``us1g_fec_core_backtoback``,
        ``us1g_fec_core_correct``, ``us1g_fec_core_miscorrect``,

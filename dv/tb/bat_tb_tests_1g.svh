@@ -1058,6 +1058,99 @@ task automatic test_1g_resets();
   $display("RESULT: 1g_resets lost_in_reset=%0d delivered_after=%0d", lost_in_reset, sb.us_matched);
 endtask
 
+// (l) ONU REQUESTS IN 1G BURSTS
+
+// Frames that a 1G ONU sends with another link's LLID are dropped, each once,
+// and counted on the port and on the window's link. Then a 1G ONU without FEC
+// and one with FEC ask to deregister a link in a unicast 1G burst.
+task automatic test_1g_onu_requests();
+  bit done;
+  int wrong_onus[2] = '{0, 2};
+  int wrong_links[2] = '{0, 0};
+  int wrong_llids[2], other_llids[2], request_llids[2];
+  int request_onus[2] = '{1, 2};
+  logic [31:0] value;
+  counters_t first_counts, counts, delta;
+  set_limit(4_000_000);
+  stats_setup();
+  cfg_disc_period = 30_000;
+  start_up_1g(400_000);
+  poll_on = 1'b1;
+  bring_up_1g(2, 2, 2000, 15_000, 700, 1_200_000, done);
+  cfg_fec_1g = 1'b1;
+  bring_up_1g(1, 2, 9000, 9000, 1000, 800_000, done);
+  apb.write(A_CTRL, 32'h0);
+  stats_mark_registered();
+  for (int k = 0; k < pma.onus; k++) for (int l = 0; l < 2; l++) check_llid_1g(k, l, k == 2);
+  read_counters(first_counts);
+
+  // One frame with the next LLID among a few good ones, with and without FEC
+  for (int i = 0; i < 2; i++) begin
+    wrong_llids[i] = bm_dpi_onu_link_llid(wrong_onus[i], wrong_links[i]);
+    other_llids[i] = (wrong_llids[i] + 1) & 8'hFF;
+    check(mib.registered[other_llids[i]], $sformatf("LLID %0d, sent in place of %0d, is not another registered link",
+                                                    other_llids[i], wrong_llids[i]));
+    bm_dpi_onu_wrong_llid(wrong_onus[i], wrong_links[i], 1);
+    stats_queue_link(wrong_onus[i], wrong_links[i], 4, 60, 600, 0, 0, 0);
+  end
+  stats_quiesce(1'b0);
+  read_counters(counts);
+  counter_delta(counts, first_counts, delta);
+  check(delta[EV_US_LLID_DROP] == 2, $sformatf("US_LLID_DROP %0d for two frames with another LLID",
+                                               delta[EV_US_LLID_DROP]));
+  for (int i = 0; i < 2; i++) begin
+    mib_read(wrong_llids[i], LINK_US_LLID_DROP, value);
+    check(value == 1, $sformatf("US_LLID_DROP of LLID %0d is %0d, expected 1", wrong_llids[i], value));
+    mib_read(other_llids[i], LINK_US_LLID_DROP, value);
+    check(value == 0, $sformatf("US_LLID_DROP of LLID %0d, whose LLID the frame carried, is %0d", other_llids[i],
+                                value));
+  end
+
+  // Link 0 of a 1G ONU without FEC and link 0 of one with FEC ask to deregister
+  poll_on = 1'b1;
+  for (int i = 0; i < 2; i++) begin
+    request_llids[i] = bm_dpi_onu_link_llid(request_onus[i], 0);
+    poll_llid[request_llids[i]] = 1'b0;
+  end
+  for (int i = 0; i < 2; i++) begin
+    stats_wait_link_quiet(request_llids[i], 100_000);
+    pma.reg_llid[request_llids[i]] = -1;
+    bm_dpi_onu_dereg(request_onus[i], 0);
+    host_grant(request_llids[i], host_grant_tq(request_llids[i], 0));
+    wait_cycles(30_000);
+    mib.registered[request_llids[i]] = 1'b0;
+  end
+  stats_quiesce(1'b0);
+  read_counters(counts);
+  counter_delta(counts, first_counts, delta);
+  print_counters("counters", delta);
+  for (int i = 0; i < 2; i++) begin
+    check(bm_dpi_onu_link_state(request_onus[i], 0) == 0,
+          $sformatf("1G ONU %0d link 0 still holds LLID %0d after its deregister request", request_onus[i],
+                    request_llids[i]));
+    check(pma.reg_llid[request_llids[i]] == 8'h02,
+          $sformatf("REGISTER flags 0x%0h to LLID %0d, expected a deregister REGISTER", pma.reg_llid[request_llids[i]],
+                    request_llids[i]));
+    apb.read(A_LLID_STATE + 16'(4 * request_llids[i]), value);
+    check(value[1:0] == LLID_QUARANTINE && value[LLID_STATE_1G] && value[LLID_STATE_FEC] == (i == 1),
+          $sformatf("LLID_STATE[%0d] = 0x%0h after the deregister request, expected QUARANTINE, 1G and FEC %0b",
+                    request_llids[i], value, i == 1));
+    check(bm_dpi_onu_link_state(request_onus[i], 1) == 2,
+          $sformatf("1G ONU %0d lost link 1 with the request of link 0", request_onus[i]));
+  end
+  check(delta[EV_DEREG] == 2, $sformatf("DEREG %0d for two deregister requests", delta[EV_DEREG]));
+  check(delta[EV_US_LLID_DROP] == 2, $sformatf("US_LLID_DROP %0d at the end", delta[EV_US_LLID_DROP]));
+  check(delta[EV_BURST_UNEXPECTED] == 0 && delta[EV_BURST_MISSED] == 0,
+        $sformatf("BURST_UNEXPECTED %0d, BURST_MISSED %0d", delta[EV_BURST_UNEXPECTED], delta[EV_BURST_MISSED]));
+  check(sb.us_skipped == 0, $sformatf("%0d upstream frames lost", sb.us_skipped));
+  stats_check_all("1g_onu_requests");
+  check_reads("1g_onu_requests");
+  stats_check_ports(counts);
+  stats_bench_checks("1g_onu_requests");
+  $display("RESULT: 1g_onu_requests us_frames=%0d llid_drop=%0d dereg=%0d bursts_1g=%0d", sb.us_matched,
+           delta[EV_US_LLID_DROP], delta[EV_DEREG], pma.bursts_1g);
+endtask
+
 // DISPATCH
 
 task automatic run_test_1g(string name, output bit found);
@@ -1075,6 +1168,7 @@ task automatic run_test_1g(string name, output bit found);
     "1g_switch_errors": test_1g_switch_errors();
     "1g_backpressure": test_1g_backpressure();
     "1g_resets": test_1g_resets();
+    "1g_onu_requests": test_1g_onu_requests();
     default: found = 1'b0;
   endcase
 endtask
