@@ -2506,7 +2506,7 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``us1g_fec_miscorrect``, ``us1g_fec_reset``, ``us1g_mac_backtoback``,
        ``us1g_mac_mpcp``, ``us1g_mac_reset``,
        ``us1g_pcs_delimiters``, ``us1g_pcs_lock``, ``us1g_pcs_payload``,
-       ``us1g_pcs_reset``, ``us1g_pcs_wrap``
+       ``us1g_pcs_relock``, ``us1g_pcs_reset``, ``us1g_pcs_wrap``
      - It came with the 1.25 Gb/s path. It runs on the simulator in
        ``make test`` with all its seeds. Its coverage under Verilator has not
        been measured, and the coverage list reaches the 1G units through the
