@@ -2431,6 +2431,17 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
 
    * - tests left out
      - reason
+   * - ``top_ds_rst_midframe``, ``top_rst_apb``, ``top_lost_dereg``,
+       ``top_wrap``, ``top_sched_busy``, ``dba_exact_fit``
+     - They run the reduced and the allocator builds, each of which costs
+       the coverage run a Verilator build of the whole design (about 20
+       minutes of compile on two cores) for no line, branch or point of its
+       own: the shipped files of both builds are all in the full build, and
+       a merge of the coverage data of a run of the list without these six
+       gave the same figures to 0.1% with every point hit except five, which
+       ``full_rst_datapath``, ``full_rst_apb`` and ``full_1g_wrap`` hit on
+       the full build. The reduced and allocator builds still run in
+       ``make test``.
    * - ``dba_random_init``
      - It starts the allocator build from a random state, which reaches 3
        lines and 6 branches that the coverage list does not, and it runs for
@@ -2447,9 +2458,8 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``dba_time_wrap``, ``dba_rst``, ``top_stats_snapshot``,
        ``top_stats_back_to_back``, ``top_stats_err_rate``, ``top_stats_rst``,
        ``top_stats_window_bound``, ``full_ds_bcast``, ``full_register``,
-       ``full_traffic``, ``full_rst_datapath``, ``full_rst_apb``,
-       ``full_apb_windows``, ``full_apb_cut``, ``full_split_gate``,
-       ``top_lead_floor``, ``top_short_window``
+       ``full_traffic``, ``full_apb_windows``, ``full_apb_cut``,
+       ``full_split_gate``, ``top_lead_floor``, ``top_short_window``
      - It runs on the simulator in ``make test``. The coverage list hits
        every cover point that it hits, and the figures with and without it
        are in the table above.
@@ -2493,7 +2503,7 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``disc_rate_1g_unit_fv``, ``full_1g_ack``,
        ``full_1g_dereg``, ``full_1g_disc``, ``full_1g_disc_deny``,
        ``full_1g_gap``, ``full_1g_gap_max``, ``full_1g_mixed_dba``,
-       ``full_1g_wrap``, ``stats_lane1g_clear``, ``stats_lane1g_repeat``,
+       ``stats_lane1g_clear``, ``stats_lane1g_repeat``,
        ``stats_lane1g_reset``, ``stats_lane1g_snapshot``,
        ``stats_lane1g_snapshot_fv``, ``stats_rate_1g``, ``top_1g_alternate``,
        ``top_1g_backpressure``, ``top_1g_context``, ``top_1g_discovery``,
