@@ -1532,9 +1532,9 @@ only.
    * - 0x0000
      - ID
      - RO
-     - 0xBA70_0100
+     - 0xBA70_0101
      - [31:16] block identifier 0xBA70, [15:8] major and [7:0] minor version
-       (1.0)
+       (1.1)
    * - 0x0004
      - CTRL
      - RW

@@ -146,7 +146,7 @@ module bat_regs
   localparam logic [15:0] A_MIB = 16'h4000;  // 128 bytes per link
   localparam logic [15:0] A_MIB_END = 16'hC000;
 
-  localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
+  localparam logic [31:0] ID_VALUE = 32'hBA70_0101;
   localparam logic [3:0] BD_TOL_LIMIT = 4'(BD_TOL_MAX);
   // The decoder needs 5 TQ between bursts (bat_us_fec lane spacing)
   localparam logic [15:0] SYNC_TIME_MIN = 16'd5;

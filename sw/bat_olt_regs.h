@@ -61,7 +61,7 @@
 #define BAT_RAM_WAIT_MAX       8u    /* PREADY low cycles on a RAM window */
 
 /* Reset values */
-#define BAT_ID_RST             0xBA700100u
+#define BAT_ID_RST             0xBA700101u
 #define BAT_CTRL_RST           0x00000000u
 #define BAT_STATUS_RST         0x00000001u
 #define BAT_IRQ_STATUS_RST     0x00000000u

@@ -61,7 +61,7 @@ package bat_tb_pkg;
   localparam int STATUS_FEC_FATAL = 1;
   localparam int STATUS_DISC_HOLD = 2;
   localparam int STATUS_SCHED_BUSY = 3;
-  localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
+  localparam logic [31:0] ID_VALUE = 32'hBA70_0101;
   localparam int DBA_STATUS_OVERLOAD = 0;
   localparam int DBA_STATUS_BUSY = 1;
 

@@ -12,7 +12,7 @@ module bat_tb_reset_x;
   localparam int ERRORS_SHOWN = 40;
   localparam logic [15:0] A_ID = 16'h0000;
   localparam logic [15:0] A_RTT = 16'h1800;
-  localparam logic [31:0] ID_VALUE = 32'hBA70_0100;
+  localparam logic [31:0] ID_VALUE = 32'hBA70_0101;
 
   // CLOCK AND RESETS
   logic clk = 1'b0;
