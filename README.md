@@ -6,23 +6,22 @@ domain with two 66-bit blocks per cycle in each direction, and it carries
 stream RS(255,223) FEC both ways, burst-mode upstream reception and ranging to
 the 16 ns time quantum. The target process is IHP SG13G2.
 
-This is release 1.0 with fixes, and the ID register reads 0xBA70_0100
-(version 1.0). Every feature of the requirements is built and tested, and the
-known issues hold no data corruption, hang or missing feature. Since the
-release, a raise of `WIN_TOL` or `RX_RESET_LEAD` is refused while the
-schedule is busy, placement takes the receiver reset lead into each window's
-earliest arrival, and the burst receiver raises every receiver reset pulse in
-the first cycle that the rule allows.
+This is release 1.1, and the ID register reads 0xBA70_0101 (version 1.1).
+Every feature of the requirements is built and tested, and the known issues
+hold no data corruption, hang or missing feature.
 
-This version adds the first item of the later work, the 1.25 Gb/s upstream
+Release 1.1 adds the first item of the later work, the 1.25 Gb/s upstream
 receive path for mixed-rate ONUs, in the full and allocator builds: 1G
 bursts with 8b/10b and optional frame-based RS(255,239) FEC share one TDMA
 schedule with the 10G bursts, with discovery, ranging, placement and
-allocation at both rates. It is tested at the unit and top levels and
-proved where the proofs reach it, but its synthesis, layout and cover points
-are not done yet, so the version stays 1.0 until that closure (Known
-issues). The synthesis and layout figures below are of the RTL before the
-1G path was added.
+allocation at both rates. It is tested at the unit and top levels, with
+cover points of its own, proved where the proofs reach it, synthesized with
+the full build and laid out unit by unit. The netlist of the whole build has
+not been proved equal to its RTL (Known issues). Since release 1.0, a raise
+of `WIN_TOL` or `RX_RESET_LEAD` is also refused while the schedule is busy,
+placement takes the receiver reset lead into each window's earliest
+arrival, and the burst receiver raises every receiver reset pulse in the
+first cycle that the rule allows.
 
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
