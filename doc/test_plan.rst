@@ -2395,6 +2395,14 @@ hit by unit runs that the list already held (``us1g_pcs_timing``,
      - branches
      - cover points
      - CPU time
+   * - the coverage list before the reduced and allocator builds left it
+       (with ``us1g_pcs_start`` and the fixed ``c_fec1g_frame_marked``)
+     - 34
+     - 97.8% (96.7%)
+     - 98.0% (96.8%)
+     - 182 of 183, the missing one unreachable
+     - 31.1 minutes wall for the target with its builds at ``JOBS=4`` on a
+       shared machine
    * - the coverage list, ``make coverage``, without ``us1g_pcs_start``
      - 33
      - 97.3% (96.2%)
@@ -2412,13 +2420,18 @@ hit by unit runs that the list already held (``us1g_pcs_timing``,
      - 284 minutes of runs, builds not counted
 
 The figures are after the exclusions, with those before them in
-parentheses. The first row is from a run of the RTL with the 1.25 Gb/s path
-and the list as it is now less ``us1g_pcs_start``. That run found
+parentheses. The first row is from a run of the RTL of release 1.1 with the
+list as it was before the runs of the reduced and allocator builds were
+replaced by full-build runs (tests left out, below). That run failed the
+target only because ``us1g_pcs_relock`` was not yet named in the table of
+tests left out. In it ``bat_us1g_pcs`` came to 93.7% of its lines and 93.2%
+of its branches, the least of the units held to the target. The second row is
+from a run with the list as it then was, without ``us1g_pcs_start``. That
+run found
 ``bat_us1g_pcs`` at 89.5% of its lines and 88.3% of its branches, and its
 data merged with the one ``us1g_pcs_start`` run gives 93.4% and 92.8%. Every
 other unit held to the target was at 93% or more of both (``bat_regs`` 93.7%
-and 93.0%, the rest 96.9% or more). The list as it is now has not been run
-whole. The rest of this paragraph is of release 1.0. The
+and 93.0%, the rest 96.9% or more). The rest of this paragraph is of release 1.0. The
 first row was then from the CI run of that RTL, and the
 second from the last run of the whole list, before the schedule busy rule
 and its tests, whose run time is the sum of the run times that the runner
