@@ -1668,10 +1668,9 @@ least once, unless the table of unreachable points below gives the reason
 that no stimulus can reach it. ``make coverage`` also fails when a compiled
 point is missing from the table or a point of the table is not compiled.
 
-The last column gives the first two tests, in list order, that hit each point
-in a run of the whole list under Verilator. For the points of the 1G path
-(``c_pcs1g_*`` to ``c_register_1g``) it is from the ``make coverage`` run of
-the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
+The last column gives up to two tests of the coverage list, in list order,
+that hit each point in the ``make coverage`` run of the two-core CI timing
+of release 1.1 (31 runs, all passed).
 
 .. list-table::
    :header-rows: 1
@@ -1684,83 +1683,83 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_rst_mid_traffic``
      - ``bat_olt``
      - ``i_rst_n`` asserted alone with the downstream laser on
-     - ``top_ds_rst_midframe``, ``top_rst_datapath``
+     - ``full_rst_datapath``
    * - ``c_presetn_mid_traffic``
      - ``bat_olt``
      - ``i_presetn`` asserted alone with the downstream laser on
-     - ``top_rst_apb``, ``top_apb_windows``
+     - ``full_rst_apb``
    * - ``c_presetn_mid_upstream``
      - ``bat_olt``
      - ``i_presetn`` low while an upstream frame is offered
-     - ``top_rst_apb``, ``top_apb_windows``
+     - ``full_rst_apb``
    * - ``c_gate_cancel_late``
      - ``bat_ds_mac``
      - a GATE for an active LLID cancelled, which only lateness can cause
-     - ``ds_mac_smoke``, ``ds_decode``
+     - ``ds_mac_smoke``, ``ds_reset``
    * - ``c_gate_cancel_dereg``
      - ``bat_ds_mac``
      - a unicast GATE cancelled for an inactive LLID
-     - ``top_rst_datapath``, ``top_dereg_inflight``
+     - ``ds_mac_smoke``
    * - ``c_gate_four_grants``
      - ``bat_ds_mac``
      - a GATE with four grants sent
-     - ``top_stats_back_to_back``, ``ds_mac_smoke``
+     - ``ds_mac_smoke``
    * - ``c_gate_discovery``
      - ``bat_ds_mac``
      - a discovery GATE taken
-     - ``top_register``, ``top_timestamp``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_reg_deny_taken``
      - ``bat_ds_mac``
      - a REGISTER with the deny flag taken
-     - ``top_deny``, ``ds_decode``
+     - ``ds_reset``
    * - ``c_reg_dereg_taken``
      - ``bat_ds_mac``
      - a REGISTER with the deregister flag taken
-     - ``top_dereg_inflight``, ``top_lost_dereg``
+     - ``top_stats_mib``, ``ds_mac_smoke``
    * - ``c_reg_meets_gate``
      - ``bat_ds_mac``
      - REGISTER and GATE offered together, REGISTER taken
-     - ``dba_many_llids``, ``top_stats_mib``
+     - ``top_stats_mib``, ``ds_mac_smoke``
    * - ``c_rst_mid_ds_frame``
      - ``bat_ds_mac``
      - ``i_rst_n`` asserted inside a client frame
-     - ``top_ds_rst_midframe``, ``top_rst_datapath``
+     - ``full_rst_datapath``, ``ds_reset``
    * - ``c_ds_back_to_back``
      - ``bat_ds_mac``
      - a client frame starts in the cycle after the last beat of another
-     - ``top_ds_bcast``, ``top_ds_errors``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_start_lane4``
      - ``bat_ds_mac``
      - a frame starts at byte 4 of a block
-     - ``top_ds_bcast``, ``top_ds_errors``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_start_slot1``
      - ``bat_ds_mac``
      - a frame starts in slot 1
-     - ``top_ds_bcast``, ``top_ds_errors``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_error_block``
      - ``bat_ds_mac``
      - a block of eight /E/ leaves the MAC
-     - ``top_ds_errors``, ``top_stats_mib``
+     - ``top_stats_mib``, ``ds_mac_smoke``
    * - ``c_cw_end_exact``
      - ``bat_ds_pcs``
      - a frame's last byte is the last byte of codeword data position 26
-     - ``top_ds_bcast``, ``top_ds_throughput``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_cw_end_past``
      - ``bat_ds_pcs``
      - a frame's last byte is the first byte of data position 0
-     - ``top_ds_bcast``, ``top_ds_throughput``
+     - ``top_stats_mib``, ``top_1g_traffic``
    * - ``c_sop_phase_last``
      - ``bat_ds_pcs``
      - an /S/ block at data position 26
-     - ``top_ds_bcast``, ``top_ds_throughput``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_sop_after_idle_cross``
      - ``bat_ds_pcs``
      - an /S/ block after an idle stretch that crossed a codeword boundary
-     - ``top_ds_bcast``, ``top_ds_errors``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_fec_buf_above_32``
      - ``bat_ds_pcs``
      - FEC buffer occupancy above 32 blocks, mirrored from the ports
-     - ``top_ds_bcast``, ``top_ds_errors``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_fec_buf_above_40``
      - ``bat_ds_pcs``
      - FEC buffer occupancy above 40 blocks
@@ -1780,43 +1779,43 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_window_over_wrap``
      - ``bat_us_sync``
      - a window that spans the wrap is popped
-     - ``top_wrap``, ``us_sync_wrap``
+     - ``full_1g_wrap``
    * - ``c_window_cancelled_popped``
      - ``bat_us_sync``
      - the window of a cancelled GATE is popped
-     - ``top_rst_datapath``, ``top_dereg_inflight``
+     - ``us_sync_smoke``
    * - ``c_discovery_burst``
      - ``bat_us_sync``
      - a burst accepted in a discovery window
-     - ``top_register``, ``top_timestamp``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_rx_reset_pulse``
      - ``bat_us_sync``
      - a receiver reset pulse
-     - ``top_register``, ``top_timestamp``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_fec_both_lanes``
      - ``bat_us_fec``
      - a codeword starts less than 16 cycles after the previous one, so both lanes are busy
-     - ``top_traffic``, ``top_us_backpressure``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_fec_three_pending``
      - ``bat_us_fec``
      - three codewords in the decoder without a verdict
-     - ``top_traffic``, ``top_us_backpressure``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_fec_short_parity_only``
      - ``bat_us_fec``
      - a shortened last codeword corrected while its data blocks leave unchanged (errors in parity only)
-     - ``top_stats_mib``, ``top_stats_snapshot``
+     - ``top_stats_mib``, ``us_fec_smoke``
    * - ``c_fec_single_block``
      - ``bat_us_fec``
      - a codeword of one data block
-     - ``top_rst_datapath``, ``top_scale_128``
+     - ``full_rst_datapath``, ``top_stats_mib``
    * - ``c_fec_sixteen_corrected``
      - ``bat_us_fec``
      - a codeword with 16 symbols corrected
-     - ``top_stats_window_bound``, ``us_fec_correct``
+     - ``us_fec_smoke``, ``us_fec_overlap``
    * - ``c_fec_lane_taken``
      - ``bat_us_fec``
      - a codeword whose first pair is less than 17 cycles after that of the codeword two places back
-     - ``top_collision_in_burst``, ``top_deny``
+     - ``us_fec_overlap``
    * - ``c_fec_tags_full``
      - ``bat_us_fec``
      - a burst that starts with 8 others started in the 54 cycles before it
@@ -1824,7 +1823,7 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_rtt_over_wrap``
      - ``bat_us_mac``
      - an MPCP message whose timestamp lies before the wrap and its arrival after it
-     - ``top_wrap``
+     - ``top_1g_traffic``, ``top_1g_line_errors``
    * - ``c_msg_queue_full``
      - ``bat_us_mac``
      - an MPCP message offered to a full queue
@@ -1840,19 +1839,19 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_us_hold_long``
      - ``bat_us_mac``
      - upstream TVALID held for 1,000 cycles without TREADY
-     - ``top_us_backpressure``, ``top_stats_mib``
+     - ``top_stats_mib``
    * - ``c_longest_frame``
      - ``bat_us_mac``
      - an upstream frame of 1,996 bytes delivered
-     - ``top_rst_datapath``, ``top_apb_windows``
+     - ``us_mac_smoke``
    * - ``c_shortest_frame``
      - ``bat_us_mac``
      - an upstream frame of 60 bytes delivered
-     - ``dba_efficiency``, ``dba_exact_fit``
+     - ``us_mac_smoke``
    * - ``c_dereg_host``
      - ``bat_disc``
      - a deregister REGISTER after a DEREG write
-     - ``top_dereg_inflight``, ``top_lost_dereg``
+     - ``top_stats_mib``, ``disc_smoke``
    * - ``c_dereg_onu_request``
      - ``bat_disc``
      - a deregister REGISTER after an ONU's deregister request
@@ -1860,32 +1859,32 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_dereg_ack_refused``
      - ``bat_disc``
      - a deregister REGISTER after a refused REGISTER_ACK
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``disc_smoke``
    * - ``c_dereg_timeout``
      - ``bat_disc``
      - a deregister REGISTER for a registered LLID with no other cause (MPCP timeout)
-     - ``dba_polling``, ``disc_smoke``
+     - ``disc_smoke``
    * - ``c_dereg_no_ack``
      - ``bat_disc``
      - a deregister REGISTER for an LLID never registered (missing REGISTER_ACK)
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``disc_smoke``, ``disc_rate_1g_unit``
    * - ``c_register_deny``
      - ``bat_disc``
      - a REGISTER with the deny flag queued
-     - ``top_deny``, ``disc_smoke``
+     - ``disc_smoke``, ``disc_rate_1g_unit``
    * - ``c_llid_reused``
      - ``bat_disc``
      - a REGISTER hands out again an LLID that was deregistered since the
        reset, so its quarantine has ended
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``disc_smoke``, ``disc_rate_1g_unit``
    * - ``c_request_in_hold``
      - ``bat_disc``
      - a REGISTER_REQ offered while discovery is held after reset
-     - ``disc_smoke``, ``disc_smoke_rinit``
+     - ``disc_smoke``
    * - ``c_hold_ends``
      - ``bat_disc``
      - the discovery hold ends
-     - ``top_register``, ``top_timestamp``
+     - ``full_rst_datapath``, ``full_rst_apb``
    * - ``c_report_meets_host``
      - ``bat_disc``
      - a REPORT and a host window access to the same LLID in one cycle
@@ -1893,55 +1892,55 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_gate_two_grants``
      - ``bat_grant``
      - a GATE group of two grants leaves
-     - ``grant_smoke``, ``grant_smoke_rinit``
+     - ``grant_hold``, ``grant_gap``
    * - ``c_gate_three_grants``
      - ``bat_grant``
      - a GATE group of three grants leaves
-     - ``grant_smoke``, ``grant_smoke_rinit``
+     - ``grant_hold``, ``grant_gap``
    * - ``c_gate_four_placed``
      - ``bat_grant``
      - a GATE group of four grants leaves
-     - ``top_stats_back_to_back``, ``grant_smoke``
+     - ``grant_hold``, ``grant_gap``
    * - ``c_discovery_meets_host``
      - ``bat_grant``
      - a discovery request and a host request in one cycle
-     - ``grant_smoke``, ``grant_smoke_rinit``
+     - ``grant_hold``, ``grant_gap``
    * - ``c_schedule_caught_up``
      - ``bat_grant``
      - the schedule pointer falls behind ``localTime`` and is moved up
-     - ``top_traffic``, ``top_us_backpressure``
+     - ``full_rst_apb``, ``top_stats_mib``
    * - ``c_rtt_write_meets_host``
      - ``bat_grant``
      - an RTT write and a host RTT read in one cycle
-     - ``top_scale_128``, ``grant_smoke``
+     - ``grant_gap``
    * - ``c_window_over_wrap_placed``
      - ``bat_grant``
      - a window that spans the wrap is handed to the receiver
-     - ``top_wrap``
+     - ``full_1g_wrap``
    * - ``c_host_request_waits``
      - ``bat_grant``
      - a host request held back with no discovery request ahead of it
-     - ``top_traffic``, ``top_scale_128``
+     - ``grant_hold``, ``grant_gap``
    * - ``c_apb_first_after_rst``
      - ``bat_regs``
      - APB setup phase in the first cycle after ``i_rst_n`` is released
-     - ``top_rst_datapath``, ``dba_rst``
+     - ``full_rst_datapath``, ``regs_smoke_rinit``
    * - ``c_apb_first_after_presetn``
      - ``bat_regs``
      - APB setup phase in the first cycle after ``i_presetn`` is released
-     - ``top_rst_apb``, ``top_apb_windows``
+     - ``full_rst_apb``, ``regs_smoke_rinit``
    * - ``c_apb_in_rst``
      - ``bat_regs``
      - an access completes while ``i_rst_n`` is low
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``regs_smoke_rinit``
    * - ``c_presetn_mid_access``
      - ``bat_regs``
      - ``i_presetn`` asserted while an access waits for PREADY
-     - ``top_apb_cut``, ``full_apb_cut``
+     - ``regs_smoke_rinit``
    * - ``c_presetn_cuts_window``
      - ``bat_regs``
      - the same for a RAM window access
-     - ``top_apb_cut``, ``full_apb_cut``
+     - ``regs_smoke_rinit``
    * - ``c_window_llid_cfg``, ``c_window_llid_report``, ``c_window_rtt``,
        ``c_window_onu_mac_lo``, ``c_window_onu_mac_hi``,
        ``c_window_last_seen``, ``c_window_llid_state``
@@ -1951,27 +1950,27 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_window_in_sweep``
      - ``bat_regs``
      - a RAM window access ends with PSLVERR during the sweep
-     - ``top_rst_datapath``, ``dba_rst``
+     - ``full_rst_datapath``, ``regs_smoke_rinit``
    * - ``c_window_most_waits``
      - ``bat_regs``
      - a RAM window access with 7 wait states
-     - ``top_apb_cut``, ``full_apb_cut``
+     - ``regs_smoke_rinit``
    * - ``c_undefined_address``
      - ``bat_regs``
      - PSLVERR outside the RAM windows
-     - ``top_stats_snapshot``, ``top_stats_rst``
+     - ``regs_smoke_rinit``
    * - ``c_w1c_meets_event``
      - ``bat_regs``
      - a W1C write of an interrupt bit in the cycle of its event
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``regs_smoke_rinit``
    * - ``c_bd_tol_clamped``
      - ``bat_regs``
      - a BD_TOL write above 8
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``regs_smoke_rinit``
    * - ``c_dereg_refused``
      - ``bat_regs``
      - a DEREG write refused while the previous one waits
-     - ``regs_smoke``, ``regs_smoke_rinit``
+     - ``regs_smoke_rinit``
    * - ``c_report_backpressure``
      - ``bat_regs``
      - a REPORT offered while ``o_rpt_ready`` is low
@@ -1979,11 +1978,11 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_irq``
      - ``bat_regs``
      - ``o_irq`` high
-     - ``top_rst_apb``, ``full_rst_apb``
+     - ``full_rst_apb``, ``regs_smoke_rinit``
    * - ``c_clear_meets_event``
      - ``bat_stats_port``
      - CNT_CLEAR in the cycle of an event
-     - ``stats_port_smoke``, ``stats_rate``
+     - ``stats_clear``, ``stats_sent_rate``
    * - ``c_pcs1g_lock``
      - ``bat_us1g_pcs``
      - comma alignment locks at the start of a burst (the gearbox's burst start
@@ -2071,8 +2070,7 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_fec1g_frame_marked``
      - ``bat_us1g_fec``
      - a frame leaves marked bad
-     - ``top_1g_line_errors``, inferred from ``c_mac1g_marked``, because the
-       run gave the point its first, slot-0 condition
+     - ``top_1g_line_errors``
    * - ``c_fec1g_cw_corrected``
      - ``bat_us1g_fec``
      - a codeword corrected
@@ -2177,26 +2175,26 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
      - ``bat_dba``
      - the overload pulse, at the end of a pass that left an LLID out or
        served its first LLID with less than ``F(gb)``
-     - ``dba_many_llids``, ``dba_random``
+     - ``dba_random``, ``dba_split``
    * - ``c_dba_split``
      - ``bat_dba``
      - the first half of a grant split at 65,535 TQ is taken
-     - ``dba_random``, ``dba_split``
+     - ``dba_split``
    * - ``c_dba_credit_carried``
      - ``bat_dba_scan``
      - an eligible LLID enters a pass with credit kept from a pass that left
        it out
-     - ``dba_many_llids``, ``dba_random``
+     - ``dba_random``, ``dba_split``
    * - ``c_dba_first_cut``
      - ``bat_dba_scan``
      - the first LLID that wants a grant is served with footprint ``K``,
        because its ``F(gb)`` exceeds ``K``
-     - ``dba_random``, ``dba_midpass``
+     - ``dba_random``, ``dba_split``
    * - ``c_dba_poll_age``
      - ``bat_dba_scan``
      - an LLID that was eligible in the last pass and wants no bytes is polled
        because its age reached the threshold
-     - ``dba_efficiency``, ``dba_exact_fit``
+     - ``dba_random``, ``dba_poll_clamp``
    * - ``c_dba_poll_clamp``
      - ``bat_dba_scan``
      - the same with the threshold at 16,382 units, set by the clamped
@@ -2205,7 +2203,7 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_dba_report_meets_pass``
      - ``bat_dba_rpt``
      - a queued REPORT waits a cycle because the scan reads its LLID
-     - ``dba_random``, ``dba_midpass``
+     - ``dba_random``, ``dba_split``
    * - ``c_dba_round1`` to ``c_dba_round4``
      - ``bat_dba_excess``
      - excess round 1, 2, 3 or 4 gives a served LLID part of its share
@@ -2213,7 +2211,7 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
    * - ``c_dba_remainder``
      - ``bat_dba_excess``
      - a served LLID takes part of what the rounds left
-     - ``dba_efficiency``, ``dba_rates``
+     - ``dba_random``
    * - ``c_stats_forward_1`` to ``c_stats_forward_3``
      - ``bat_stats_bank``
      - an operation whose nearest write ahead to the same link is one, two or
@@ -2223,17 +2221,17 @@ the list before ``us1g_pcs_start`` joined it (33 runs, all passed).
      - ``bat_stats_bank``
      - a snapshot and an event of one link on one RAM, at most three cycles
        apart
-     - ``top_stats_snapshot``, ``top_stats_err_rate``
+     - ``stats_sent_rate``
    * - ``c_stats_clear_meets_event``
      - ``bat_stats_bank``
      - CLEAR_ALL reaches a link while an event of that link is in the RAM's
        pipeline
-     - ``stats_clear``, ``stats_reset``
+     - ``stats_clear``
    * - ``c_stats_queue_high``
      - ``bat_stats_group``
      - an event offered to a slow queue that holds two entries, the most that
        the unit notes (bat_stats, Queues) derive
-     - ``top_stats_err_rate``, ``stats_sent_rate``
+     - ``stats_sent_rate``
 
 Unreachable points
 ~~~~~~~~~~~~~~~~~~
@@ -2395,6 +2393,13 @@ hit by unit runs that the list already held (``us1g_pcs_timing``,
      - branches
      - cover points
      - CPU time
+   * - the coverage list, ``make coverage`` in the two-core CI timing run
+     - 31
+     - 97.8% (96.7%)
+     - 98.0% (96.8%)
+     - 182 of 183, the missing one unreachable
+     - 31.3 minutes wall for the target with its builds at ``JOBS=2`` on two
+       cores
    * - the coverage list before the reduced and allocator builds left it
        (with ``us1g_pcs_start`` and the fixed ``c_fec1g_frame_marked``)
      - 34
@@ -2420,13 +2425,14 @@ hit by unit runs that the list already held (``us1g_pcs_timing``,
      - 284 minutes of runs, builds not counted
 
 The figures are after the exclusions, with those before them in
-parentheses. The first row is from a run of the RTL of release 1.1 with the
-list as it was before the runs of the reduced and allocator builds were
+parentheses. The first row is from the CI run of release 1.1 on two cores,
+with every unit held to the target at 93% or more of its lines and branches
+(``bat_us1g_pcs`` 93.7% and 93.2%, ``bat_regs`` 93.7% and 93.0%). The second
+row is from a run of the same RTL with the list as it was before the runs of the reduced and allocator builds were
 replaced by full-build runs (tests left out, below). That run failed the
 target only because ``us1g_pcs_relock`` was not yet named in the table of
-tests left out. In it ``bat_us1g_pcs`` came to 93.7% of its lines and 93.2%
-of its branches, the least of the units held to the target. The second row is
-from a run with the list as it then was, without ``us1g_pcs_start``. That
+tests left out. The third row is from a run with the list as it then was,
+without ``us1g_pcs_start``. That
 run found
 ``bat_us1g_pcs`` at 89.5% of its lines and 88.3% of its branches, and its
 data merged with the one ``us1g_pcs_start`` run gives 93.4% and 92.8%. Every
