@@ -208,10 +208,6 @@ ns at the fast corner).
   the second has +0.07 ns. The layout of each unit alone times them only in
   part.
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
-- CI has not been timed on two cores for this version, and scaled from its
-  six-core parts it may come close to the two-hour limit. The coverage
-  list, with Verilator builds of the full design and its top-level runs,
-  is the largest part.
 - The proofs of mutants 32, 33 and 35 are made on the delineation stage of
   `bat_us1g_pcs`, not on the whole unit, whose miter did not finish in a
   time that CI allows. They assume five facts of the stage's inputs, argued
@@ -286,20 +282,17 @@ CI.
 Build products go under `build/`. `JOBS` sets the number of parallel jobs and
 defaults to the number of cores.
 
-Before the 1.25 Gb/s path, a clean clone with an empty `HOME` passed
-`.ci/run` in 67.0 minutes on two cores (`taskset -c 0,1 env JOBS=2
-.ci/run`), with `make test` taking 25.2 minutes and `make coverage` 29.2,
-and in 27.7 minutes on six. For this version the timing is incomplete. On
-six cores of a clean clone with an empty `HOME`, `make lint`, `make elab`
-and `make test` passed, `make test` in 18.4 minutes with more seeds
-on most 1G tests than the list now has, before `make coverage` failed on
-bench faults that were then fixed. `make coverage` then ran on its own
-on six cores in 21.5 minutes, with the one fault in the table above, and `make formal` passed in 11 minutes on two loaded
-cores. A full `.ci/run` on two cores was started and stopped before it
-ended, so the two-core figure of this version is not known. Scaled from
-the parts above by the two-core to six-core ratio of the earlier version, it
-comes to between 90 and 120 minutes, which is too close to the two-hour
-limit (Known issues).
+A clean clone of release 1.1 with an empty `HOME` passed `.ci/run` in 93.5
+minutes on two cores (`taskset -c 0,1 env JOBS=2 .ci/run`, with nothing
+else running on the machine's other cores): `make lint` and `make elab`
+about 8.5 minutes, `make test` 40.9, `make coverage` 31.3, `make mutants`
+about 8.5 and `make formal` about 5. Release 1.0 took 67.0 minutes in the
+same way. To stay inside the two-hour limit, the further seeds of 32 long
+tests run only in `make test-more` (all 32 passed on every seed on the RTL
+of this release, run with `--only`), and the coverage list runs the full
+build alone (Coverage in `doc/test_plan.rst`). The two-core run before
+those cuts, on a machine loaded by other work, had reached 114 minutes at
+the end of `make mutants`.
 
 | target | what it does |
 | --- | --- |
