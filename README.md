@@ -289,8 +289,9 @@ about 8.5 minutes, `make test` 40.9, `make coverage` 31.3, `make mutants`
 about 8.5 and `make formal` about 5. Release 1.0 took 67.0 minutes in the
 same way. To stay inside the two-hour limit, the further seeds of 32 long
 tests run only in `make test-more` (all 32 passed on every seed on the RTL
-of this release, run with `--only`), and the coverage list runs the full
-build alone (Coverage in `doc/test_plan.rst`). The two-core run before
+of this release, run with `--only`), and the coverage list runs its
+top-level tests on the full build alone (Coverage in `doc/test_plan.rst`).
+The time on eight cores has not been measured for this release. The two-core run before
 those cuts, on a machine loaded by other work, had reached 114 minutes at
 the end of `make mutants`.
 
