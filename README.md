@@ -208,6 +208,11 @@ ns at the fast corner).
   the second has +0.07 ns. The layout of each unit alone times them only in
   part.
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
+- Synthesis warns that four array reads may pass the end of their array
+  (`bat_regs.sv` line 316, `bat_us1g_pcs_frame.sv` lines 209, 429 and 456),
+  where simulation gives X and the netlist any value. The case arms of the
+  `bat_regs` read keep its index in range. The three PCS reads have not been
+  examined.
 - The proofs of mutants 32, 33 and 35 are made on the delineation stage of
   `bat_us1g_pcs`, not on the whole unit, whose miter did not finish in a
   time that CI allows. They assume five facts of the stage's inputs, argued
