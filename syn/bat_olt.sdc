@@ -8,13 +8,19 @@ set_clock_uncertainty -setup 0.25 [get_clocks clk]
 set_clock_uncertainty -hold 0.05 [get_clocks clk]
 
 # PORT BUDGET
-# Every port meets a register on the same clock outside the block, or outside
-# the unit when a unit is laid out alone. The far side takes 30% of the period
-# (3.84 ns) on each maximum delay, so 70% is left inside. For hold, the far
-# register launches no earlier than 5% of the period (0.64 ns) after the edge
-# and needs its data held for 0.1 ns.
+# Every port meets a register on the same clock outside the unit when a unit is
+# laid out alone. The far side takes 30% of the period (3.84 ns) on each
+# maximum delay, so 70% is left inside.
+#
+# For hold, a unit keeps each output unchanged for 0.1 ns after the edge at its
+# clock pin and assumes that an input may change right at the edge. On a path
+# from one unit into another the two sides then agree, with 0.1 ns, plus the
+# hold uncertainty that each side adds, left for skew between the clock pins
+# of the units. The block's own ports need less (inputs change no earlier than
+# 5% of the period, 0.64 ns, after the edge, and outputs are held 0.1 ns), so
+# the units' budget covers them too.
 set io_max [expr {0.30 * $clock_period}]
-set in_min [expr {0.05 * $clock_period}]
+set in_min 0.0
 set out_min -0.1
 
 # The resets come from the chip's reset synchronizers, placed beside the
