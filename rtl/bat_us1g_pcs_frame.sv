@@ -422,6 +422,7 @@ module bat_us1g_pcs_frame
                   default: '0
               };
               grew = 1'b1;
+              if (kind == CG_ERRPROP) state.bad = 1'b1;
               state.parity = state.parity - 1'b1;
               if (state.parity == '0) begin
                 out.item[slot].last = 1'b1;

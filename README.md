@@ -209,7 +209,7 @@ ns at the fast corner).
   part.
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
 - Synthesis warns that four array reads may pass the end of their array
-  (`bat_regs.sv` line 316, `bat_us1g_pcs_frame.sv` lines 209, 429 and 456),
+  (`bat_regs.sv` line 316, `bat_us1g_pcs_frame.sv` lines 209, 430 and 457),
   where simulation gives X and the netlist any value. The case arms of the
   `bat_regs` read keep its index in range. The three PCS reads have not been
   examined.
