@@ -964,6 +964,20 @@ means that the test is not the main cover for any finding.
        be lost.
      - reset in mid-traffic
      - \-
+   * - ``us1g_pcs_errprop``
+     - /V/ sent in place of one byte of a frame, in the column of the running
+       disparity. FEC frames of one, two and nine blocks take it at their
+       first, a middle and their last parity byte, and with two blocks also at
+       the last parity byte of block 0 and the first of block 1. As controls,
+       FEC and plain frames take it at preamble byte 5, in the middle of the
+       data and at the last FCS byte. Each such frame shares its burst with a
+       clean frame before or behind it. The generator checks that its
+       receiver model delivers every /V/ frame whole, with the /V/ as byte
+       0x00 and ``bad`` on its last byte, and every clean frame good, and
+       that a /V/ in the parity of a discovery burst counts no collision. The
+       unit's outputs are compared cycle by cycle with the model.
+     - frames counted with a reason
+     - \-
    * - ``us1g_fec_core_correct``
      - ``bat_us1g_fec_dec`` with 1,000 RS(255,239) blocks shortened to 1 to 239
        data bytes, each with 0 to 8 errors, some only in the parity or at both
@@ -2382,6 +2396,11 @@ Only ``us1g_fec_miscorrect`` and ``top_1g_line_errors`` send an uncorrectable
 tests that we measured, and is in the list for that. The other 1G points are
 hit by unit runs that the list already held (``us1g_pcs_timing``,
 ``us1g_fec_mixed``, ``us1g_mac_checks``, ``us_mac_smoke``, ``us_sync_smoke``).
+``us1g_pcs_errprop`` (5.5 to 8.2 s under Verilator with coverage) joined
+the list with the fix for /V/ in the parity of FEC frames.
+``us1g_pcs_timing`` and ``us1g_pcs_start`` send no /V/ inside an FEC frame,
+so they reach neither line of the delineation stage that marks such a frame
+bad (one for the data, one for the parity), and this run reaches both.
 
 .. list-table::
    :header-rows: 1

@@ -149,34 +149,43 @@ class Burst:
         bits, self.rd = encode(value, False, self.rd)
         self.groups.append((bits, role))
 
+    def send(self, value, role, errprop):
+        """A byte, or /V/ in its place in the column of the running disparity."""
+        if errprop:
+            self.special(K30_7, role)
+        else:
+            self.byte(value, role)
+
     def idle(self, count=1):
         for _ in range(count):
             positive = self.rd
             self.special(K28_5, "idle")
             self.byte(0xC5 if positive else 0x50, "idle")
 
-    def frame(self, payload, fec, gap=5, llid=0, parity=None, rng=None):
-        """payload is DA to FCS. The preamble is bytes 1 to 7 of the LLID preamble."""
+    def frame(self, payload, fec, gap=5, llid=0, parity=None, rng=None, errprop=()):
+        """payload is DA to FCS. The preamble is bytes 1 to 7 of the LLID preamble. errprop holds
+        positions from the start code-group whose byte is sent as /V/."""
         assert len(self.groups) % 2 == 0
         preamble = [0x55, 0xD5, 0x55, 0x55, 0x80 | (llid >> 8 & 0x7F), llid & 0xFF, 0x5A]
         data = preamble + list(payload)
         index = len(self.groups)
         self.special(K28_2 if fec else K27_7, "start")
-        for value in data:
-            self.byte(value)
+        for at, value in enumerate(data, 1):
+            self.send(value, "byte", at in errprop)
         if fec:
             self.special(K29_7)
             self.special(K23_7)
             blocks = (len(data) + FEC_BLOCK - 1) // FEC_BLOCK
             parity = parity if parity is not None else [rng.getrandbits(8) for _ in range(16 * blocks)]
-            for value in parity:
-                self.byte(value, "parity")
+            for at, value in enumerate(parity, len(data) + 3):
+                self.send(value, "parity", at in errprop)
         self.special(K29_7)
         self.special(K23_7)
         if len(self.groups) % 2:
             self.special(K23_7)
         self.idle(gap)
-        self.frames.append({"index": index, "data": data, "fec": fec, "parity": parity if fec else []})
+        self.frames.append({"index": index, "data": data, "fec": fec, "parity": parity if fec else [],
+                            "errprop": tuple(errprop)})
         return self.frames[-1]
 
     def bits(self):
@@ -552,6 +561,8 @@ class Receiver:
             elif frame == "fec_ext":
                 st["frame"] = "fec_par"
             else:
+                if kind == K30_7:
+                    st["bad"] = True
                 item = byte_item(g, data, parity=1, invalid=int(kind == "invalid"))
                 st["parity"] -= 1
                 if st["parity"] == 0:
@@ -919,6 +930,21 @@ def check_line(out, good, lost, label, exact=False, kept=()):
         assert g is None or g["data"] != s["data"], f"{label}: frame at UI {s['arrival']} left good"
     if exact:
         assert len(got) == len(good), f"{label}: {len(got)} good frames left, {len(good)} expected"
+
+
+def check_marked(out, marked, label):
+    """Frames sent with /V/ in place of some bytes. Each must leave whole, every /V/ as byte 0x00,
+    with bad on its last byte."""
+    got = {f["ctx"][2]: f for f in delivered(out)}
+    for s in marked:
+        g = got.get(s["arrival"])
+        assert g is not None, f"{label}: frame starting at UI {s['arrival']} did not leave"
+        sent = s["data"] + [None, None] + s["parity"]
+        bytes_in = [0 if at in s["errprop"] else value for at, value in enumerate(sent, 1)]
+        assert g["data"] == bytes_in[:len(s["data"])], f"{label}: bytes differ in the frame at UI {s['arrival']}"
+        assert g["parity"] == bytes_in[len(s["data"]) + 2:], \
+            f"{label}: parity differs in the frame at UI {s['arrival']}"
+        assert g["bad"], f"{label}: frame at UI {s['arrival']} with /V/ at {s['errprop']} left without bad"
 
 
 # PAYLOADS
@@ -1587,6 +1613,51 @@ def mode_reset(rng, bench):
     return good, lost
 
 
+def mode_errprop(rng, bench):
+    """/V/ in place of one byte of a frame, in the column of the running
+    disparity. FEC frames of one, two and nine blocks take it at their first,
+    a middle and their last parity byte, and with two blocks also at the last
+    parity byte of block 0 and the first of block 1. As controls, FEC and
+    plain frames take it at preamble byte 5, in the middle of the data and at
+    the last FCS byte. Each such frame is bad, and the clean frame before or
+    behind it in its burst is good."""
+    plan = Plan(bench)
+    good, lost, marked = [], [], []
+    cases = []
+    for length in (64, 232, 326):
+        m = length + 7
+        blocks = (m + FEC_BLOCK - 1) // FEC_BLOCK
+        first, last = m + 3, m + 2 + 16 * blocks
+        parity = [first, first + 7, last] + ([first + 15, first + 16] if blocks > 1 else [])
+        cases += [(length, True, at) for at in parity + [5, m // 2, m]]
+    cases.append((2000, True, 2007 + 2 + 16 * 9))
+    cases += [(length, False, at) for length in (64, 326) for at in (5, (length + 7) // 2, length + 7)]
+    for index, (length, fec, at) in enumerate(cases):
+        for behind in (False, True):
+            w = plan.window(frame_tq([(length, fec), (64, fec)]) + 6, llid=90 + index % 8)
+            payload = [rng.getrandbits(8) for _ in range(length)]
+            errored = lambda b, payload=payload, fec=fec, at=at, llid=w["llid"]: b.frame(
+                payload, fec, 6, llid=llid, rng=rng, errprop=(at,))
+            frames = [(64, fec, 6), errored] if behind else [errored, (64, fec, 6)]
+            r = bench.burst(w, skew=rng.randrange(WORD), frames=frames)
+            f, clean = (r["frames"][1], r["frames"][0]) if behind else r["frames"]
+            marked.append(f)
+            lost.append(f)
+            good.append(clean)
+            bench.expect(r["first"], "accept")
+    # In a discovery window a /V/ in the parity counts no collision
+    w = plan.window(frame_tq([(64, True)] * 2) + 6, disc=True, llid=98)
+    errored = lambda b: b.frame([rng.getrandbits(8) for _ in range(64)], True, 6, llid=98, rng=rng,
+                                errprop=(71 + 3 + 7,))
+    r = bench.burst(w, skew=rng.randrange(WORD), frames=[errored, (64, True, 6)])
+    marked.append(r["frames"][0])
+    lost.append(r["frames"][0])
+    good.append(r["frames"][1])
+    bench.expect(r["first"], "accept")
+    bench.expect_span(r["first"] // WORD, r["sd_off"] + SD_DECIDE + OUT_LATENCY, "collision", present=False)
+    return good, lost, (), marked
+
+
 MODES = {
     "payload": (mode_payload, 1),
     "lock": (mode_lock, 0),
@@ -1595,6 +1666,7 @@ MODES = {
     "start": (mode_start, 0),
     "timing": (mode_timing, 0),
     "reset": (mode_reset, 0),
+    "errprop": (mode_errprop, 1),
 }
 
 
@@ -1622,6 +1694,7 @@ def main():
     out = receiver.run()
     good, lost = sent[:2]
     check_line(out, good, lost, options.mode, exact=clean, kept=sent[2] if len(sent) > 2 else ())
+    check_marked(out, sent[3] if len(sent) > 3 else (), options.mode)
     bench.check_expected(out, options.mode)
     for c, o in out.items():
         if "accept" in o["evt"]:
