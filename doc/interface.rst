@@ -641,17 +641,18 @@ A grant of length ``L`` TQ is charged its footprint ``L + OG``, with
 REPORT-only grant. The footprint of ``b`` bytes is ``F(b) = T(b) + OG``.
 
 Passes start at boundaries. The first boundary is the first cycle after the
-sweep, and each later one is the first cycle whose ``localTime`` is at or
-past the previous boundary's ``localTime`` plus the ``DBA_CYCLE`` latched
-there. The first pass after ``i_rst_n`` starts at LLID 0 with every REPORT,
-credit and stamp at zero and no LLID eligible in a previous pass. A pass
-works as follows, with every value latched at its boundary. A host write of
-``LLID_CFG`` is applied by the pass of the first boundary at or after the
-cycle in which the write completes, and a write cut short by ``i_presetn``
-that still reaches the table is applied the same way.
+sweep, and each later one is the first cycle whose TQ count of
+``localTime`` is at or past the previous boundary's TQ count plus the
+``DBA_CYCLE`` latched there. The first pass after ``i_rst_n`` starts at LLID
+0 with every REPORT, credit and stamp at zero and no LLID eligible in a
+previous pass. A pass works as follows, with every value latched at its
+boundary. A host write of ``LLID_CFG`` is applied by the pass of the first
+boundary at or after the cycle in which the write completes, and a write cut
+short by ``i_presetn`` that still reaches the table is applied the same way.
 
 1. Capacity. ``K = DBA_CYCLE - max(0, H - H0)``, where ``H`` is the schedule
-   horizon (``next_free`` less ``localTime``, see below) and
+   horizon, ``next_free`` (see below) less the TQ count of ``localTime``,
+   both as they stood in the cycle before the boundary, and
    ``H0 = max(GATE_LEAD + 200 + 12509, LEAD + 6) + 3277``. That is the
    earliest arrival that every fiber length allows, 12,509 TQ being the
    largest RTT, plus the 4,096 cycles a pass may take to offer its

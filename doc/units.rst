@@ -1439,16 +1439,17 @@ pass streams the LLIDs through three phases, one LLID per cycle in each.
 
 Boundaries. The first boundary is the first cycle after the sweep. A boundary
 latches ``DBA_CYCLE``, the burst overheads, ``GATE_LEAD``, ``DBA_POLL``,
-``ONU_TIMEOUT``, ``i_horizon``, ``i_llid_registered`` and ``localTime``, and
-the next boundary is the first cycle whose ``localTime`` is at or past the
-latched ``localTime`` plus the latched cycle. A boundary that comes while a
-pass is still running waits for it to end, and the new pass then latches its
-values in the first cycle with no pass running. The pass length bound keeps
-this from happening at any ``DBA_CYCLE`` that the registers accept. A cycle
-whose ``localTime`` is before the last boundary's is also a boundary. This
-never happens while ``localTime`` runs, but a ``localTime`` that is moved
-(a testbench preset) then starts a pass at once instead of waiting for the
-old boundary time to come round.
+``ONU_TIMEOUT``, ``i_horizon``, ``i_llid_registered`` and the TQ count of
+``localTime``, and the next boundary is the first cycle whose TQ count is at
+or past the latched count plus the latched cycle. ``i_horizon`` is registered
+in bat_grant, so the latched horizon is that of the cycle before the
+boundary. A boundary that comes while a pass is still running waits for it to
+end, and the new pass then latches its values in the first cycle with no pass
+running. The pass length bound keeps this from happening at any
+``DBA_CYCLE`` that the registers accept. A cycle whose TQ count is before the
+last boundary's is also a boundary. This never happens while ``localTime``
+runs, but a ``localTime`` that is moved (a testbench preset) then starts a
+pass at once instead of waiting for the old boundary time to come round.
 
 Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
 
