@@ -1836,11 +1836,14 @@ of 8 wait states also holds for an access that starts right after an
 phase came before such a reset still takes effect. While
 ``i_rst_n`` is asserted every access completes with PSLVERR and writes are
 ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
-DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores
-8, and a SYNC_TIME write below 5 stores 5. The gap after each window keeps
-the upstream decoder's spacing without this floor (Grant arithmetic). With
-it, the ``2 WIN_TOL`` term of the gap keeps that spacing by itself.
-A DEREG write while the previous one has not been taken completes with PSLVERR
+DEREG take the whole word whatever PSTRB is. A BD_TOL write whose [3:0]
+value after byte strobes is above 8 stores 8, and a SYNC_TIME write whose
+[15:0] value is below 5 stores 5. The gap after each window keeps the
+upstream decoder's spacing without this floor (Grant arithmetic). With it,
+the ``2 WIN_TOL`` term of the gap keeps that spacing by itself. A DEREG is
+taken within 4 cycles after the cycle in which its write completes, or in the
+4th cycle after the sweep when written during it. A DEREG write set up
+before the cycle in which the previous one is taken completes with PSLVERR
 and is dropped. An event in the cycle of the W1C write of its bit leaves the
 bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.
 
@@ -1913,7 +1916,8 @@ Port counters
      - GATEs sent
    * - 7
      - DS_GATE_CANCEL
-     - GATEs cancelled for lateness or for a deregistered LLID
+     - GATEs cancelled for lateness or for an LLID neither REGISTERING nor
+       REGISTERED
    * - 8
      - DS_REG_SENT
      - REGISTERs sent
@@ -1962,7 +1966,8 @@ Port counters
      - frames dropped for an FCS error
    * - 23
      - US_CODE_DROP
-     - frames dropped for a block coding error or a cut burst
+     - frames dropped for a block coding error or a cut burst (10G data
+       blocks outside a frame are discarded and not counted)
    * - 24
      - US_FEC_MARKED
      - frames delivered or passed on marked by the FEC decoder
@@ -2151,7 +2156,8 @@ only. Without ``bat_stats`` the ``MIB``, ``SNAP``, ``STATS_CMD`` and
 ``STATS_CMD`` completes with PSLVERR.
 
 Without the allocator, ``DBA_CYCLE`` and ``DBA_POLL`` hold what is written,
-and ``DBA_STATUS``, ``DBA_PASSES`` and ``DBA_RPT_DROP`` read zero.
+``DBA_CYCLE`` after its clamp, and ``DBA_STATUS``, ``DBA_PASSES`` and
+``DBA_RPT_DROP`` read zero.
 
 Numbers
 -------
