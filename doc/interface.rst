@@ -148,7 +148,11 @@ error block, and counted, when it passes 2,000 bytes with FCS (the rest of it is
 consumed and discarded), when TUSER error is set on its last beat, or when
 TVALID falls inside it (underrun; the rest of it is consumed and discarded).
 The client must keep TVALID high through a frame once its first beat is
-accepted, because the line cannot wait.
+accepted, because the line cannot wait. The error block takes the whole block
+in which the first beat not sent would start, so it follows the last block
+sent and can take the place of up to four bytes before that beat. With TUSER
+error the last beat is not sent, so a one-beat frame that starts at byte 4
+carries /S/ 55 D5 55 before its error block.
 
 The payload signals of a stream (data, keep, last, user) are undefined
 while its valid is low, after reset included.
@@ -207,9 +211,10 @@ x^58 + x^39 + 1 of 10GBASE-R, payload bit 2 of a block first. The state holds
 the last 58 scrambled bits with the newest in state bit 0, and each output bit
 is the input bit XOR state bits 38 and 57. Sync headers and parity blocks are never
 scrambled, and the scrambler state does not advance over them. The downstream
-scrambler starts from all ones after ``i_rst_n``. Upstream, both the ONU's
-scrambler and the OLT's descrambler are loaded with ``US_SEED`` as that state
-at the first payload bit after the burst delimiter.
+scrambler starts from all ones at the first block of the first codeword after
+the sweep. Upstream, both the ONU's scrambler and the OLT's descrambler are
+loaded with ``US_SEED`` as that state at the first payload bit after the burst
+delimiter.
 
 The downstream transmitter deletes all-idle blocks to make room for parity
 (see `Downstream codeword stream`_). Deletion happens before the scrambler, so
@@ -339,7 +344,11 @@ only while no MPCP frame is sent, because its two halves are written in
 separate accesses and a frame loaded between them carries one half of each.
 The late check of a GATE uses ``GATE_LEAD`` as it stood three cycles before
 the GATE is taken, so a write that completes in ``w`` applies to GATEs taken
-from ``w + 3``.
+from ``w + 3``. An MPCP frame is taken for sending 14 cycles before its /S/ block
+is at ``o_pma_tx_data``. A unicast GATE whose LLID is neither REGISTERING nor
+REGISTERED in the cycle before it is taken, 15 cycles before its /S/ block
+would be at ``o_pma_tx_data``, is not sent and counts in
+``DS_GATE_CANCEL``.
 
 A 1G ONU counts each waiting frame in its REPORT as the line bytes that the
 frame takes at 1.25 Gb/s, with its preamble and gap, and with its parity and

@@ -74,8 +74,9 @@ client. MPCP frames start at byte 0 of slot 0. ``o_reg_ready`` and
 in the cycle a REGISTER's /S/ block leaves, echoing its descriptor. A GATE is
 checked when it is taken: it is cancelled when its timestamp plus
 ``GATE_LEAD`` is later than its first grant's start, or when it is unicast and
-its LLID is not in ``i_llid_active``. ``o_gate_done_valid`` pulses once for
-every GATE taken, with ``cancelled`` set for one not sent.
+its LLID is not in ``i_llid_active`` of the cycle before the take.
+``o_gate_done_valid`` pulses once for every GATE taken, with ``cancelled``
+set for one not sent.
 
 Timestamp. The timestamp is ``time_round`` of ``i_now`` in the cycle the /S/
 block leaves, written into the frame before the FCS is computed over it.
