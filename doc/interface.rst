@@ -180,9 +180,10 @@ discarded and counted (``DS_RESET_DISCARD``, once per frame) up to and including
 the first beat with TLAST, because a client that was not reset may be in the
 middle of a frame. A client that sees ``i_rst_n`` asserted must discard any
 upstream frame it has received without TLAST. Discovery stays closed for
-``ONU_TIMEOUT`` plus 6,400 TQ after the sweep, and no LLID is handed out in
-that time,
-because ONUs keep their LLIDs through the OLT's reset until their own timeout.
+``ONU_TIMEOUT`` plus 6,400 TQ after the sweep (with ``ONU_TIMEOUT`` as it
+stands during the hold), and no LLID is handed out in that time, because ONUs
+keep their LLIDs through the OLT's reset until their own timeout. Once open,
+discovery is not held again until the next ``i_rst_n``.
 
 ``i_presetn`` resets only the APB slave's protocol state: an access in progress
 is abandoned, and ``o_pready`` and ``o_pslverr`` return to their idle values.
