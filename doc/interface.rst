@@ -1344,9 +1344,11 @@ A burst ends at the first of these:
   or later are not part of the burst,
 - the receiver reset pulse of the next window rises.
 
-A frame still open when its burst ends is ended with an error. The dark line
-after a burst therefore counts nothing, and a later burst in the same
-discovery window locks afresh and is accepted on its own.
+The code-group that loses lock is the burst's last, and counts in
+``US1G_CODE_ERR`` when it is inside a frame. A frame still open when its
+burst ends is ended with an error. The dark line after a burst therefore
+counts nothing, and a later burst in the same discovery window locks afresh
+and is accepted on its own.
 
 A start counts only when its burst is still open after the fourth
 code-group after it, so that all of its 50 UI are part of the burst. A start
