@@ -409,6 +409,13 @@ discovery grant is sent with start ``A`` and its window ends at
 ``A + length + 12512`` because the ONU's RTT is not known yet. The 12,512 TQ
 cover the longest fiber round trip (12,500 TQ), Lds and rounding.
 
+Placement uses the LLID's latest RTT. Counted from the cycle whose
+``i_pma_rx_data`` holds the last bit of a REPORT's /T/ block, requests taken
+for placement from the 77th cycle on use that REPORT's RTT, and requests
+taken up to the 72nd cycle use the previous one, while no other MPCP message
+waits ahead of the REPORT. Every grant of a GATE group uses the RTT of the
+group's first request.
+
 Every window, unicast or discovery, is followed by the gap
 
     ``G = max(LASER_OFF + GUARD, 2 WIN_TOL, WIN_TOL + 4 - LASER_ON - SYNC_TIME, LEAD + WIN_TOL + 7)`` TQ,
@@ -2190,6 +2197,11 @@ Numbers
      - 64 blocks, high-water mark at most 48
    * - upstream decoder latency
      - fixed, under 80 cycles (the measured figure is printed by the tests)
+   * - upstream 10G frame latency, from the cycle whose ``i_pma_rx_data``
+       holds the last bit of the frame's /T/ block to its first beat, with
+       no earlier frame waiting and TREADY high
+     - 73 to 75 cycles, measured by a trace of ``top_traffic``,
+       ``top_scale_128`` and ``dba_rates`` (the tests do not print it)
    * - maximum fiber round trip (20 km)
      - 12,500 TQ, so at most 12,509 TQ of RTT with Lds
    * - RTT field
