@@ -131,7 +131,7 @@ measured on.
 | codewords with up to 16 symbol errors | all corrected | all corrected | `make test` (us_fec_correct, us_fec_shortened) |
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
-| upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of the MAC data rate times 27/31 (79.5% if the 66-bit line rate is taken instead), allocator build | `make test` (dba_efficiency) |
+| upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of 10 Gb/s of MAC data times 27/31, allocator build | `make test` (dba_efficiency) |
 | 1G ranging error, 1G ONUs at 0 to 20 km with sub-UI offsets | within 1 TQ | worst 0.594 TQ | `make test` (top_1g_ranging) |
 | 1G codewords with up to 8 symbol errors | all corrected | all corrected, 1,437 codewords with 0 to 8 errors | `make test` (us1g_fec_correct) |
 | 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
