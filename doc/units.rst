@@ -74,8 +74,9 @@ client. MPCP frames start at byte 0 of slot 0. ``o_reg_ready`` and
 in the cycle a REGISTER's /S/ block leaves, echoing its descriptor. A GATE is
 checked when it is taken: it is cancelled when its timestamp plus
 ``GATE_LEAD`` is later than its first grant's start, or when it is unicast and
-its LLID is not in ``i_llid_active``. ``o_gate_done_valid`` pulses once for
-every GATE taken, with ``cancelled`` set for one not sent.
+its LLID is not in ``i_llid_active`` of the cycle before the take.
+``o_gate_done_valid`` pulses once for every GATE taken, with ``cancelled``
+set for one not sent.
 
 Timestamp. The timestamp is ``time_round`` of ``i_now`` in the cycle the /S/
 block leaves, written into the frame before the FCS is computed over it.
@@ -1439,16 +1440,17 @@ pass streams the LLIDs through three phases, one LLID per cycle in each.
 
 Boundaries. The first boundary is the first cycle after the sweep. A boundary
 latches ``DBA_CYCLE``, the burst overheads, ``GATE_LEAD``, ``DBA_POLL``,
-``ONU_TIMEOUT``, ``i_horizon``, ``i_llid_registered`` and ``localTime``, and
-the next boundary is the first cycle whose ``localTime`` is at or past the
-latched ``localTime`` plus the latched cycle. A boundary that comes while a
-pass is still running waits for it to end, and the new pass then latches its
-values in the first cycle with no pass running. The pass length bound keeps
-this from happening at any ``DBA_CYCLE`` that the registers accept. A cycle
-whose ``localTime`` is before the last boundary's is also a boundary. This
-never happens while ``localTime`` runs, but a ``localTime`` that is moved
-(a testbench preset) then starts a pass at once instead of waiting for the
-old boundary time to come round.
+``ONU_TIMEOUT``, ``i_horizon``, ``i_llid_registered`` and the TQ count of
+``localTime``, and the next boundary is the first cycle whose TQ count is at
+or past the latched count plus the latched cycle. ``i_horizon`` is registered
+in bat_grant, so the latched horizon is that of the cycle before the
+boundary. A boundary that comes while a pass is still running waits for it to
+end, and the new pass then latches its values in the first cycle with no pass
+running. The pass length bound keeps this from happening at any
+``DBA_CYCLE`` that the registers accept. A cycle whose TQ count is before the
+last boundary's is also a boundary. This never happens while ``localTime``
+runs, but a ``localTime`` that is moved (a testbench preset) then starts a
+pass at once instead of waiting for the old boundary time to come round.
 
 Phases. With ``b`` the boundary cycle and ``s`` the pass's first LLID:
 
