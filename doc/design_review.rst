@@ -725,7 +725,10 @@ M31 to M34, recorded in the same way. A review of the notes of
 ``bat_us1g_mac`` gave the rows M35 to M38. A review of the notes added while the 1G
 units were built and joined at the top gave the rows M39 to M44. A review
 of the relock after lost lock (row M39) and of the cycle in which an MPCP
-frame samples its configuration gave the rows M45 to M49.
+frame samples its configuration gave the rows M45 to M49. A review of the
+hold budget that the units now share in the layout constraints, and of the
+fix that marks a 1G FEC frame bad for a /V/ in its parity, gave the rows M50
+and M51.
 
 .. list-table::
    :header-rows: 1
@@ -1612,3 +1615,45 @@ frame samples its configuration gave the rows M45 to M49.
        two writes carries one half of each, so the host changes
        ``OLT_MAC`` with MPCP frames stopped. The README item is gone.
      - none needed at the ports beyond row M47
+   * - M50
+     - A routed unit whose final constraints carry another minimum port
+       delay than ``syn/bat_olt.sdc`` sets, for example 0.64 ns on every
+       input (the budget that the shared hold budget replaced) and 5 ns on
+       every output, which leaves the outputs with no hold check. The layout
+       check asks only that every port bit have a minimum and a maximum
+       delay and reads no value, and the sign-off figures are the worst
+       slacks under whatever constraints the flow holds. A copy of the
+       routed ``bat_time`` with its final constraints changed this way
+       passed the check, while the same copy with one output's minimum
+       delay removed failed it. The flow carries the values through
+       unchanged today (each step reads the constraints that the step before
+       wrote, and the final constraints of all fourteen units hold 0 ns and
+       -0.1 ns), so no layout is affected yet. A change in the flow would
+       take the hold budget of every path between units away unseen.
+     - low
+     - open (the check could compare each port delay with the value that
+       the flow first read)
+     - none yet
+   * - M51
+     - An FEC frame in which the ONU sends /V/ in place of a parity byte,
+       in its column, and one line bit error in the code-group just before
+       it leaves another data code-group of the other disparity. D0.0 in
+       the negative column (``1001110100``) received as ``1001110110`` is
+       D0.6, valid in that column, and leaves the disparity positive, so
+       the /V/ (``0111101000``) arrives as a disparity error. The interface
+       does not say whether a K30.7 in the other column is a /V/. Its
+       classing rule makes it an invalid code-group, which an FEC frame
+       leaves to the decoder, so the frame is not marked bad and counts once
+       in ``US1G_CODE_ERR``. The decoder corrects both symbols, the FCS
+       passes and the frame that the ONU flagged is delivered, as for any
+       parity /V/ before the fix. A /V/ in the data behaves the same, and a
+       plain frame is marked bad either way. The byte that such a code-group
+       stands for is also given twice, as a disparity error (its table
+       entry) and as a special code-group (0x00), and the RTL and the
+       testbench's receiver model both take 0x00.
+     - low
+     - open
+     - none yet. A single run of the 1G PCS unit testbench on the fixed RTL,
+       with this case at parity bytes 1, 7 and 16 of 64-byte frames, left
+       the three frames without bad in the RTL and the receiver model
+       alike, and dropped the same frames sent without the bit error.
