@@ -1631,9 +1631,12 @@ and M51.
        -0.1 ns), so no layout is affected yet. A change in the flow would
        take the hold budget of every path between units away unseen.
      - low
-     - open (the check could compare each port delay with the value that
-       the flow first read)
-     - none yet
+     - fixed: ``syn/check_layout.py`` fails a unit whose final constraints
+       carry a minimum port delay other than the ``in_min`` or ``out_min``
+       of ``syn/bat_olt.sdc``
+     - ``make pnr`` (the check passed on all fourteen routed units, and
+       failed the routed ``bat_time`` with one input's minimum changed to
+       0.64 ns)
    * - M51
      - An FEC frame in which the ONU sends /V/ in place of a parity byte,
        in its column, and one line bit error in the code-group just before

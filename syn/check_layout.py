@@ -8,6 +8,7 @@ from pathlib import Path
 CORNERS = ("slow", "fast")
 PLATFORM = "ihp-sg13g2"
 VARIANT = "base"
+SDC = Path(__file__).resolve().parent / "bat_olt.sdc"
 
 
 class Miss(Exception):
@@ -112,10 +113,21 @@ def port_delays(sdc):
         )
         if not match:
             raise Miss(f"{sdc}:{number}: delay not parsed: {line!r}")
-        direction, _, bound, ports = match.groups()
+        direction, value, bound, ports = match.groups()
         for port in ports.split():
-            found.setdefault((direction, bound[1:]), set()).add(port)
+            found.setdefault((direction, bound[1:]), {})[port] = float(value)
     return found, clocks
+
+
+def hold_budget(sdc):
+    """The minimum input and output delays that the shared SDC sets."""
+    budget = {}
+    for name, direction in (("in_min", "input"), ("out_min", "output")):
+        match = re.search(rf"^set {name} (-?[\d.]+)$", sdc.read_text(), re.M)
+        if not match:
+            raise Miss(f"{sdc} sets no {name}")
+        budget[direction] = float(match[1])
+    return budget
 
 
 # A unit passes with every signal net routed and free of wiring faults, both
@@ -169,10 +181,20 @@ def check(flow_dir, unit):
         misses.append("no clock in the final constraints")
     for direction in ("input", "output"):
         for bound in ("min", "max"):
-            missing = bits[direction] - clocks - delays.get((direction, bound), set())
+            missing = bits[direction] - clocks - delays.get((direction, bound), {}).keys()
             if missing:
                 names = ", ".join(sorted(missing)[:5])
                 misses.append(f"{len(missing)} {direction}s without a {bound} delay ({names})")
+
+    # The hold budget holds only if both sides of a path between units keep
+    # the shared minimum delays, so a flow step that changed one fails here.
+    budget = hold_budget(SDC)
+    for direction, limit in budget.items():
+        changed = sorted(port for port, value in delays.get((direction, "min"), {}).items()
+                         if abs(value - limit) > 1e-4)
+        if changed:
+            names = ", ".join(changed[:5])
+            misses.append(f"{len(changed)} {direction}s with a min delay other than {limit} ns ({names})")
 
     print(
         f"layout {unit}: {cells} cells, {macros} macros, area {area + macro_area:.0f} um2 "
