@@ -1655,7 +1655,11 @@ and M51.
        entry) and as a special code-group (0x00), and the RTL and the
        testbench's receiver model both take 0x00.
      - low
-     - open
+     - none in the design: a K30.7 in the other column is as likely a line
+       error in a byte as a /V/, and the decoder must correct the former.
+       The interface now states that it is a disparity error, left to the
+       decoder, and that it stands for 0x00, and the README lists the case
+       among the known issues
      - none yet. A single run of the 1G PCS unit testbench on the fixed RTL,
        with this case at parity bytes 1, 7 and 16 of 64-byte frames, left
        the three frames without bad in the RTL and the receiver model

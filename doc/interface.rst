@@ -1109,8 +1109,9 @@ special code-groups in the column of the current running disparity is
 invalid. It is a disparity error when it is one of them in the other column,
 and a code violation otherwise. Both are invalid code-groups, and the text
 below does not distinguish them except for the byte that a frame takes: a
-disparity error stands for the byte of its table entry, a code violation and
-every special code-group inside a frame's bytes stand for 0x00. A K28.5 at an
+disparity error stands for the byte of its table entry (0x00 when that entry
+is a special code-group), a code violation and every special code-group
+inside a frame's bytes stand for 0x00. A K28.5 at an
 odd position is also invalid.
 
 Ordered sets
@@ -1386,7 +1387,8 @@ ends the frame. A /T/ ends a plain frame only when it is valid in the
 current column, and one with a disparity error is an invalid code-group of
 the frame. Inside an FEC frame every code-group of the data and of the parity
 other than the end of the data is a byte, an invalid one is left to the
-decoder, and a /V/ marks the frame bad. Only the end of its burst and the
+decoder, and a /V/ marks the frame bad. A K30.7 in the other column is a
+disparity error, not a /V/, so it is left to the decoder too. Only the end of its burst and the
 length limit below end an FEC frame early, because a K28.5 or K28.2 is one
 bit error from several data code-groups, and ending the frame there would
 lose a frame that the code corrects. A frame is also bad when its length
