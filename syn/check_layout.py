@@ -9,6 +9,7 @@ CORNERS = ("slow", "fast")
 PLATFORM = "ihp-sg13g2"
 VARIANT = "base"
 SDC = Path(__file__).resolve().parent / "bat_olt.sdc"
+RESETS = {"i_rst_n", "i_presetn"}
 
 
 class Miss(Exception):
@@ -122,7 +123,7 @@ def port_delays(sdc):
 def hold_budget(sdc):
     """The minimum input and output delays that the shared SDC sets."""
     budget = {}
-    for name, direction in (("in_min", "input"), ("out_min", "output")):
+    for name, direction in (("in_min", "input"), ("reset_min", "reset"), ("out_min", "output")):
         match = re.search(rf"^set {name} (-?[\d.]+)$", sdc.read_text(), re.M)
         if not match:
             raise Miss(f"{sdc} sets no {name}")
@@ -190,8 +191,9 @@ def check(flow_dir, unit):
     # the shared minimum delays, so a flow step that changed one fails here.
     budget = hold_budget(SDC)
     for direction, limit in budget.items():
-        changed = sorted(port for port, value in delays.get((direction, "min"), {}).items()
-                         if abs(value - limit) > 1e-4)
+        side = "output" if direction == "output" else "input"
+        changed = sorted(port for port, value in delays.get((side, "min"), {}).items()
+                         if (port in RESETS) == (direction == "reset") and abs(value - limit) > 1e-4)
         if changed:
             names = ", ".join(changed[:5])
             misses.append(f"{len(changed)} {direction}s with a min delay other than {limit} ns ({names})")
