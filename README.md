@@ -137,8 +137,8 @@ measured on.
 | 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
 | 1G frames at the full 1.25 Gb/s rate | none lost | none lost: 2,560 back-to-back 64-byte FEC frames, and 2,000-byte FEC frames followed by minimum frames | `make test` (top_1g_fec_min, top_1g_fec_mix, us1g_fec_budget) |
 | 1G frame buffer delivers every frame once, in order, with its own context | proved | bounded proof of 16 cycles at 4 buffer words and 2 queue entries, plain frames; the same checker bound into the unit bench at full size | `make formal`, `make test` (us1g_fec_*) |
-| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.68 ns (estimated period 10.12 ns; -0.88 ns in the netlist before repair, on a net of 15 loads that the repair buffers), full build with `US1G_EN = 1` | `make synth` (outside CI) |
-| size of the full build | none | 535,998 cells, 73,985 registers, 65 SRAM macros, 14.48 mm2 of cells and macros (8.17 of standard cells) | `make synth` (outside CI) |
+| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.63 ns (estimated period 10.17 ns; -0.16 ns in the netlist before repair, on a path inside the 1G receiver's delineation stage, Known issues), full build with `US1G_EN = 1` | `make synth` (outside CI) |
+| size of the full build | none | 535,122 cells, 73,986 registers, 65 SRAM macros, 14.46 mm2 of cells and macros (8.15 of standard cells) | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | not proved: two runs on the loaded machine ended without an answer at their time limits of 30 and 62 minutes, with no difference found (Known issues); each unit's own netlist is proved equivalent after layout by `make pnr` | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
 | line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.8% of lines and 98.0% of branches after exclusions (96.7% and 96.8% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.7% and 93.2%), 182 of 183 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 31 runs of the coverage list | `make coverage` |
@@ -203,10 +203,11 @@ ns at the fast corner).
   pass into the 1G FEC encoder's store, and from the burst receiver's slot
   registers through that window check (`bat_us1g_pcs` decides a first start
   from `i_arm1g` of the same cycle, as its unit notes require) back into the
-  receiver's window tracker. They meet 12.8 ns with +2.68 ns to spare by the
-  synthesis estimate of the whole build, and in the netlist before repair
-  the second has +0.07 ns. The layout of each unit alone times them only in
-  part.
+  receiver's window tracker. They meet 12.8 ns with +2.63 ns to spare by the
+  synthesis estimate of the whole build. In the netlist before repair the
+  second has +0.04 ns, and a path inside the delineation stage (from its
+  code-group word to its output items) misses by 0.16 ns. That path lies
+  inside `bat_us1g_pcs` and meets the clock after its layout.
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
 - Synthesis warns that four array reads may pass the end of their array
   (`bat_regs.sv` line 316, `bat_us1g_pcs_frame.sv` lines 209, 430 and 457),
@@ -271,6 +272,16 @@ ns at the fast corner).
   order differently by one cycle: `tb_grant`, `tb_grant_1g`, `tb_dba`,
   `tb_dba_1g`, `tb_disc` and `tb_us_sync`. No check is known to depend on
   that cycle, and all of them pass under both simulators where run.
+- A /V/ that the ONU sends in place of a byte of a 1G FEC frame, after a
+  bit error in the code-group before it that leaves the other running
+  disparity, arrives as a disparity error (a K30.7 in the other column). It
+  is then left to the decoder and does not mark the frame bad, so the frame
+  is delivered when the decoder corrects it (review row M51). No test
+  covers the case.
+- The discovery hold after reset lasts `ONU_TIMEOUT` plus 6,400 TQ, summed
+  in 32 bits. An `ONU_TIMEOUT` within 6,400 TQ of 2^32 wraps the sum and
+  makes the hold end almost at once, where discovery itself clamps the
+  timeout it applies. No test covers such a value.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
 
