@@ -28,10 +28,19 @@ include tools/synth.mk
 # syn/config.mk, one after the other. PNR_UNITS picks some of them, and a
 # unit's parameters follow its name in PNR_PARAMS as UNIT:NAME=VALUE.
 PNR_LIST = rtl/bat_olt.f
-PNR_UNITS ?= bat_time bat_ds_mac bat_ds_pcs bat_us_sync bat_us_fec bat_us_mac bat_us1g_pcs \
+PNR_ALL_UNITS = bat_time bat_ds_mac bat_ds_pcs bat_us_sync bat_us_fec bat_us_mac bat_us1g_pcs \
   bat_us1g_fec bat_us1g_mac bat_disc bat_dba bat_grant bat_stats bat_regs
+PNR_UNITS ?= $(PNR_ALL_UNITS)
 PNR_PARAMS = bat_regs:STATS_EN=1,US1G_EN=1 bat_stats:US1G_EN=1
 PNR_CORES ?= 4
 
 pnr: builds
 	PNR_CORES=$(PNR_CORES) tools/pnr.sh $(BUILD)/pnr $(PNR_LIST) "$(PNR_UNITS)" "$(PNR_PARAMS)"
+
+.PHONY: pnr-block
+
+# Times the whole block at both corners from the layouts of the last make pnr,
+# with the top's glue from synthesis and every unit's parasitics.
+pnr-block: builds
+	PNR_CORES=$(PNR_CORES) tools/pnr_block.sh $(BUILD)/pnr_block $(BUILD)/pnr $(PNR_LIST) \
+	  "$(PNR_ALL_UNITS)" "$(PNR_PARAMS)"
