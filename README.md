@@ -164,8 +164,8 @@ rows are from the run of that release (77 minutes for all eleven units with 4
 cores). The relock change of `bat_us1g_pcs` that came after its layout
 changed only comments. `bat_stats_port` is laid out inside `bat_stats`. The
 glue of `bat_olt` (an OR of the event vectors and three gates on the REPORT
-handshake, no registers) is not laid out alone, so a path from one unit into
-another is timed whole only by `make synth`. The port delays assume a
+handshake, no registers) is not laid out alone. `make pnr-block` times the
+assembled block from the units' layouts (Whole block, below). The port delays assume a
 register beyond each port, so the combinational path of `bat_us1g_pcs` from
 `i_now` to its byte outputs, the least setup slack of the table, is also
 timed whole only by `make synth`. The hold repair works to a margin of 0.2
@@ -189,8 +189,51 @@ ns at the fast corner).
 | `bat_stats` (with `US1G_EN = 1`) | 92,992 | 34 | 4,522,100 (3,273,070) | 0.425 | +2.108 / +6.027 | +0.189 / +0.177 | 0 | 90,952 of 90,952 | equivalent |
 | `bat_regs` (with `STATS_EN = 1`, `US1G_EN = 1`) | 16,629 | 2 | 299,786 (98,977) | 0.478 | +4.096 / +4.533 | +0.349 / +0.142 | 0 | 19,106 of 19,106 | equivalent |
 
+### Whole block
+
+`make pnr-block` times the assembled block at both corners with every
+unit's routed netlist, extracted parasitics and own clock tree, the glue of
+`bat_olt` from synthesis and `syn/bat_olt.sdc` on the block's ports
+(`tools/README.rst`, Block timing). The top has no layout, so the clock
+reaches every unit at the same time and the wires between units have no
+parasitics. Paths between units also get the 0.1 ns that the port budget
+leaves for skew between the units' clock pins. On the layouts made under the
+present port budget, every hold check is met, but setup at the slow corner
+fails between units, and so the target fails:
+
+| worst slack, ns | slow | fast |
+| --- | --- | --- |
+| setup, whole block | -4.891 | +4.632 |
+| setup, between units | -4.891 (4,077 endpoints negative) | +4.632 |
+| hold, whole block | +0.194 | +0.104 |
+| hold, between units | +1.529 | +0.544 |
+
+Every failing path runs through at least one unit without a register, from
+a register of `bat_disc` or from `i_rst_n`. Each unit's hold repair pads its
+inputs, because an input may now change at the edge, and a path that passes
+through a unit is padded at each unit it enters.
+
+| start | units passed | end | setup slack at slow, ns |
+| --- | --- | --- | --- |
+| `u_disc/state_r[53][1]` | `bat_us_sync`, `bat_us1g_pcs` | `bat_stats` 1G port counter (`count_1g_r[15]`) | -4.891 |
+| `i_rst_n` | `bat_disc`, `bat_us_mac` | `bat_stats` port counter (`count_r[879]`) | -4.705 |
+| `bat_disc` | `bat_us_sync`, `bat_us1g_pcs` | `bat_us1g_fec` (3,877 endpoints) | -2.736 |
+| `bat_disc` | `bat_dba` | `bat_grant` (59 endpoints) | -2.189 |
+| `bat_disc` | `bat_dba`, `bat_grant` | `bat_dba` (50 endpoints) | -1.323 |
+| `bat_disc` | `bat_us_sync`, `bat_us1g_pcs` | `bat_us_sync` (7 endpoints) | -0.867 |
+| `bat_disc` | `bat_dba`, `bat_grant` | `bat_regs` (7 endpoints) | -0.603 |
+
+On the worst path, 15 delay cells from the hold repair take 8.5 ns of its
+19.9 ns. The worst hold between units is from `bat_time`'s `now_r` into the
+1G receiver's alignment stage.
+
 ## Known issues
 
+- The timing of the whole block by `make pnr-block` fails setup at the slow
+  corner by up to 4.89 ns on 4,077 endpoints, all on paths that pass
+  through one or two units without a register (Whole block). The layouts of
+  the units alone meet their port budget, which assumes a register beyond
+  every port.
 - `make synth-eq` has not proved the netlist of the full build equal to its
   RTL. Two runs on the loaded machine ended without an answer, at time
   limits of 30 and 62 minutes, with about 49,000 compare points still open
