@@ -334,6 +334,33 @@ int bm_dpi_burst_frame_wrong_llid(int id, int index) {
 
 void bm_dpi_burst_corrupt(int id, long long bit) { bm_burst_corrupt(id, bit); }
 
+int bm_dpi_burst_block_set(int id, int index, int sh, long long pl) {
+  return bm_burst_block_set(id, index, sh, (uint64_t)pl);
+}
+
+/* Data block index of a 10G burst before scrambling: returns its payload and
+   sets sh, which is -1 when there is no such block */
+long long bm_dpi_burst_block(int id, int index, int *sh) {
+  bm_blk_t blk;
+  if (!bm_burst_block(id, index, &blk)) {
+    *sh = -1;
+    return 0;
+  }
+  *sh = blk.sh;
+  return (long long)blk.pl;
+}
+
+/* The characters of one block as a bit per kind (1 << BM_CH_*), 0 for a
+   block that does not decode */
+int bm_dpi_block_kinds(int sh, long long pl) {
+  bm_blk_t blk = {(uint8_t)sh, (uint64_t)pl};
+  uint8_t kind[8], byte[8];
+  if (!bm_decode_block(blk, kind, byte)) return 0;
+  int kinds = 0;
+  for (int i = 0; i < 8; i++) kinds |= 1 << kind[i];
+  return kinds;
+}
+
 /* Frame index of a 1G burst, MPCP frames first. what: 0 start code-group from
    laser on, 1 length with FCS, 2 FEC, 3 timestamp of an MPCP frame */
 int bm_dpi_burst1g_frame(int id, int index, int what) {

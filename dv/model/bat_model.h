@@ -245,12 +245,21 @@ typedef struct {
   uint8_t *frame_fec;
   uint32_t frame_ts[4];   /* timestamps of the MPCP frames */
   void *frames_1g;        /* bytes and faults, for rebuilding the line */
+  bm_blk_t *plain_10g;    /* 10G data blocks before scrambling */
+  uint64_t seed_10g;
 } bm_burst_t;
 
 const bm_burst_t *bm_burst(int id);
 void bm_burst_corrupt(int id, int64_t bit);
 /* Before it is placed, the burst loses its end delimiter */
 void bm_burst_drop_ebd(int id);
+/* Before it is placed, data block index of a 10G burst is replaced and the
+   line built again, FEC parity and scrambler over the new block. Bits flipped
+   before are lost, and a dropped end delimiter stays dropped. Returns 0 when
+   it holds nothing. */
+int bm_burst_block_set(int id, int index, int sh, uint64_t pl);
+/* Data block index of a 10G burst before scrambling; 0 when there is none */
+int bm_burst_block(int id, int index, bm_blk_t *blk);
 
 /* 1.25 GB/S BURSTS */
 /* Code-groups of a frame of len bytes with FCS, with the shortest gap */

@@ -86,6 +86,8 @@ void bm_burst_release(int id) {
   if (id < 0 || id >= burst_count) return;
   free(bursts[id].line);
   bursts[id].line = NULL;
+  free(bursts[id].plain_10g);
+  bursts[id].plain_10g = NULL;
   bm_burst1g_release(&bursts[id]);
   burst_lists_free(&bursts[id]);
 }
@@ -102,6 +104,26 @@ void bm_burst_corrupt(int id, int64_t bit) {
   bm_burst_t *b = bm_burst_mut(id);
   if (!b || !b->line || bit < 0 || bit >= (b->rate_1g ? b->ui : b->bits)) return;
   b->line[bit / 8] ^= (uint8_t)(1u << (bit % 8));
+}
+
+static void render10g(bm_burst_t *b);
+
+int bm_burst_block_set(int id, int index, int sh, uint64_t pl) {
+  bm_burst_t *b = bm_burst_mut(id);
+  if (!b || b->placed || b->rate_1g || !b->plain_10g || index < 0 || index >= b->data_blocks) return 0;
+  int64_t bits = b->bits;
+  b->plain_10g[index].sh = (uint8_t)sh;
+  b->plain_10g[index].pl = pl;
+  render10g(b);
+  b->bits = bits;
+  return 1;
+}
+
+int bm_burst_block(int id, int index, bm_blk_t *blk) {
+  const bm_burst_t *b = bm_burst(id);
+  if (!b || b->rate_1g || !b->plain_10g || index < 0 || index >= b->data_blocks) return 0;
+  *blk = b->plain_10g[index];
+  return 1;
 }
 
 static bm_burst_t *burst_new(int *id) {
@@ -507,6 +529,46 @@ static int build_burst_1g(onu_t *o, const pending_t *p, int64_t start_bits) {
   return id;
 }
 
+/* Line bits of a 10G burst from its data blocks: sync pattern from laser on,
+   delimiter, scrambled codewords, end delimiter */
+static void render10g(bm_burst_t *b) {
+  int used = b->data_blocks;
+  bm_blk_t *blocks = (bm_blk_t *)calloc((size_t)used + 1, sizeof(bm_blk_t));
+  memcpy(blocks, b->plain_10g, sizeof(bm_blk_t) * (size_t)used);
+  uint64_t scrambler = b->seed_10g;
+  for (int i = 0; i < used; i++) blocks[i].pl = bm_scramble(&scrambler, blocks[i].pl);
+
+  int codewords = (used + BM_CW_DATA - 1) / BM_CW_DATA;
+  int64_t pre = b->bd_offset;
+  int64_t line_blocks = used + BM_CW_PAR * codewords + 2;
+  b->bits = pre + 66 * line_blocks;
+  free(b->line);
+  b->line = (uint8_t *)calloc((size_t)(b->bits / 8 + 16), 1);
+  for (int64_t i = 0; i < pre; i++)
+    if (((pre - i) & 1) == 0) b->line[i / 8] |= (uint8_t)(1u << (i % 8));
+  int64_t pos = pre;
+  bm_bits_put(b->line, pos, 0xE99C7E50ull | (uint64_t)0x522BAA45 << 32, 64);
+  bm_bits_put(b->line, pos + 64, 0x3, 2);
+  pos += 66;
+  for (int c = 0; c < codewords; c++) {
+    int first = c * BM_CW_DATA;
+    int k_blocks = used - first < BM_CW_DATA ? used - first : BM_CW_DATA;
+    bm_blk_t par[BM_CW_PAR];
+    bm_cw_encode(blocks + first, k_blocks, par);
+    for (int i = 0; i < k_blocks; i++, pos += 66) {
+      bm_bits_put(b->line, pos, blocks[first + i].sh, 2);
+      bm_bits_put(b->line, pos + 2, blocks[first + i].pl, 64);
+    }
+    for (int q = 0; q < BM_CW_PAR; q++, pos += 66) {
+      bm_bits_put(b->line, pos, par[q].sh, 2);
+      bm_bits_put(b->line, pos + 2, par[q].pl, 64);
+    }
+  }
+  bm_bits_put(b->line, pos, 0x79BB167CA406ull | (uint64_t)0x2CE3 << 48, 64);
+  bm_bits_put(b->line, pos + 64, 0x2, 2);
+  free(blocks);
+}
+
 static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   if (o->cfg.rate_1g) return build_burst_1g(o, p, start_bits);
   link_t *k = &o->link[p->link];
@@ -584,7 +646,7 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   b->nmpcp = nmpcp;
   b->data_blocks = used;
 
-  /* Data blocks, scrambled from the seed */
+  /* Data blocks before scrambling */
   bm_blk_t *blocks = (bm_blk_t *)calloc((size_t)used + 1, sizeof(bm_blk_t));
   encoder_t enc;
   memset(&enc, 0, sizeof enc);
@@ -599,39 +661,10 @@ static int build_burst(onu_t *o, const pending_t *p, int64_t start_bits) {
   memset(idle_kind, BM_CH_IDLE, 8);
   memset(idle_byte, 0x07, 8);
   while (enc.count < used) bm_encode_block(idle_kind, idle_byte, &blocks[enc.count++]);
-  uint64_t scrambler = o->cfg.seed & ((1ull << 58) - 1);
-  for (int i = 0; i < used; i++) blocks[i].pl = bm_scramble(&scrambler, blocks[i].pl);
-
-  /* Line bits: sync pattern from laser on, delimiter, codewords, end delimiter */
-  int codewords = (used + BM_CW_DATA - 1) / BM_CW_DATA;
-  int64_t pre = (int64_t)(o->laser_on + o->sync_time) * BM_BITS_PER_TQ;
-  int64_t line_blocks = used + BM_CW_PAR * codewords + 2;
-  b->bd_offset = pre;
-  b->bits = pre + 66 * line_blocks;
-  b->line = (uint8_t *)calloc((size_t)(b->bits / 8 + 16), 1);
-  for (int64_t i = 0; i < pre; i++)
-    if (((pre - i) & 1) == 0) b->line[i / 8] |= (uint8_t)(1u << (i % 8));
-  int64_t pos = pre;
-  bm_bits_put(b->line, pos, 0xE99C7E50ull | (uint64_t)0x522BAA45 << 32, 64);
-  bm_bits_put(b->line, pos + 64, 0x3, 2);
-  pos += 66;
-  for (int c = 0; c < codewords; c++) {
-    int first = c * BM_CW_DATA;
-    int k_blocks = used - first < BM_CW_DATA ? used - first : BM_CW_DATA;
-    bm_blk_t par[BM_CW_PAR];
-    bm_cw_encode(blocks + first, k_blocks, par);
-    for (int i = 0; i < k_blocks; i++, pos += 66) {
-      bm_bits_put(b->line, pos, blocks[first + i].sh, 2);
-      bm_bits_put(b->line, pos + 2, blocks[first + i].pl, 64);
-    }
-    for (int q = 0; q < BM_CW_PAR; q++, pos += 66) {
-      bm_bits_put(b->line, pos, par[q].sh, 2);
-      bm_bits_put(b->line, pos + 2, par[q].pl, 64);
-    }
-  }
-  bm_bits_put(b->line, pos, 0x79BB167CA406ull | (uint64_t)0x2CE3 << 48, 64);
-  bm_bits_put(b->line, pos + 64, 0x2, 2);
-  free(blocks);
+  b->plain_10g = blocks;
+  b->seed_10g = o->cfg.seed & ((1ull << 58) - 1);
+  b->bd_offset = (int64_t)(o->laser_on + o->sync_time) * BM_BITS_PER_TQ;
+  render10g(b);
   o->busy_until = start_bits + b->bits + (int64_t)o->laser_off * BM_BITS_PER_TQ;
   return id;
 }
