@@ -511,6 +511,30 @@ means that the test is not the main cover for any finding.
        every word of every link's MIB agrees with the model.
      - ONU deregister request and another link's LLID at 1G
      - \-
+   * - ``top_code_marks``
+     - Full build, a 10G ONU, a 1G ONU without FEC and one with FEC under
+       host grants. Each case is one burst of a REPORT and two or three
+       client frames, one of which, or the REPORT, the ONU damages: a /V/ in
+       the data, in preamble bytes 1 to 4 and 5 to 7, as the last FCS byte
+       and in the REPORT, /S/, /SF/ or /R/ in the data, and a K28.5 at an odd
+       position, of a plain frame; a /V/ in the data, as the last data byte
+       and in the REPORT, a code violation and a disparity error in the
+       parity, and a K28.5 at an odd and at an even position, of an FEC
+       frame; an error block, an all-control block with a reserved code and
+       a block of an undefined type in place of a data block, the first and
+       the last in place of the terminate block, an error block in the
+       REPORT, and random codes after a /T/ in lane 0, at 10G, each sent with
+       FEC parity over it. Frames of 2,004 bytes at each rate. Every frame
+       that the rules make bad is dropped and counted once in
+       ``US_CODE_DROP`` on the port and its link, the others are delivered
+       without TUSER error, and ``US_FRAME``, ``US_MPCP``,
+       ``US1G_CODE_ERR``, ``FEC1G_CW_CORR`` and ``FEC1G_SYMBOLS`` match the
+       faults. Then a REGISTER_REQ with a /V/ in a plain and an FEC frame,
+       and with an error block at 10G, in a discovery window: dropped and
+       counted, one ``COLLISION`` for the plain frame only, and the ONU
+       registers with its next REGISTER_REQ.
+     - frames counted with a reason
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -2516,6 +2540,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        the figures has not been measured.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
+   * - ``top_code_marks``
+     - It runs on the simulator in ``make test``. It came after the coverage
+       list was chosen, and what it adds to the figures has not been
+       measured.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
        ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,

@@ -626,6 +626,7 @@ module bat_tb;
   `include "bat_tb_tests_window.svh"
   `include "bat_tb_tests.svh"
   `include "bat_tb_tests_1g.svh"
+  `include "bat_tb_tests_codes.svh"
 
   // MAIN
   initial begin

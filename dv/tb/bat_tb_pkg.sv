@@ -236,6 +236,9 @@ package bat_tb_pkg;
   import "DPI-C" function int bm_dpi_burst_frame_wrong_llid(input int id, input int index);
   import "DPI-C" function void bm_dpi_burst_corrupt(input int id, input longint bit_index);
   import "DPI-C" function void bm_dpi_burst_drop_ebd(input int id);
+  import "DPI-C" function int bm_dpi_burst_block_set(input int id, input int index, input int sh, input longint pl);
+  import "DPI-C" function longint bm_dpi_burst_block(input int id, input int index, output int sh);
+  import "DPI-C" function int bm_dpi_block_kinds(input int sh, input longint pl);
   import "DPI-C" function int bm_dpi_us_place(input int id, input longint t);
   import "DPI-C" function void bm_dpi_us_word(input longint cycle, output bit [131:0] word, output bit sd);
   import "DPI-C" function void bm_dpi_us_retire(input longint cycle);
@@ -293,7 +296,36 @@ package bat_tb_pkg;
   localparam int F1G_SYMBOLS = 5;  // up to 8 data symbols of an FEC block hit
   localparam int F1G_FAIL = 6;  // 9 parity symbols of an FEC block hit
   localparam int F1G_K28_5 = 7;  // a K28.5 at an even position inside a plain frame
-  localparam int F1G_KINDS = 8;
+  localparam int F1G_KINDS = 8;  // end of the kinds that random faults draw from
+  localparam int F1G_V_DATA = 8;  // a /V/ in place of a byte from DA to the one before the last
+  localparam int F1G_V_PREAMBLE = 9;  // a /V/ in place of preamble byte 5, 6 or 7
+  localparam int F1G_V_START = 10;  // a /V/ in place of preamble byte 1 to 4, so the start is lost
+  localparam int F1G_V_LAST = 11;  // a /V/ in place of the last FCS byte
+  localparam int F1G_V_REPORT = 12;  // a /V/ in place of a byte of the burst's REPORT
+  localparam int F1G_PARITY_VIOLATION = 13;  // a code violation in an FEC parity byte
+  localparam int F1G_PARITY_DISPARITY = 14;  // a disparity error in an FEC parity byte
+  localparam int F1G_SPECIAL = 15;  // /S/, /SF/ or /R/ in place of a byte of a plain frame
+  localparam int F1G_COMMA_ODD = 16;  // a K28.5 at an odd position in place of a byte
+  localparam int F1G_COMMA_EVEN = 17;  // a K28.5 at an even position in place of a byte of an FEC frame
+  localparam int F1G_CASES = 18;
+
+  // Blocks that a 10G ONU sends inside a frame, with FEC parity over them
+  localparam int BLK_NONE = 0;
+  localparam int BLK_ERROR_DATA = 1;  // all /E/ in place of a data block
+  localparam int BLK_RESERVED_DATA = 2;  // all-control with a reserved code in place of a data block
+  localparam int BLK_TYPE_DATA = 3;  // control block of an undefined type in place of a data block
+  localparam int BLK_ERROR_LAST = 4;  // all /E/ in place of the terminate block
+  localparam int BLK_TYPE_LAST = 5;  // undefined type in place of the terminate block
+  localparam int BLK_ERROR_REPORT = 6;  // all /E/ in place of a data block of the REPORT
+  localparam int BLK_TERM_CODES = 7;  // random bits after the /T/ of a terminate block in lane 0
+  localparam int BLK_KINDS = 8;
+
+  // Characters of a block, as bm_dpi_block_kinds gives them
+  localparam int CH_DATA = 0;
+  localparam int CH_IDLE = 1;
+  localparam int CH_START = 2;
+  localparam int CH_TERM = 3;
+  localparam int CH_ERROR = 4;
 
   // MPCP opcodes
   localparam int OPC_REPORT = 3;

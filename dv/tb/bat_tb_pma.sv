@@ -458,6 +458,8 @@ module bat_tb_pma
     ts = bm_dpi_burst_info(id, BI_TS);
     rate_1g = bm_dpi_burst_info(id, BI_RATE_1G) != 0;
     if (rate_1g) fault_1g(id, disc ? -1 : llid);
+    else if (!disc) block_fault_10g(id, llid);
+    if (disc && disc_fault) disc_code_fault(id, rate_1g);
     if (!rate_1g && !disc && llid < 256 && bm_dpi_burst_info(id, BI_MPCP) > 0) measured_rtt[llid] = rtt_of(bd_bit, ts);
     if (olt_tq(end_bit) < olt_tq(bd_bit)) bursts_across_wrap++;
     if (olt_tq(bd_bit) < ts) rtt_across_wrap++;
@@ -498,7 +500,12 @@ module bat_tb_pma
     end else if (mib.enabled) begin
       if (!disc) plan_burst(id, llid, entry.bd_cycle, entry.end_cycle);
     end else begin
-      for (int i = 0; i < frames; i++) sb.us_expect(llid, bm_dpi_burst_frame(id, i));
+      for (int i = 0; i < frames; i++) begin
+        automatic int bytes = bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) + 4;
+        if (i == dropped_10g) continue;
+        if (bytes < 64 || bytes > 2000) expect_count[bat_pkg::EV_US_CODE_DROP]++;
+        else sb.us_expect(llid, bm_dpi_burst_frame(id, i));
+      end
     end
     if (log_grants && llid < 256) log_burst(llid, id, bd_bit);
     if (!disc) count_payload(id, bd_bit);
@@ -938,7 +945,9 @@ module bat_tb_pma
   int        fault_1g_plan[256][$];  // faults for the LLID's next 1G bursts that can take them
   int        fault_1g_permille;
   int        fault_1g_kinds[$];
-  int        faults_1g_applied[F1G_KINDS];
+  int        faults_1g_applied[F1G_CASES];
+  int        fault_target = -1;  // client frame of the next planned fault, random when negative
+  int        mpcp_dropped;  // MPCP frames that planned faults drop
   bit        frame_dropped[BURST_FRAMES_1G];  // fate of the client frames of the latest 1G burst
   bit        frame_marked[BURST_FRAMES_1G];
   int        frame_reason[BURST_FRAMES_1G];  // per-link counter of a dropped frame
@@ -989,8 +998,22 @@ module bat_tb_pma
 
   function automatic bit fits_1g(int fault, bit fec);
     if (fault == F1G_SYMBOLS || fault == F1G_FAIL) return fec;
-    if (fault == F1G_K28_5) return !fec;
+    if (fault == F1G_PARITY_VIOLATION || fault == F1G_PARITY_DISPARITY) return fec;
+    if (fault == F1G_COMMA_EVEN) return fec;
+    if (fault == F1G_K28_5 || fault == F1G_V_START || fault == F1G_SPECIAL) return !fec;
     return 1'b1;
+  endfunction
+
+  // Sends /V/ in place of byte b of a frame. In an FEC frame it stands for
+  // 0x00, which the decoder corrects unless the byte was 0x00.
+  function automatic void send_v(int id, int index, int b, bit fec, bit decoded);
+    int pos = byte_pos(id, index, b);
+    int value = bm_dpi_burst1g_symbol(id, pos);
+    void'(bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, 8'hFE));
+    if (fec && decoded && value[7:0] != 0) begin
+      expect_cw_corr++;
+      expect_symbols++;
+    end
   endfunction
 
   // Code-group position of byte b (preamble byte 1 is byte 0) and of parity
@@ -1053,14 +1076,16 @@ module bat_tb_pma
     frames = bm_dpi_burst_info(id, BI_FRAMES);
     fec = bm_dpi_burst_info(id, BI_FEC) != 0;
 
-    // A frame under 64 bytes with FCS is bad
-    for (int i = 0; i < frames && i < BURST_FRAMES_1G; i++)
-      if (bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) + 4 < 64 && !bm_dpi_burst_frame_wrong_llid(id, i)) begin
+    // A frame under 64 or over 2,000 bytes with FCS is bad
+    for (int i = 0; i < frames && i < BURST_FRAMES_1G; i++) begin
+      int bytes = bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) + 4;
+      if ((bytes < 64 || bytes > 2000) && !bm_dpi_burst_frame_wrong_llid(id, i)) begin
         frame_dropped[i] = 1'b1;
         frame_reason[i] = LINK_US_CODE_DROP;
         expect_count[bat_pkg::EV_US_CODE_DROP]++;
         dropped_1g++;
       end
+    end
     if (llid == bit_error_llid && bit_error_ratio > 0.0)
       bit_errors_1g += bm_dpi_burst1g_bit_errors(id, bm_dpi_burst1g_frame(id, 0, BF_START), bit_error_ratio,
                                                  longint'(rng.next()));
@@ -1085,6 +1110,8 @@ module bat_tb_pma
     if (fault == F1G_NONE) return;
 
     target = candidates[rng.range(0, candidates.size() - 1)];
+    if (fault_target >= 0 && fault_target < frames) target = fault_target;
+    fault_target = -1;
     index = nmpcp + target;
     len = bm_dpi_burst1g_frame(id, index, BF_LEN);
     start = bm_dpi_burst1g_frame(id, index, BF_START);
@@ -1174,9 +1201,173 @@ module bat_tb_pma
         frame_reason[target] = LINK_US_CODE_DROP;
         expect_count[bat_pkg::EV_US_CODE_DROP]++;
       end
+      F1G_V_DATA, F1G_V_PREAMBLE, F1G_V_START, F1G_V_LAST: begin
+        // Byte 0 is preamble byte 1, so DA is byte 7 and the last FCS byte 6 + len.
+        // A start that loses preamble byte 1 to 4 is no start, and its bytes
+        // make an orphan run that no decoder sees.
+        int b = fault == F1G_V_DATA ? 7 + rng.range(0, len - 2) :
+                fault == F1G_V_PREAMBLE ? rng.range(4, 6) :
+                fault == F1G_V_START ? rng.range(0, 3) : 6 + len;
+        send_v(id, index, b, fec, fault != F1G_V_START);
+        frame_dropped[target] = 1'b1;
+        frame_reason[target] = LINK_US_CODE_DROP;
+        expect_count[bat_pkg::EV_US_CODE_DROP]++;
+      end
+      F1G_V_REPORT: begin
+        int report = -1;
+        for (int j = 0; j < nmpcp; j++)
+          if (bm_dpi_burst_info(id, j == 0 ? BI_MPCP_FIRST : j == 1 ? BI_MPCP_SECOND : BI_MPCP_THIRD) == OPC_REPORT)
+            report = j;
+        if (report < 0) $fatal(1, "a 1G burst planned for a /V/ in its REPORT carries none");
+        send_v(id, report, 7 + rng.range(0, 63), fec, 1'b1);
+        mpcp_dropped++;
+        expect_count[bat_pkg::EV_US_CODE_DROP]++;
+      end
+      F1G_PARITY_VIOLATION: begin
+        // A code violation stands for 0x00
+        pos = parity_pos(id, index, rng.range(0, blocks - 1), rng.range(0, 15));
+        value = bm_dpi_burst1g_symbol(id, pos);
+        void'(bm_dpi_burst1g_fault(id, pos, G1_VIOLATION, 0));
+        expect_code_err++;
+        if (value[7:0] != 0) begin
+          expect_cw_corr++;
+          expect_symbols++;
+        end
+      end
+      F1G_PARITY_DISPARITY: begin
+        // A disparity error stands for its own byte, so the decoder has nothing to correct
+        int tries = 0;
+        do begin
+          pos = parity_pos(id, index, rng.range(0, blocks - 1), rng.range(0, 15));
+          tries++;
+        end while (!bm_dpi_burst1g_fault(id, pos, G1_DISPARITY, 0) && tries < 100);
+        if (tries < 100) expect_code_err++;
+      end
+      F1G_SPECIAL: begin
+        int specials[3] = '{8'hFB, 8'h5C, 8'hF7};
+        pos = byte_pos(id, index, 7 + rng.range(0, len - 1));
+        void'(bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, specials[rng.range(0, 2)]));
+        frame_dropped[target] = 1'b1;
+        frame_reason[target] = LINK_US_CODE_DROP;
+        expect_count[bat_pkg::EV_US_CODE_DROP]++;
+      end
+      F1G_COMMA_ODD, F1G_COMMA_EVEN: begin
+        // A K28.5 at an odd position is invalid, and one at an even position
+        // ends only a plain frame. In an FEC frame either stands for 0x00.
+        pos = fault == F1G_COMMA_ODD ? start + 9 + 2 * rng.range(0, (len - 2) / 2) :
+                                       start + 8 + 2 * rng.range(0, (len - 1) / 2);
+        value = bm_dpi_burst1g_symbol(id, pos);
+        void'(bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, 8'hBC));
+        if (fault == F1G_COMMA_ODD) expect_code_err++;
+        if (!fec) begin
+          frame_dropped[target] = 1'b1;
+          frame_reason[target] = LINK_US_CODE_DROP;
+          expect_count[bat_pkg::EV_US_CODE_DROP]++;
+        end else if (value[7:0] != 0) begin
+          expect_cw_corr++;
+          expect_symbols++;
+        end
+      end
       default: ;
     endcase
     if (frame_dropped[target]) dropped_1g++;
+  endfunction
+
+  // 10G BLOCK FAULTS
+  // The LLID's next unicast burst with client frames carries a block that the
+  // ONU puts in place of one of a frame's blocks, before its scrambler and FEC
+  // encoder, so the decoder passes it on as sent. Its line is built again, so
+  // no other damage may come before it.
+  int block_plan[256][$];
+  int blocks_applied[BLK_KINDS];
+  int dropped_10g = -1;  // client frame of the latest 10G burst that its fault drops
+
+  // The REGISTER_REQ of the next discovery burst carries a /V/ at 1G or an
+  // error block at 10G. Only in a plain frame does the /V/ count a collision.
+  bit disc_fault;
+  int disc_faulted;
+
+  function automatic void disc_code_fault(int id, bit rate_1g);
+    longint pl;
+    int sh, block;
+    disc_fault = 1'b0;
+    disc_faulted++;
+    expect_count[bat_pkg::EV_US_CODE_DROP]++;
+    if (rate_1g) begin
+      bit fec = bm_dpi_burst_info(id, BI_FEC) != 0;
+      send_v(id, 0, 7 + rng.range(0, 63), fec, 1'b1);
+      if (!fec) expect_count[bat_pkg::EV_COLLISION]++;
+      return;
+    end
+    block = rng.range(1, 8);
+    pl = bm_dpi_burst_block(id, block, sh);
+    if (bm_dpi_block_kinds(sh, pl) != (1 << CH_DATA)) $fatal(1, "block %0d of a REGISTER_REQ is not data", block);
+    pl = 64'h1E;
+    for (int lane = 0; lane < 8; lane++) pl |= 64'h1E << (8 + 7 * lane);
+    if (!bm_dpi_burst_block_set(id, block, 1, pl)) $fatal(1, "10G discovery burst %0d refused a block fault", id);
+  endfunction
+
+  function automatic void block_fault_10g(int id, int llid);
+    int kind, nmpcp, frames, target, position, block, sh, kinds, report, length;
+    longint pl;
+    bit last, bad;
+    int starts[$], candidates[$];
+    dropped_10g = -1;
+    if (llid < 0 || llid > 255 || block_plan[llid].size() == 0) return;
+    nmpcp = bm_dpi_burst_info(id, BI_MPCP);
+    frames = bm_dpi_burst_info(id, BI_FRAMES);
+    if (frames == 0 || nmpcp == 0) return;
+    kind = block_plan[llid].pop_front();
+
+    // MPCP frames of 10 blocks come first, then the client frames
+    position = 10 * nmpcp;
+    for (int i = 0; i < frames; i++) begin
+      length = bm_dpi_frame_len(bm_dpi_burst_frame(id, i));
+      starts.push_back(position);
+      if (length >= 60) candidates.push_back(i);
+      position += frame_blocks(length);
+    end
+    if (candidates.size() == 0) $fatal(1, "a 10G burst planned for a block fault has no frame of 64 bytes");
+    target = candidates[rng.range(0, candidates.size() - 1)];
+    if (fault_target >= 0 && fault_target < frames) target = fault_target;
+    fault_target = -1;
+    length = bm_dpi_frame_len(bm_dpi_burst_frame(id, target));
+
+    // The REPORT is the last MPCP frame, its data blocks 1 to 8
+    last = kind == BLK_ERROR_LAST || kind == BLK_TYPE_LAST || kind == BLK_TERM_CODES;
+    report = nmpcp - 1;
+    if (kind == BLK_ERROR_REPORT) block = 10 * report + rng.range(1, 8);
+    else if (last) block = starts[target] + frame_blocks(length) - 1;
+    else block = starts[target] + rng.range(1, frame_blocks(length) - 2);
+    pl = bm_dpi_burst_block(id, block, sh);
+    kinds = bm_dpi_block_kinds(sh, pl);
+    if (last ? !kinds[CH_TERM] : kinds != (1 << CH_DATA))
+      $fatal(1, "block %0d of a 10G burst is not the block that fault %0d replaces", block, kind);
+
+    if (kind == BLK_TERM_CODES && pl[7:0] != 8'h87)
+      $fatal(1, "the /T/ of a 10G frame planned for random codes is not in lane 0");
+    sh = 1;
+    case (kind)
+      BLK_RESERVED_DATA: pl = 64'h1E | (64'h2D << (8 + 7 * rng.range(0, 7)));
+      BLK_TERM_CODES: pl = longint'(rng.next() & ~64'hFF) | 64'h87;
+      BLK_TYPE_DATA, BLK_TYPE_LAST: pl = longint'(rng.next() & ~64'hFF);
+      default: begin
+        pl = 64'h1E;
+        for (int lane = 0; lane < 8; lane++) pl |= 64'h1E << (8 + 7 * lane);
+      end
+    endcase
+
+    // Inside a frame the model's receiver takes only data blocks, and a
+    // terminate block as the last, whose codes after the /T/ it ignores
+    kinds = bm_dpi_block_kinds(sh, pl);
+    bad = last ? !kinds[CH_TERM] : kinds != (1 << CH_DATA);
+    if (bad == (kind == BLK_TERM_CODES)) $fatal(1, "the model takes block fault %0d the other way", kind);
+    if (!bm_dpi_burst_block_set(id, block, sh, pl)) $fatal(1, "10G burst %0d refused a block fault", id);
+    blocks_applied[kind]++;
+    if (!bad) return;
+    if (kind == BLK_ERROR_REPORT) mpcp_dropped++;
+    else dropped_10g = target;
+    expect_count[bat_pkg::EV_US_CODE_DROP]++;
   endfunction
 
   // Cycle of the OLT whose 1G word holds the last UI of a frame's last

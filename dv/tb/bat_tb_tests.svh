@@ -1323,6 +1323,7 @@ task automatic run_test(string name);
       if (!found) run_test_stats(name, found);
       if (!found) run_test_window(name, found);
       if (!found) run_test_1g(name, found);
+      if (!found) run_test_codes(name, found);
 `ifdef BAT_TB_1G_CTRL
       if (!found) run_test_1g_ctrl(name, found);
 `endif
