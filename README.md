@@ -325,6 +325,13 @@ On the worst path, 15 delay cells from the hold repair take 8.5 ns of its
   in 32 bits. An `ONU_TIMEOUT` within 6,400 TQ of 2^32 wraps the sum and
   makes the hold end almost at once, where discovery itself clamps the
   timeout it applies. No test covers such a value.
+- The interface leaves some outcomes of damaged 10G upstream blocks open,
+  and no test checks them: an all-idle or /S/ block inside a frame (which
+  drop counter, and whether the new /S/ opens a frame), an error block in
+  place of a terminate block with another frame behind it in the burst, an
+  error block in place of a /S/ block, and a sync header of 00 or 11 inside
+  a frame. Whether a 1G FEC frame of exactly 2,001 bytes has reached the
+  length limit at its last FCS byte is also open.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
 
