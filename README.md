@@ -154,40 +154,40 @@ and one SDC, `syn/bat_olt.sdc`, at 12.8 ns at the slow and fast corners, and
 proves each routed netlist equal to its RTL. The full build has far more
 than 40,000 cells, so it is laid out unit by unit and not whole (a whole run
 was not tried). `syn/check_layout.py` fails the target on any unrouted net,
-router DRC violation, negative setup or hold slack at either corner, or a
-missing or unparsed report. The units of the 1.25 Gb/s path and every unit
-that it changed were laid out on the RTL of this version, in two runs side
-by side with 3 cores each on the shared machine at a load average of 14 to
-35 (between 6 and 23 minutes a unit, `bat_stats` the longest). `bat_time`,
-`bat_ds_pcs` and `bat_us_fec` have not changed since release 1.0, and their
-rows are from the run of that release (77 minutes for all eleven units with 4
-cores). The relock change of `bat_us1g_pcs` that came after its layout
-changed only comments. `bat_stats_port` is laid out inside `bat_stats`. The
-glue of `bat_olt` (an OR of the event vectors and three gates on the REPORT
-handshake, no registers) is not laid out alone. `make pnr-block` times the
-assembled block from the units' layouts (Whole block, below). The port delays assume a
-register beyond each port, so the combinational path of `bat_us1g_pcs` from
-`i_now` to its byte outputs, the least setup slack of the table, is also
-timed whole only by `make synth`. The hold repair works to a margin of 0.2
-ns, and after routing some inputs keep less (in `bat_us_mac` down to +0.079
-ns at the fast corner).
+router DRC violation, negative setup or hold slack at either corner, a port
+without both delays, a minimum port delay other than the SDC's budget, or a
+missing or unparsed report. `bat_stats_port` is laid out inside `bat_stats`.
+All fourteen units were laid out on the RTL of this version, in three runs
+side by side with 3 cores each, in 10 minutes (0 to 3 minutes a unit,
+`bat_us_fec` the longest).
+
+The port budget is shared by the two sides of every path between units. A
+unit assumes that an input may change at the clock edge and holds every
+output for 0.1 ns, which leaves 0.1 ns, and the hold uncertainty of both
+sides, for skew between the units' clock pins. The resets come only from the
+block's ports and keep the block's budget of 0.64 ns. A path straight from
+an input to an output of a unit has no hold check inside it, because the
+registers at its two ends already hold it. The maximum delays give the far
+side 30% of the period and assume a register beyond each port. The hold
+repair works to a margin of 0.2 ns, and after routing some paths keep less
+(down to +0.097 ns at the fast corner, into an SRAM of `bat_us1g_mac`).
 
 | unit | cells | SRAM macros | area, um2 (macros) | utilisation | setup slow / fast, ns | hold slow / fast, ns | DRC | nets routed | routed netlist against RTL |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | `bat_time` | 361 | 0 | 5,097 | 0.517 | +7.760 / +8.319 | +0.547 / +0.199 | 0 | 354 of 354 | equivalent |
-| `bat_ds_mac` | 26,600 | 0 | 374,616 | 0.442 | +3.927 / +4.461 | +0.328 / +0.191 | 0 | 27,192 of 27,192 | equivalent |
-| `bat_ds_pcs` | 47,319 | 0 | 711,470 | 0.435 | +5.616 / +7.830 | +0.350 / +0.184 | 0 | 46,473 of 46,473 | equivalent |
-| `bat_us_sync` | 49,189 | 0 | 607,924 | 0.425 | +3.180 / +4.176 | +0.340 / +0.185 | 0 | 48,655 of 48,655 | equivalent |
-| `bat_us_fec` | 172,444 | 5 | 2,385,164 (263,104) | 0.431 | +2.978 / +7.529 | +0.336 / +0.150 | 0 | 169,289 of 169,289 | equivalent |
-| `bat_us_mac` | 28,634 | 5 | 880,958 (481,333) | 0.426 | +3.392 / +4.253 | +0.204 / +0.079 | 0 | 28,787 of 28,787 | equivalent |
-| `bat_us1g_pcs` | 14,049 | 0 | 168,306 | 0.425 | +0.827 / +3.206 | +0.331 / +0.188 | 0 | 14,133 of 14,133 | equivalent |
-| `bat_us1g_fec` | 61,137 | 2 | 1,201,603 (310,308) | 0.432 | +4.770 / +7.186 | +0.288 / +0.189 | 0 | 59,848 of 59,848 | equivalent |
-| `bat_us1g_mac` | 11,267 | 5 | 641,728 (481,333) | 0.422 | +5.456 / +7.344 | +0.312 / +0.136 | 0 | 11,207 of 11,207 | equivalent |
-| `bat_disc` | 105,448 | 1 | 1,564,070 (70,850) | 0.459 | +2.398 / +4.076 | +0.268 / +0.190 | 0 | 101,501 of 101,501 | equivalent |
-| `bat_dba` | 33,819 | 7 | 1,234,007 (728,250) | 0.439 | +2.808 / +4.018 | +0.259 / +0.157 | 0 | 34,285 of 34,285 | equivalent |
-| `bat_grant` | 45,270 | 4 | 1,268,453 (602,601) | 0.434 | +2.754 / +3.957 | +0.197 / +0.120 | 0 | 44,829 of 44,829 | equivalent |
-| `bat_stats` (with `US1G_EN = 1`) | 92,992 | 34 | 4,522,100 (3,273,070) | 0.425 | +2.108 / +6.027 | +0.189 / +0.177 | 0 | 90,952 of 90,952 | equivalent |
-| `bat_regs` (with `STATS_EN = 1`, `US1G_EN = 1`) | 16,629 | 2 | 299,786 (98,977) | 0.478 | +4.096 / +4.533 | +0.349 / +0.142 | 0 | 19,106 of 19,106 | equivalent |
+| `bat_ds_mac` | 27,383 | 0 | 390,386 | 0.461 | +2.915 / +4.045 | +0.531 / +0.193 | 0 | 27,973 of 27,973 | equivalent |
+| `bat_ds_pcs` | 47,533 | 0 | 714,478 | 0.437 | +5.372 / +7.450 | +0.410 / +0.187 | 0 | 46,687 of 46,687 | equivalent |
+| `bat_us_sync` | 49,973 | 0 | 619,471 | 0.433 | +2.196 / +3.753 | +0.510 / +0.186 | 0 | 49,436 of 49,436 | equivalent |
+| `bat_us_fec` | 172,251 | 5 | 2,388,524 (263,104) | 0.431 | +3.200 / +7.547 | +0.315 / +0.138 | 0 | 169,108 of 169,108 | equivalent |
+| `bat_us_mac` | 29,492 | 5 | 895,074 (481,333) | 0.433 | +1.701 / +3.534 | +0.300 / +0.128 | 0 | 29,643 of 29,643 | equivalent |
+| `bat_us1g_pcs` | 14,162 | 0 | 170,388 | 0.427 | +0.635 / +3.122 | +0.534 / +0.191 | 0 | 14,255 of 14,255 | equivalent |
+| `bat_us1g_fec` | 61,367 | 2 | 1,202,791 (310,308) | 0.432 | +3.361 / +6.503 | +0.477 / +0.173 | 0 | 60,074 of 60,074 | equivalent |
+| `bat_us1g_mac` | 11,371 | 5 | 643,431 (481,333) | 0.423 | +5.480 / +7.352 | +0.253 / +0.097 | 0 | 11,311 of 11,311 | equivalent |
+| `bat_disc` | 104,718 | 1 | 1,583,060 (70,850) | 0.464 | +0.981 / +3.611 | +0.532 / +0.193 | 0 | 102,733 of 102,733 | equivalent |
+| `bat_dba` | 35,504 | 7 | 1,262,021 (728,250) | 0.449 | +1.098 / +3.959 | +0.318 / +0.148 | 0 | 36,014 of 36,014 | equivalent |
+| `bat_grant` | 45,524 | 4 | 1,274,998 (602,601) | 0.436 | +0.970 / +3.229 | +0.299 / +0.149 | 0 | 45,079 of 45,079 | equivalent |
+| `bat_stats` (with `US1G_EN = 1`) | 96,681 | 34 | 4,582,500 (3,273,070) | 0.430 | +1.648 / +5.817 | +0.523 / +0.187 | 0 | 95,722 of 95,722 | equivalent |
+| `bat_regs` (with `STATS_EN = 1`, `US1G_EN = 1`) | 16,615 | 2 | 302,447 (98,977) | 0.482 | +2.111 / +3.913 | +0.412 / +0.163 | 0 | 19,319 of 19,319 | equivalent |
 
 ### Whole block
 
@@ -197,43 +197,40 @@ unit's routed netlist, extracted parasitics and own clock tree, the glue of
 (`tools/README.rst`, Block timing). The top has no layout, so the clock
 reaches every unit at the same time and the wires between units have no
 parasitics. Paths between units also get the 0.1 ns that the port budget
-leaves for skew between the units' clock pins. On the layouts made under the
-present port budget, every hold check is met, but setup at the slow corner
-fails between units, and so the target fails:
+leaves for skew between the units' clock pins. On the layouts above, every
+hold check is met, between units with at least +0.547 ns. Setup at the slow
+corner fails between units, so the target fails (Known issues). The run took
+15 s and 3 GB.
 
 | worst slack, ns | slow | fast |
 | --- | --- | --- |
-| setup, whole block | -4.891 | +4.632 |
-| setup, between units | -4.891 (4,077 endpoints negative) | +4.632 |
-| hold, whole block | +0.194 | +0.104 |
-| hold, between units | +1.529 | +0.544 |
+| setup, whole block | -3.247 | +5.812 |
+| setup, between units | -3.247 (4,020 endpoints negative) | +5.812 |
+| hold, whole block | +0.253 | +0.097 |
+| hold, between units | +1.536 | +0.547 |
 
-Every failing path runs through at least one unit without a register, from
-a register of `bat_disc` or from `i_rst_n`. Each unit's hold repair pads its
-inputs, because an input may now change at the edge, and a path that passes
-through a unit is padded at each unit it enters.
-
-| start | units passed | end | setup slack at slow, ns |
-| --- | --- | --- | --- |
-| `u_disc/state_r[53][1]` | `bat_us_sync`, `bat_us1g_pcs` | `bat_stats` 1G port counter (`count_1g_r[15]`) | -4.891 |
-| `i_rst_n` | `bat_disc`, `bat_us_mac` | `bat_stats` port counter (`count_r[879]`) | -4.705 |
-| `bat_disc` | `bat_us_sync`, `bat_us1g_pcs` | `bat_us1g_fec` (3,877 endpoints) | -2.736 |
-| `bat_disc` | `bat_dba` | `bat_grant` (59 endpoints) | -2.189 |
-| `bat_disc` | `bat_dba`, `bat_grant` | `bat_dba` (50 endpoints) | -1.323 |
-| `bat_disc` | `bat_us_sync`, `bat_us1g_pcs` | `bat_us_sync` (7 endpoints) | -0.867 |
-| `bat_disc` | `bat_dba`, `bat_grant` | `bat_regs` (7 endpoints) | -0.603 |
-
-On the worst path, 15 delay cells from the hold repair take 8.5 ns of its
-19.9 ns. The worst hold between units is from `bat_time`'s `now_r` into the
-1G receiver's alignment stage.
+The ten worst paths that the target lists start at a register of
+`bat_disc` and run through `bat_us_sync` and `bat_us1g_pcs` without a
+register, into `bat_stats` and `bat_us1g_fec`. The other failing endpoints
+were counted but not listed one by one. The receiving unit pads its inputs for hold against its own
+clock tree, whose insertion delay reaches 2.7 ns at the slow corner in
+`bat_stats`, while the budget assumes that an input may change at the edge.
+On the worst path (into the 1G port counters of `bat_stats`) 13 delay cells
+of that padding take 7.5 ns. The worst hold between units is from
+`bat_time`'s `now_r` into the 1G receiver's alignment stage.
 
 ## Known issues
 
 - The timing of the whole block by `make pnr-block` fails setup at the slow
-  corner by up to 4.89 ns on 4,077 endpoints, all on paths that pass
-  through one or two units without a register (Whole block). The layouts of
-  the units alone meet their port budget, which assumes a register beyond
-  every port.
+  corner by up to 3.25 ns on 4,020 endpoints between units. The worst paths
+  start in `bat_disc` and pass through two units without a register (Whole
+  block). Two
+  layouts were tried: the first, whose units also padded every path
+  straight through them for hold, missed by 4.89 ns. The units alone meet
+  their port budget, which assumes a register beyond every port and an
+  input that may change at the edge. Closing these paths needs a budget that
+  knows the clock insertion delay of the driving unit, with the top's clock
+  balanced across units, or a register on the paths.
 - `make synth-eq` has not proved the netlist of the full build equal to its
   RTL. Two runs on the loaded machine ended without an answer, at time
   limits of 30 and 62 minutes, with about 49,000 compare points still open
