@@ -511,6 +511,21 @@ means that the test is not the main cover for any finding.
        every word of every link's MIB agrees with the model.
      - ONU deregister request and another link's LLID at 1G
      - \-
+   * - ``top_1g_fec_v``
+     - Full build. A 1G ONU registered with FEC gets six host grants, each
+       for one FEC frame of 326 bytes and a REPORT, which the ONU model sends
+       after the frame. The frame goes clean, with /V/ in place of parity
+       byte 0, 20 and 31 of its 32, with /V/ in its data, and clean again.
+       Each /V/ is sent in the column of the running disparity, and nothing
+       else on the line is wrong. A /V/ frame never reaches the client and
+       counts once in ``US_CODE_DROP`` on the port and on its link, and in
+       neither ``US_FRAME`` nor ``US_FRAMES``. Each clean frame is delivered.
+       Every REPORT after a frame is taken (``US_MPCP`` and ``MPCP_REPORT``)
+       and leaves the RTT as the fiber model gives it. The /V/ counts as a
+       corrected symbol, because it stands for byte 0x00, and
+       ``US1G_CODE_ERR`` stays zero.
+     - frames counted with a reason
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -2507,7 +2522,7 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        cover point.
    * - ``us_sync_end_rules_s13``, ``us_sync_end_rules_s18``,
        ``us_sync_end_rules_s19``, ``us_sync_end_rules_s24``,
-       ``us_sync_end_rules_s29``
+       ``us_sync_end_rules_s29``, ``top_1g_fec_v``
      - It is a known failure, and a failing run writes no coverage data.
    * - ``ds_mac_mpcp_sample``
      - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in

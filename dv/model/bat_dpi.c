@@ -262,6 +262,7 @@ void bm_dpi_onu_dereg(int onu, int link) { bm_onu_deregister_request(onu, link);
 void bm_dpi_onu_wrong_llid(int onu, int link, int count) { bm_onu_wrong_llid(onu, link, count); }
 void bm_dpi_onu_overrun(int onu, int tq) { bm_onu_overrun(onu, tq); }
 void bm_dpi_onu_fire_early(int onu, long long bits) { bm_onu_fire_early(onu, bits); }
+void bm_dpi_onu_report_last(int onu, int on) { bm_onu_report_last(onu, on); }
 
 /* ONU clock at ONU line bit t, in line bits past the clock's zero modulo 2^32 TQ */
 int bm_dpi_onu_clock(int onu, long long t, int *tq, int *bits) {

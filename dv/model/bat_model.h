@@ -192,6 +192,8 @@ void bm_onu_overrun(int onu, int tq);
 /* Bursts are built that many line bits ahead of their start, so that the
    testbench can move them earlier on the line */
 void bm_onu_fire_early(int onu, int64_t bits);
+/* A 1G ONU sends the REPORT of a unicast burst after its client frames */
+void bm_onu_report_last(int onu, int on);
 int bm_report_burst_tq(int onu);
 int bm_onu_rate_1g(int onu);
 int bm_onu_link_fec(int onu, int link);

@@ -41,6 +41,7 @@ typedef struct {
   int64_t busy_until;
   int overrun_tq; /* TQ sent past the end of every unicast grant */
   int64_t early_bits; /* grants are built this much ahead of their start */
+  int report_last;    /* a 1G REPORT goes after the client frames of its burst */
   uint64_t rng;
   int count[BM_ONU_CNT_N];
 } onu_t;
@@ -405,6 +406,34 @@ static uint32_t queued_line_bytes(const link_t *k) {
   return bytes;
 }
 
+static void add_client_frames_1g(bm_burst_t *b) {
+  for (int i = 0; i < b->nframes; i++) {
+    uint16_t llid = b->frame_wrong_llid[i] ? (uint16_t)((b->llid + 1) & 0xFF) : b->llid;
+    bm_burst1g_add(b, llid, bm_frame_data(b->frame_ids[i]), bm_frame_len(b->frame_ids[i]), b->fec);
+  }
+}
+
+/* A REPORT sent last still comes first in the frame lookups, which take MPCP
+   frames first whatever the line order */
+static void mpcp_first_1g(bm_burst_t *b) {
+  int total = b->nframes_1g, clients = total - b->nmpcp;
+  int *start = (int *)malloc(sizeof(int) * (size_t)total);
+  int *len = (int *)malloc(sizeof(int) * (size_t)total);
+  uint8_t *fec = (uint8_t *)malloc((size_t)total);
+  for (int i = 0; i < total; i++) {
+    int from = (i + clients) % total;
+    start[i] = b->frame_start[from];
+    len[i] = b->frame_len[from];
+    fec[i] = b->frame_fec[from];
+  }
+  memcpy(b->frame_start, start, sizeof(int) * (size_t)total);
+  memcpy(b->frame_len, len, sizeof(int) * (size_t)total);
+  memcpy(b->frame_fec, fec, (size_t)total);
+  free(start);
+  free(len);
+  free(fec);
+}
+
 static int build_burst_1g(onu_t *o, const pending_t *p, int64_t start_bits) {
   link_t *k = &o->link[p->link];
   int id;
@@ -466,9 +495,15 @@ static int build_burst_1g(onu_t *o, const pending_t *p, int64_t start_bits) {
 
   /* Every MPCPDU carries the ONU time at its own start */
   bm_burst1g_begin(b, o->laser_on, o->sync_time);
+  int report_last = o->report_last && nmpcp == 1 && kinds[0] == BM_OPC_REPORT;
+  int client_groups = 0;
+  if (report_last) {
+    for (int i = 0; i < b->nframes; i++) client_groups += bm_line1g_groups(bm_frame_len(b->frame_ids[i]) + 4, b->fec);
+    add_client_frames_1g(b);
+  }
   uint8_t fields[8], frame[60];
   for (int i = 0; i < nmpcp; i++) {
-    uint32_t ts = b->ts + (uint32_t)(i * mpcp_groups / 2);
+    uint32_t ts = b->ts + (uint32_t)((client_groups + i * mpcp_groups) / 2);
     int n = 0;
     if (kinds[i] == BM_OPC_REG_REQ) {
       fields[n++] = k->dereg_request ? 0x03 : 0x01;
@@ -497,10 +532,8 @@ static int build_burst_1g(onu_t *o, const pending_t *p, int64_t start_bits) {
   }
   b->nmpcp = nmpcp;
   if (k->dereg_request && !b->disc) link_drop(o, p->link);
-  for (int i = 0; i < b->nframes; i++) {
-    uint16_t llid = b->frame_wrong_llid[i] ? (uint16_t)((b->llid + 1) & 0xFF) : b->llid;
-    bm_burst1g_add(b, llid, bm_frame_data(b->frame_ids[i]), bm_frame_len(b->frame_ids[i]), b->fec);
-  }
+  if (report_last) mpcp_first_1g(b);
+  else add_client_frames_1g(b);
   bm_burst1g_render(b);
   b->data_blocks = 0;
   o->busy_until = start_bits + b->bits + (int64_t)o->laser_off * BM_BITS_PER_TQ;
@@ -740,6 +773,10 @@ void bm_onu_overrun(int onu, int tq) {
 
 void bm_onu_fire_early(int onu, int64_t bits) {
   if (onu >= 0 && onu < onu_count) onus[onu].early_bits = bits < 0 ? 0 : bits;
+}
+
+void bm_onu_report_last(int onu, int on) {
+  if (onu >= 0 && onu < onu_count) onus[onu].report_last = on != 0;
 }
 
 void bm_onu_wrong_llid(int onu, int link, int count) {

@@ -18,6 +18,7 @@ module bat_tb_axis_sink
   int     ready_permille = 1000;
   bit     hold_low;
   int     frames;
+  int     errored;  // frames with TUSER error on their last beat
   int     beats;
   bit     in_frame;
   logic [7:0] link;
@@ -60,6 +61,7 @@ module bat_tb_axis_sink
       in_frame <= !i_tlast;
       if (i_tlast) begin
         frames++;
+        if (i_tuser[9]) errored++;
         sb.us_client(in_frame ? int'(link) : int'(i_tuser[7:0]), i_tuser[9], i_cycle);
       end
     end

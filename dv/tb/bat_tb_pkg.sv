@@ -229,6 +229,7 @@ package bat_tb_pkg;
   import "DPI-C" function void bm_dpi_onu_wrong_llid(input int onu, input int link, input int count);
   import "DPI-C" function void bm_dpi_onu_overrun(input int onu, input int tq);
   import "DPI-C" function void bm_dpi_onu_fire_early(input int onu, input longint bits);
+  import "DPI-C" function void bm_dpi_onu_report_last(input int onu, input int on);
   import "DPI-C" function int bm_dpi_onu_clock(input int onu, input longint t, output int tq, output int bits);
   import "DPI-C" function int bm_dpi_burst_info(input int id, input int what);
   import "DPI-C" function longint bm_dpi_burst_long(input int id, input int what);

@@ -75,6 +75,7 @@ module bat_tb_pma
   int        reg_llid[256];   // last REGISTER flags per LLID
   int        sd_cycles;
   longint    llid_burst_cycle[256];  // last unicast burst launched per LLID
+  int        llid_burst_id[256];  // and its burst, until the line retires it
   int        llid_owner[256];  // ONU named by the latest REGISTER for the LLID
   us_burst_t llid_bursts[256][$];  // latest unicast bursts per LLID, oldest first
   longint    deny_mac;  // DA of the latest REGISTER with the deny flag
@@ -486,6 +487,7 @@ module bat_tb_pma
     end
     if (llid < 256) begin
       llid_burst_cycle[llid] = i_cycle;
+      llid_burst_id[llid] = id;
       entry.bd_cycle = bd_bit / CYCLE_LINE_BITS;
       entry.end_cycle = end_bit / CYCLE_LINE_BITS + 1;
       entry.report_bytes = bm_dpi_burst_info(id, BI_REPORT);
@@ -939,6 +941,7 @@ module bat_tb_pma
   int        fault_1g_permille;
   int        fault_1g_kinds[$];
   int        faults_1g_applied[F1G_KINDS];
+  int        error_1g_plan[256][$];  // /V/ in the first client frame of the LLID's next FEC bursts
   bit        frame_dropped[BURST_FRAMES_1G];  // fate of the client frames of the latest 1G burst
   bit        frame_marked[BURST_FRAMES_1G];
   int        frame_reason[BURST_FRAMES_1G];  // per-link counter of a dropped frame
@@ -1068,6 +1071,10 @@ module bat_tb_pma
       if (!bm_dpi_burst_frame_wrong_llid(id, i) && bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) >= 60)
         candidates.push_back(i);
     if (candidates.size() == 0) return;
+    if (fec && error_1g_plan[llid].size() > 0) begin
+      error_propagation_1g(id, candidates[0], error_1g_plan[llid].pop_front());
+      return;
+    end
 
     fault = F1G_NONE;
     planned = -1;
@@ -1177,6 +1184,32 @@ module bat_tb_pma
       default: ;
     endcase
     if (frame_dropped[target]) dropped_1g++;
+  endfunction
+
+  // Sends one code-group of client frame target of an FEC burst as /V/, in
+  // the column of the running disparity: its parity byte at, or with at
+  // negative a byte in the middle of its data. /V/ marks the frame bad and
+  // takes the byte 0x00 in its codeword, a symbol error unless the byte sent
+  // was 0x00.
+  function automatic void error_propagation_1g(int id, int target, int at);
+    int index = bm_dpi_burst_info(id, BI_MPCP) + target;
+    int len = bm_dpi_burst1g_frame(id, index, BF_LEN);
+    int pos, value;
+    if (at < 0) pos = byte_pos(id, index, 7 + len / 2);
+    else pos = parity_pos(id, index, at / 16, at % 16);
+    value = bm_dpi_burst1g_symbol(id, pos);
+    if (at >= 16 * ((len + 7 + 238) / 239) || !bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, 8'hFE)) begin
+      $error("/V/ at %0d not placed in a frame of %0d bytes", at, len);
+      return;
+    end
+    if (value != 0) begin
+      expect_cw_corr++;
+      expect_symbols++;
+    end
+    frame_dropped[target] = 1'b1;
+    frame_reason[target] = LINK_US_CODE_DROP;
+    expect_count[bat_pkg::EV_US_CODE_DROP]++;
+    dropped_1g++;
   endfunction
 
   // Cycle of the OLT whose 1G word holds the last UI of a frame's last

@@ -14,7 +14,8 @@
 //   host_grant_tq(llid, bytes) sizes a host grant at the LLID's own rate.
 //   pma.fault_1g_plan[llid] and pma.fault_1g_kinds with pma.fault_1g_permille
 //   damage 1G bursts (F1G_* in bat_tb_pkg), and pma.expect_* hold what the
-//   port counters must count for them.
+//   port counters must count for them. pma.error_1g_plan[llid] puts a /V/
+//   into the first client frame of the LLID's next FEC bursts.
 // A file of control-plane tests defines BAT_TB_1G_CTRL and a task
 // run_test_1g_ctrl(string name, output bit found).
 
@@ -1151,6 +1152,113 @@ task automatic test_1g_onu_requests();
            delta[EV_US_LLID_DROP], delta[EV_DEREG], pma.bursts_1g);
 endtask
 
+// (l) /V/ IN AN FEC FRAME
+
+// One FEC frame of 326 bytes a burst, followed by the burst's REPORT. The
+// frame goes clean, with /V/ in place of its first, a middle and its last
+// parity byte, with /V/ in its data, and clean again. Every /V/ frame is
+// dropped and counted once as a coding drop, and the REPORT after it is taken.
+task automatic test_1g_fec_v();
+  bit done;
+  counters_t first_counts, last_counts, delta;
+  counters_1g_t first_1g, last_1g, delta_1g;
+  int link_words[3] = '{LINK_US_FRAMES, LINK_US_CODE_DROP, LINK_MPCP_REPORT};
+  longint link_first[3], link_delta[3];
+  int places[6];  // parity byte of the /V/, -1 in the data, -2 none
+  int llid, parity, frames_before, errored_before, delivered, id, dropped;
+  longint landed;
+  logic [31:0] value;
+  string label;
+  set_limit(1_500_000);
+  cfg_disc_period = 30_000;
+  start_up_1g(2_000_000);
+  poll_on = 1'b1;
+  cfg_fec_1g = 1'b1;
+  bring_up_1g(1, 1, 3000, 3000, 1000, 600_000, done);
+  apb.write(A_CTRL, 32'h0);
+  llid = bm_dpi_onu_link_llid(0, 0);
+  if (llid < 0) return;
+  check_llid_1g(0, 0, 1'b1);
+  poll_on = 1'b0;
+  wait (!poll_busy);
+  wait_cycles(20_000);
+  sb.marked_checked = 1'b1;
+  bm_dpi_onu_report_last(0, 1);
+
+  // 326 bytes with FCS are m = 333 protected bytes in two blocks
+  parity = 16 * ((326 + 7 + 238) / 239);
+  places = '{-2, 0, parity / 2 + 4, parity - 1, -1, -2};
+  foreach (places[c]) begin
+    int ids[$];
+    bit clean = places[c] == -2;
+    label = clean ? "clean FEC frame" : places[c] < 0 ? "FEC frame with /V/ in its data" :
+        $sformatf("FEC frame with /V/ as parity byte %0d of %0d", places[c], parity);
+    ids.push_back(random_frame(322, 322));
+    void'(bm_dpi_onu_enqueue(0, 0, ids[0]));
+    if (!clean) pma.error_1g_plan[llid].push_back(places[c]);
+    pma.clear_expect_1g();
+    read_counters(first_counts);
+    read_counters_1g(first_1g);
+    foreach (link_words[w]) begin
+      apb.read(A_MIB + 16'(128 * llid + 4 * link_words[w]), value);
+      link_first[w] = value;
+    end
+    frames_before = sink.frames;
+    errored_before = sink.errored;
+    landed = pma.llid_burst_cycle[llid];
+    host_grant(llid, host_grant_tq(llid, queued_units(llid, ids)));
+    for (int waited = 0; pma.llid_burst_cycle[llid] == landed && waited < 200_000; waited += 20) wait_cycles(20);
+    if (pma.llid_burst_cycle[llid] == landed) begin
+      check(1'b0, $sformatf("%s: no burst for its grant", label));
+      continue;
+    end
+
+    // The burst holds the frame and then its REPORT
+    id = pma.llid_burst_id[llid];
+    check(bm_dpi_burst_info(id, BI_FRAMES) == 1 && bm_dpi_burst_info(id, BI_MPCP) == 1 &&
+          bm_dpi_burst_info(id, BI_MPCP_FIRST) == bat_tb_pkg::OPC_REPORT && bm_dpi_burst_info(id, BI_FEC) == 1 &&
+          bm_dpi_burst1g_frame(id, 1, BF_LEN) == 326 &&
+          bm_dpi_burst1g_frame(id, 0, BF_START) > bm_dpi_burst1g_frame(id, 1, BF_START),
+          $sformatf("%s: the burst is not the frame followed by a REPORT", label));
+    check(pma.error_1g_plan[llid].size() == 0, $sformatf("%s: the /V/ was not placed", label));
+
+    // The frame's outcome and the REPORT, through the per-link counters
+    wait_cycles(6000);
+    read_counters(last_counts);
+    read_counters_1g(last_1g);
+    counter_delta(last_counts, first_counts, delta);
+    delta_1g_of(last_1g, first_1g, delta_1g);
+    foreach (link_words[w]) begin
+      apb.read(A_MIB + 16'(128 * llid + 4 * link_words[w]), value);
+      link_delta[w] = value - link_first[w];
+    end
+    delivered = sink.frames - frames_before;
+    dropped += int'(delta[EV_US_CODE_DROP]);
+    print_counters(label, delta);
+    $display("1G counters: %s", counters_1g_text(delta_1g));
+    check(delivered == int'(clean),
+          $sformatf("%s: %0d frame(s) delivered on o_us, %0d with TUSER error, expected %0d", label, delivered,
+                    sink.errored - errored_before, clean));
+    check(delta[EV_US_FRAME] == clean && delta[EV_US_CODE_DROP] == !clean,
+          $sformatf("%s: US_FRAME %0d and US_CODE_DROP %0d, expected %0d and %0d", label, delta[EV_US_FRAME],
+                    delta[EV_US_CODE_DROP], clean, !clean));
+    check(link_delta[0] == clean && link_delta[1] == !clean,
+          $sformatf("%s: link US_FRAMES %0d and US_CODE_DROP %0d, expected %0d and %0d", label, link_delta[0],
+                    link_delta[1], clean, !clean));
+    check(delta[EV_US_MPCP] == 1 && link_delta[2] == 1,
+          $sformatf("%s: the REPORT after it counted %0d in US_MPCP and %0d in MPCP_REPORT, expected 1", label,
+                    delta[EV_US_MPCP], link_delta[2]));
+    check(delta[EV_BURST_OK] == 1, $sformatf("%s: BURST_OK %0d, expected 1", label, delta[EV_BURST_OK]));
+    check_fault_counts(delta, delta_1g);
+    apb.read(A_RTT + 16'(4 * llid), value);
+    check(int'(value[15:0]) == pma.measured_rtt[llid],
+          $sformatf("%s: RTT %0d, the REPORT after it gives %0d", label, value[15:0], pma.measured_rtt[llid]));
+  end
+  check(sb.us_skipped == 0 && sb.us_matched == 2,
+        $sformatf("%0d clean frames matched, %0d lost, expected 2 and 0", sb.us_matched, sb.us_skipped));
+  $display("RESULT: 1g_fec_v bursts=%0d us_frames=%0d code_drops=%0d", $size(places), sb.us_matched, dropped);
+endtask
+
 // DISPATCH
 
 task automatic run_test_1g(string name, output bit found);
@@ -1169,6 +1277,7 @@ task automatic run_test_1g(string name, output bit found);
     "1g_backpressure": test_1g_backpressure();
     "1g_resets": test_1g_resets();
     "1g_onu_requests": test_1g_onu_requests();
+    "1g_fec_v": test_1g_fec_v();
     default: found = 1'b0;
   endcase
 endtask
