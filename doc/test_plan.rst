@@ -2541,13 +2541,22 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        cover point.
    * - ``us_sync_end_rules_s13``, ``us_sync_end_rules_s18``,
        ``us_sync_end_rules_s19``, ``us_sync_end_rules_s24``,
-       ``us_sync_end_rules_s29``, ``top_1g_fec_v``
+       ``us_sync_end_rules_s29``
      - It is a known failure, and a failing run writes no coverage data.
    * - ``ds_mac_mpcp_sample``
      - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in
        ``make test``. The lines of the MPCP frame builder are reached by
        ``ds_mac_smoke`` in the coverage list, and what this test adds to
        the figures has not been measured.
+   * - ``top_1g_fec_v``
+     - It runs in 15 s under Verilator with coverage, on the full build that
+       ``top_1g_traffic`` already compiles. Merged with the 1G runs of the
+       coverage list (``top_1g_traffic``, ``top_1g_line_errors``,
+       ``full_1g_wrap`` and the 1G unit runs, ``us1g_pcs_errprop``
+       included), it added no line, branch or cover point of the 1G units.
+       The 9 lines and 16 branches that it did add are MIB reads in
+       ``bat_regs`` and ``bat_stats``, which the statistics runs of the list
+       make as well. The merge with those runs has not been measured.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
