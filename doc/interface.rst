@@ -148,7 +148,11 @@ error block, and counted, when it passes 2,000 bytes with FCS (the rest of it is
 consumed and discarded), when TUSER error is set on its last beat, or when
 TVALID falls inside it (underrun; the rest of it is consumed and discarded).
 The client must keep TVALID high through a frame once its first beat is
-accepted, because the line cannot wait.
+accepted, because the line cannot wait. The error block takes the whole block
+in which the first beat not sent would start, so it follows the last block
+sent and can take the place of up to four bytes before that beat. With TUSER
+error the last beat is not sent, so a one-beat frame that starts at byte 4
+carries /S/ 55 D5 55 before its error block.
 
 The payload signals of a stream (data, keep, last, user) are undefined
 while its valid is low, after reset included.
@@ -176,9 +180,10 @@ discarded and counted (``DS_RESET_DISCARD``, once per frame) up to and including
 the first beat with TLAST, because a client that was not reset may be in the
 middle of a frame. A client that sees ``i_rst_n`` asserted must discard any
 upstream frame it has received without TLAST. Discovery stays closed for
-``ONU_TIMEOUT`` plus 6,400 TQ after the sweep, and no LLID is handed out in
-that time,
-because ONUs keep their LLIDs through the OLT's reset until their own timeout.
+``ONU_TIMEOUT`` plus 6,400 TQ after the sweep (with ``ONU_TIMEOUT`` as it
+stands during the hold), and no LLID is handed out in that time, because ONUs
+keep their LLIDs through the OLT's reset until their own timeout. Once open,
+discovery is not held again until the next ``i_rst_n``.
 
 ``i_presetn`` resets only the APB slave's protocol state: an access in progress
 is abandoned, and ``o_pready`` and ``o_pslverr`` return to their idle values.
@@ -207,9 +212,10 @@ x^58 + x^39 + 1 of 10GBASE-R, payload bit 2 of a block first. The state holds
 the last 58 scrambled bits with the newest in state bit 0, and each output bit
 is the input bit XOR state bits 38 and 57. Sync headers and parity blocks are never
 scrambled, and the scrambler state does not advance over them. The downstream
-scrambler starts from all ones after ``i_rst_n``. Upstream, both the ONU's
-scrambler and the OLT's descrambler are loaded with ``US_SEED`` as that state
-at the first payload bit after the burst delimiter.
+scrambler starts from all ones at the first block of the first codeword after
+the sweep. Upstream, both the ONU's scrambler and the OLT's descrambler are
+loaded with ``US_SEED`` as that state at the first payload bit after the burst
+delimiter.
 
 The downstream transmitter deletes all-idle blocks to make room for parity
 (see `Downstream codeword stream`_). Deletion happens before the scrambler, so
@@ -339,7 +345,11 @@ only while no MPCP frame is sent, because its two halves are written in
 separate accesses and a frame loaded between them carries one half of each.
 The late check of a GATE uses ``GATE_LEAD`` as it stood three cycles before
 the GATE is taken, so a write that completes in ``w`` applies to GATEs taken
-from ``w + 3``.
+from ``w + 3``. An MPCP frame is taken for sending 14 cycles before its /S/ block
+is at ``o_pma_tx_data``. A unicast GATE whose LLID is neither REGISTERING nor
+REGISTERED in the cycle before it is taken, 15 cycles before its /S/ block
+would be at ``o_pma_tx_data``, is not sent and counts in
+``DS_GATE_CANCEL``.
 
 A 1G ONU counts each waiting frame in its REPORT as the line bytes that the
 frame takes at 1.25 Gb/s, with its preamble and gap, and with its parity and
@@ -398,6 +408,13 @@ The OLT places a unicast grant at an arrival time ``A`` and sends start
 discovery grant is sent with start ``A`` and its window ends at
 ``A + length + 12512`` because the ONU's RTT is not known yet. The 12,512 TQ
 cover the longest fiber round trip (12,500 TQ), Lds and rounding.
+
+Placement uses the LLID's latest RTT. Counted from the cycle whose
+``i_pma_rx_data`` holds the last bit of a REPORT's /T/ block, requests taken
+for placement from the 77th cycle on use that REPORT's RTT, and requests
+taken up to the 72nd cycle use the previous one, while no other MPCP message
+waits ahead of the REPORT. Every grant of a GATE group uses the RTT of the
+group's first request.
 
 Every window, unicast or discovery, is followed by the gap
 
@@ -641,17 +658,18 @@ A grant of length ``L`` TQ is charged its footprint ``L + OG``, with
 REPORT-only grant. The footprint of ``b`` bytes is ``F(b) = T(b) + OG``.
 
 Passes start at boundaries. The first boundary is the first cycle after the
-sweep, and each later one is the first cycle whose ``localTime`` is at or
-past the previous boundary's ``localTime`` plus the ``DBA_CYCLE`` latched
-there. The first pass after ``i_rst_n`` starts at LLID 0 with every REPORT,
-credit and stamp at zero and no LLID eligible in a previous pass. A pass
-works as follows, with every value latched at its boundary. A host write of
-``LLID_CFG`` is applied by the pass of the first boundary at or after the
-cycle in which the write completes, and a write cut short by ``i_presetn``
-that still reaches the table is applied the same way.
+sweep, and each later one is the first cycle whose TQ count of
+``localTime`` is at or past the previous boundary's TQ count plus the
+``DBA_CYCLE`` latched there. The first pass after ``i_rst_n`` starts at LLID
+0 with every REPORT, credit and stamp at zero and no LLID eligible in a
+previous pass. A pass works as follows, with every value latched at its
+boundary. A host write of ``LLID_CFG`` is applied by the pass of the first
+boundary at or after the cycle in which the write completes, and a write cut
+short by ``i_presetn`` that still reaches the table is applied the same way.
 
 1. Capacity. ``K = DBA_CYCLE - max(0, H - H0)``, where ``H`` is the schedule
-   horizon (``next_free`` less ``localTime``, see below) and
+   horizon, ``next_free`` (see below) less the TQ count of ``localTime``,
+   both as they stood in the cycle before the boundary, and
    ``H0 = max(GATE_LEAD + 200 + 12509, LEAD + 6) + 3277``. That is the
    earliest arrival that every fiber length allows, 12,509 TQ being the
    largest RTT, plus the 4,096 cycles a pass may take to offer its
@@ -1091,8 +1109,9 @@ special code-groups in the column of the current running disparity is
 invalid. It is a disparity error when it is one of them in the other column,
 and a code violation otherwise. Both are invalid code-groups, and the text
 below does not distinguish them except for the byte that a frame takes: a
-disparity error stands for the byte of its table entry, a code violation and
-every special code-group inside a frame's bytes stand for 0x00. A K28.5 at an
+disparity error stands for the byte of its table entry (0x00 when that entry
+is a special code-group), a code violation and every special code-group
+inside a frame's bytes stand for 0x00. A K28.5 at an
 odd position is also invalid.
 
 Ordered sets
@@ -1333,9 +1352,11 @@ A burst ends at the first of these:
   or later are not part of the burst,
 - the receiver reset pulse of the next window rises.
 
-A frame still open when its burst ends is ended with an error. The dark line
-after a burst therefore counts nothing, and a later burst in the same
-discovery window locks afresh and is accepted on its own.
+The code-group that loses lock is the burst's last, and counts in
+``US1G_CODE_ERR`` when it is inside a frame. A frame still open when its
+burst ends is ended with an error. The dark line after a burst therefore
+counts nothing, and a later burst in the same discovery window locks afresh
+and is accepted on its own.
 
 A start counts only when its burst is still open after the fourth
 code-group after it, so that all of its 50 UI are part of the burst. A start
@@ -1366,7 +1387,8 @@ ends the frame. A /T/ ends a plain frame only when it is valid in the
 current column, and one with a disparity error is an invalid code-group of
 the frame. Inside an FEC frame every code-group of the data and of the parity
 other than the end of the data is a byte, an invalid one is left to the
-decoder, and a /V/ marks the frame bad. Only the end of its burst and the
+decoder, and a /V/ marks the frame bad. A K30.7 in the other column is a
+disparity error, not a /V/, so it is left to the decoder too. Only the end of its burst and the
 length limit below end an FEC frame early, because a K28.5 or K28.2 is one
 bit error from several data code-groups, and ending the frame there would
 lose a frame that the code corrects. A frame is also bad when its length
@@ -1835,11 +1857,14 @@ of 8 wait states also holds for an access that starts right after an
 phase came before such a reset still takes effect. While
 ``i_rst_n`` is asserted every access completes with PSLVERR and writes are
 ignored. A read of HGRANT or DEREG returns zero without PSLVERR. HGRANT and
-DEREG take the whole word whatever PSTRB is. A BD_TOL write above 8 stores
-8, and a SYNC_TIME write below 5 stores 5. The gap after each window keeps
-the upstream decoder's spacing without this floor (Grant arithmetic). With
-it, the ``2 WIN_TOL`` term of the gap keeps that spacing by itself.
-A DEREG write while the previous one has not been taken completes with PSLVERR
+DEREG take the whole word whatever PSTRB is. A BD_TOL write whose [3:0]
+value after byte strobes is above 8 stores 8, and a SYNC_TIME write whose
+[15:0] value is below 5 stores 5. The gap after each window keeps the
+upstream decoder's spacing without this floor (Grant arithmetic). With it,
+the ``2 WIN_TOL`` term of the gap keeps that spacing by itself. A DEREG is
+taken within 4 cycles after the cycle in which its write completes, or in the
+4th cycle after the sweep when written during it. A DEREG write set up
+before the cycle in which the previous one is taken completes with PSLVERR
 and is dropped. An event in the cycle of the W1C write of its bit leaves the
 bit set, and FEC_FATAL cannot be cleared until ``i_rst_n``.
 
@@ -1912,7 +1937,8 @@ Port counters
      - GATEs sent
    * - 7
      - DS_GATE_CANCEL
-     - GATEs cancelled for lateness or for a deregistered LLID
+     - GATEs cancelled for lateness or for an LLID neither REGISTERING nor
+       REGISTERED
    * - 8
      - DS_REG_SENT
      - REGISTERs sent
@@ -1961,7 +1987,8 @@ Port counters
      - frames dropped for an FCS error
    * - 23
      - US_CODE_DROP
-     - frames dropped for a block coding error or a cut burst
+     - frames dropped for a block coding error or a cut burst (10G data
+       blocks outside a frame are discarded and not counted)
    * - 24
      - US_FEC_MARKED
      - frames delivered or passed on marked by the FEC decoder
@@ -2150,7 +2177,8 @@ only. Without ``bat_stats`` the ``MIB``, ``SNAP``, ``STATS_CMD`` and
 ``STATS_CMD`` completes with PSLVERR.
 
 Without the allocator, ``DBA_CYCLE`` and ``DBA_POLL`` hold what is written,
-and ``DBA_STATUS``, ``DBA_PASSES`` and ``DBA_RPT_DROP`` read zero.
+``DBA_CYCLE`` after its clamp, and ``DBA_STATUS``, ``DBA_PASSES`` and
+``DBA_RPT_DROP`` read zero.
 
 Numbers
 -------
@@ -2171,6 +2199,11 @@ Numbers
      - 64 blocks, high-water mark at most 48
    * - upstream decoder latency
      - fixed, under 80 cycles (the measured figure is printed by the tests)
+   * - upstream 10G frame latency, from the cycle whose ``i_pma_rx_data``
+       holds the last bit of the frame's /T/ block to its first beat, with
+       no earlier frame waiting and TREADY high
+     - 73 to 75 cycles, measured by a trace of ``top_traffic``,
+       ``top_scale_128`` and ``dba_rates`` (the tests do not print it)
    * - maximum fiber round trip (20 km)
      - 12,500 TQ, so at most 12,509 TQ of RTT with Lds
    * - RTT field

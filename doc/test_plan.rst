@@ -524,6 +524,28 @@ means that the test is not the main cover for any finding.
        and leaves the RTT as the fiber model gives it. The /V/ counts as a
        corrected symbol, because it stands for byte 0x00, and
        ``US1G_CODE_ERR`` stays zero.
+   * - ``top_code_marks``
+     - Full build, a 10G ONU, a 1G ONU without FEC and one with FEC under
+       host grants. Each case is one burst of a REPORT and two or three
+       client frames, one of which, or the REPORT, the ONU damages: a /V/ in
+       the data, in preamble bytes 1 to 4 and 5 to 7, as the last FCS byte
+       and in the REPORT, /S/, /SF/ or /R/ in the data, and a K28.5 at an odd
+       position, of a plain frame; a /V/ in the data, as the last data byte
+       and in the REPORT, a code violation and a disparity error in the
+       parity, and a K28.5 at an odd and at an even position, of an FEC
+       frame; an error block, an all-control block with a reserved code and
+       a block of an undefined type in place of a data block, the first and
+       the last in place of the terminate block, an error block in the
+       REPORT, and random codes after a /T/ in lane 0, at 10G, each sent with
+       FEC parity over it. Frames of 2,004 bytes at each rate. Every frame
+       that the rules make bad is dropped and counted once in
+       ``US_CODE_DROP`` on the port and its link, the others are delivered
+       without TUSER error, and ``US_FRAME``, ``US_MPCP``,
+       ``US1G_CODE_ERR``, ``FEC1G_CW_CORR`` and ``FEC1G_SYMBOLS`` match the
+       faults. Then a REGISTER_REQ with a /V/ in a plain and an FEC frame,
+       and with an error block at 10G, in a discovery window: dropped and
+       counted, one ``COLLISION`` for the plain frame only, and the ONU
+       registers with its next REGISTER_REQ.
      - frames counted with a reason
      - \-
    * - ``dba_efficiency``
@@ -2559,6 +2581,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        make as well. The merge with those runs has not been measured.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
+   * - ``top_code_marks``
+     - It runs on the simulator in ``make test``. It came after the coverage
+       list was chosen, and what it adds to the figures has not been
+       measured.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
        ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,

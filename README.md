@@ -131,14 +131,14 @@ measured on.
 | codewords with up to 16 symbol errors | all corrected | all corrected | `make test` (us_fec_correct, us_fec_shortened) |
 | miscorrection in 10,000 codewords of 17 to 24 errors | none | none, all 10,000 marked failed | `make test` (us_fec_miscorrect) |
 | decode latency | fixed, under 80 cycles | 56 cycles | `make test` (us_fec_latency) |
-| upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of the MAC data rate times 27/31 (79.5% if the 66-bit line rate is taken instead), allocator build | `make test` (dba_efficiency) |
+| upstream efficiency, 64 backlogged ONUs, 1 ms cycle | at least 80% of the FEC-reduced capacity | 82.0% of 10 Gb/s of MAC data times 27/31, allocator build | `make test` (dba_efficiency) |
 | 1G ranging error, 1G ONUs at 0 to 20 km with sub-UI offsets | within 1 TQ | worst 0.594 TQ | `make test` (top_1g_ranging) |
 | 1G codewords with up to 8 symbol errors | all corrected | all corrected, 1,437 codewords with 0 to 8 errors | `make test` (us1g_fec_correct) |
 | 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
 | 1G frames at the full 1.25 Gb/s rate | none lost | none lost: 2,560 back-to-back 64-byte FEC frames, and 2,000-byte FEC frames followed by minimum frames | `make test` (top_1g_fec_min, top_1g_fec_mix, us1g_fec_budget) |
 | 1G frame buffer delivers every frame once, in order, with its own context | proved | bounded proof of 16 cycles at 4 buffer words and 2 queue entries, plain frames; the same checker bound into the unit bench at full size | `make formal`, `make test` (us1g_fec_*) |
-| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.68 ns (estimated period 10.12 ns; -0.88 ns in the netlist before repair, on a net of 15 loads that the repair buffers), full build with `US1G_EN = 1` | `make synth` (outside CI) |
-| size of the full build | none | 535,998 cells, 73,985 registers, 65 SRAM macros, 14.48 mm2 of cells and macros (8.17 of standard cells) | `make synth` (outside CI) |
+| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.63 ns (estimated period 10.17 ns; -0.16 ns in the netlist before repair, on a path inside the 1G receiver's delineation stage, Known issues), full build with `US1G_EN = 1` | `make synth` (outside CI) |
+| size of the full build | none | 535,122 cells, 73,986 registers, 65 SRAM macros, 14.46 mm2 of cells and macros (8.15 of standard cells) | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | not proved: two runs on the loaded machine ended without an answer at their time limits of 30 and 62 minutes, with no difference found (Known issues); each unit's own netlist is proved equivalent after layout by `make pnr` | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
 | line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.8% of lines and 98.0% of branches after exclusions (96.7% and 96.8% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.7% and 93.2%), 182 of 183 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 31 runs of the coverage list | `make coverage` |
@@ -164,8 +164,8 @@ rows are from the run of that release (77 minutes for all eleven units with 4
 cores). The relock change of `bat_us1g_pcs` that came after its layout
 changed only comments. `bat_stats_port` is laid out inside `bat_stats`. The
 glue of `bat_olt` (an OR of the event vectors and three gates on the REPORT
-handshake, no registers) is not laid out alone, so a path from one unit into
-another is timed whole only by `make synth`. The port delays assume a
+handshake, no registers) is not laid out alone. `make pnr-block` times the
+assembled block from the units' layouts (Whole block, below). The port delays assume a
 register beyond each port, so the combinational path of `bat_us1g_pcs` from
 `i_now` to its byte outputs, the least setup slack of the table, is also
 timed whole only by `make synth`. The hold repair works to a margin of 0.2
@@ -189,8 +189,51 @@ ns at the fast corner).
 | `bat_stats` (with `US1G_EN = 1`) | 92,992 | 34 | 4,522,100 (3,273,070) | 0.425 | +2.108 / +6.027 | +0.189 / +0.177 | 0 | 90,952 of 90,952 | equivalent |
 | `bat_regs` (with `STATS_EN = 1`, `US1G_EN = 1`) | 16,629 | 2 | 299,786 (98,977) | 0.478 | +4.096 / +4.533 | +0.349 / +0.142 | 0 | 19,106 of 19,106 | equivalent |
 
+### Whole block
+
+`make pnr-block` times the assembled block at both corners with every
+unit's routed netlist, extracted parasitics and own clock tree, the glue of
+`bat_olt` from synthesis and `syn/bat_olt.sdc` on the block's ports
+(`tools/README.rst`, Block timing). The top has no layout, so the clock
+reaches every unit at the same time and the wires between units have no
+parasitics. Paths between units also get the 0.1 ns that the port budget
+leaves for skew between the units' clock pins. On the layouts made under the
+present port budget, every hold check is met, but setup at the slow corner
+fails between units, and so the target fails:
+
+| worst slack, ns | slow | fast |
+| --- | --- | --- |
+| setup, whole block | -4.891 | +4.632 |
+| setup, between units | -4.891 (4,077 endpoints negative) | +4.632 |
+| hold, whole block | +0.194 | +0.104 |
+| hold, between units | +1.529 | +0.544 |
+
+Every failing path runs through at least one unit without a register, from
+a register of `bat_disc` or from `i_rst_n`. Each unit's hold repair pads its
+inputs, because an input may now change at the edge, and a path that passes
+through a unit is padded at each unit it enters.
+
+| start | units passed | end | setup slack at slow, ns |
+| --- | --- | --- | --- |
+| `u_disc/state_r[53][1]` | `bat_us_sync`, `bat_us1g_pcs` | `bat_stats` 1G port counter (`count_1g_r[15]`) | -4.891 |
+| `i_rst_n` | `bat_disc`, `bat_us_mac` | `bat_stats` port counter (`count_r[879]`) | -4.705 |
+| `bat_disc` | `bat_us_sync`, `bat_us1g_pcs` | `bat_us1g_fec` (3,877 endpoints) | -2.736 |
+| `bat_disc` | `bat_dba` | `bat_grant` (59 endpoints) | -2.189 |
+| `bat_disc` | `bat_dba`, `bat_grant` | `bat_dba` (50 endpoints) | -1.323 |
+| `bat_disc` | `bat_us_sync`, `bat_us1g_pcs` | `bat_us_sync` (7 endpoints) | -0.867 |
+| `bat_disc` | `bat_dba`, `bat_grant` | `bat_regs` (7 endpoints) | -0.603 |
+
+On the worst path, 15 delay cells from the hold repair take 8.5 ns of its
+19.9 ns. The worst hold between units is from `bat_time`'s `now_r` into the
+1G receiver's alignment stage.
+
 ## Known issues
 
+- The timing of the whole block by `make pnr-block` fails setup at the slow
+  corner by up to 4.89 ns on 4,077 endpoints, all on paths that pass
+  through one or two units without a register (Whole block). The layouts of
+  the units alone meet their port budget, which assumes a register beyond
+  every port.
 - `make synth-eq` has not proved the netlist of the full build equal to its
   RTL. Two runs on the loaded machine ended without an answer, at time
   limits of 30 and 62 minutes, with about 49,000 compare points still open
@@ -203,10 +246,11 @@ ns at the fast corner).
   pass into the 1G FEC encoder's store, and from the burst receiver's slot
   registers through that window check (`bat_us1g_pcs` decides a first start
   from `i_arm1g` of the same cycle, as its unit notes require) back into the
-  receiver's window tracker. They meet 12.8 ns with +2.68 ns to spare by the
-  synthesis estimate of the whole build, and in the netlist before repair
-  the second has +0.07 ns. The layout of each unit alone times them only in
-  part.
+  receiver's window tracker. They meet 12.8 ns with +2.63 ns to spare by the
+  synthesis estimate of the whole build. In the netlist before repair the
+  second has +0.04 ns, and a path inside the delineation stage (from its
+  code-group word to its output items) misses by 0.16 ns. That path lies
+  inside `bat_us1g_pcs` and meets the clock after its layout.
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
 - Synthesis warns that four array reads may pass the end of their array
   (`bat_regs.sv` line 316, `bat_us1g_pcs_frame.sv` lines 209, 430 and 457),
@@ -271,6 +315,23 @@ ns at the fast corner).
   order differently by one cycle: `tb_grant`, `tb_grant_1g`, `tb_dba`,
   `tb_dba_1g`, `tb_disc` and `tb_us_sync`. No check is known to depend on
   that cycle, and all of them pass under both simulators where run.
+- A /V/ that the ONU sends in place of a byte of a 1G FEC frame, after a
+  bit error in the code-group before it that leaves the other running
+  disparity, arrives as a disparity error (a K30.7 in the other column). It
+  is then left to the decoder and does not mark the frame bad, so the frame
+  is delivered when the decoder corrects it (review row M51). No test
+  covers the case.
+- The discovery hold after reset lasts `ONU_TIMEOUT` plus 6,400 TQ, summed
+  in 32 bits. An `ONU_TIMEOUT` within 6,400 TQ of 2^32 wraps the sum and
+  makes the hold end almost at once, where discovery itself clamps the
+  timeout it applies. No test covers such a value.
+- The interface leaves some outcomes of damaged 10G upstream blocks open,
+  and no test checks them: an all-idle or /S/ block inside a frame (which
+  drop counter, and whether the new /S/ opens a frame), an error block in
+  place of a terminate block with another frame behind it in the burst, an
+  error block in place of a /S/ block, and a sync header of 00 or 11 inside
+  a frame. Whether a 1G FEC frame of exactly 2,001 bytes has reached the
+  length limit at its last FCS byte is also open.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
 
