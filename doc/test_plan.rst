@@ -511,6 +511,19 @@ means that the test is not the main cover for any finding.
        every word of every link's MIB agrees with the model.
      - ONU deregister request and another link's LLID at 1G
      - \-
+   * - ``top_1g_fec_v``
+     - Full build. A 1G ONU registered with FEC gets six host grants, each
+       for one FEC frame of 326 bytes and a REPORT, which the ONU model sends
+       after the frame. The frame goes clean, with /V/ in place of parity
+       byte 0, 20 and 31 of its 32, with /V/ in its data, and clean again.
+       Each /V/ is sent in the column of the running disparity, and nothing
+       else on the line is wrong. A /V/ frame never reaches the client and
+       counts once in ``US_CODE_DROP`` on the port and on its link, and in
+       neither ``US_FRAME`` nor ``US_FRAMES``. Each clean frame is delivered.
+       Every REPORT after a frame is taken (``US_MPCP`` and ``MPCP_REPORT``)
+       and leaves the RTT as the fiber model gives it. The /V/ counts as a
+       corrected symbol, because it stands for byte 0x00, and
+       ``US1G_CODE_ERR`` stays zero.
    * - ``top_code_marks``
      - Full build, a 10G ONU, a 1G ONU without FEC and one with FEC under
        host grants. Each case is one burst of a REPORT and two or three
@@ -2557,6 +2570,15 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``make test``. The lines of the MPCP frame builder are reached by
        ``ds_mac_smoke`` in the coverage list, and what this test adds to
        the figures has not been measured.
+   * - ``top_1g_fec_v``
+     - It runs in 15 s under Verilator with coverage, on the full build that
+       ``top_1g_traffic`` already compiles. Merged with the 1G runs of the
+       coverage list (``top_1g_traffic``, ``top_1g_line_errors``,
+       ``full_1g_wrap`` and the 1G unit runs, ``us1g_pcs_errprop``
+       included), it added no line, branch or cover point of the 1G units.
+       The 9 lines and 16 branches that it did add are MIB reads in
+       ``bat_regs`` and ``bat_stats``, which the statistics runs of the list
+       make as well. The merge with those runs has not been measured.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
    * - ``top_code_marks``

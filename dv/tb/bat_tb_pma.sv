@@ -75,6 +75,7 @@ module bat_tb_pma
   int        reg_llid[256];   // last REGISTER flags per LLID
   int        sd_cycles;
   longint    llid_burst_cycle[256];  // last unicast burst launched per LLID
+  int        llid_burst_id[256];  // and its burst, until the line retires it
   int        llid_owner[256];  // ONU named by the latest REGISTER for the LLID
   us_burst_t llid_bursts[256][$];  // latest unicast bursts per LLID, oldest first
   longint    deny_mac;  // DA of the latest REGISTER with the deny flag
@@ -488,6 +489,7 @@ module bat_tb_pma
     end
     if (llid < 256) begin
       llid_burst_cycle[llid] = i_cycle;
+      llid_burst_id[llid] = id;
       entry.bd_cycle = bd_bit / CYCLE_LINE_BITS;
       entry.end_cycle = end_bit / CYCLE_LINE_BITS + 1;
       entry.report_bytes = bm_dpi_burst_info(id, BI_REPORT);
@@ -948,6 +950,7 @@ module bat_tb_pma
   int        faults_1g_applied[F1G_CASES];
   int        fault_target = -1;  // client frame of the next planned fault, random when negative
   int        mpcp_dropped;  // MPCP frames that planned faults drop
+  int        error_1g_plan[256][$];  // /V/ in the first client frame of the LLID's next FEC bursts
   bit        frame_dropped[BURST_FRAMES_1G];  // fate of the client frames of the latest 1G burst
   bit        frame_marked[BURST_FRAMES_1G];
   int        frame_reason[BURST_FRAMES_1G];  // per-link counter of a dropped frame
@@ -1004,16 +1007,22 @@ module bat_tb_pma
     return 1'b1;
   endfunction
 
-  // Sends /V/ in place of byte b of a frame. In an FEC frame it stands for
-  // 0x00, which the decoder corrects unless the byte was 0x00.
-  function automatic void send_v(int id, int index, int b, bit fec, bit decoded);
-    int pos = byte_pos(id, index, b);
+  // Sends /V/ at code-group pos, in the column of the running disparity, and
+  // returns whether it was placed. In an FEC frame it stands for 0x00, which
+  // the decoder corrects unless the byte was 0x00.
+  function automatic bit send_v_at(int id, int pos, bit fec, bit decoded);
     int value = bm_dpi_burst1g_symbol(id, pos);
-    void'(bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, 8'hFE));
+    if (!bm_dpi_burst1g_fault(id, pos, G1_SPECIAL, 8'hFE)) return 1'b0;
     if (fec && decoded && value[7:0] != 0) begin
       expect_cw_corr++;
       expect_symbols++;
     end
+    return 1'b1;
+  endfunction
+
+  // Sends /V/ in place of byte b of a frame
+  function automatic void send_v(int id, int index, int b, bit fec, bit decoded);
+    void'(send_v_at(id, byte_pos(id, index, b), fec, decoded));
   endfunction
 
   // Code-group position of byte b (preamble byte 1 is byte 0) and of parity
@@ -1093,6 +1102,10 @@ module bat_tb_pma
       if (!bm_dpi_burst_frame_wrong_llid(id, i) && bm_dpi_frame_len(bm_dpi_burst_frame(id, i)) >= 60)
         candidates.push_back(i);
     if (candidates.size() == 0) return;
+    if (fec && error_1g_plan[llid].size() > 0) begin
+      error_propagation_1g(id, candidates[0], error_1g_plan[llid].pop_front());
+      return;
+    end
 
     fault = F1G_NONE;
     planned = -1;
@@ -1271,6 +1284,24 @@ module bat_tb_pma
       default: ;
     endcase
     if (frame_dropped[target]) dropped_1g++;
+  endfunction
+
+  // Sends one code-group of client frame target of an FEC burst as /V/: its
+  // parity byte at, or with at negative a byte in the middle of its data.
+  function automatic void error_propagation_1g(int id, int target, int at);
+    int index = bm_dpi_burst_info(id, BI_MPCP) + target;
+    int len = bm_dpi_burst1g_frame(id, index, BF_LEN);
+    int pos;
+    if (at < 0) pos = byte_pos(id, index, 7 + len / 2);
+    else pos = parity_pos(id, index, at / 16, at % 16);
+    if (at >= 16 * ((len + 7 + 238) / 239) || !send_v_at(id, pos, 1'b1, 1'b1)) begin
+      $error("/V/ at %0d not placed in a frame of %0d bytes", at, len);
+      return;
+    end
+    frame_dropped[target] = 1'b1;
+    frame_reason[target] = LINK_US_CODE_DROP;
+    expect_count[bat_pkg::EV_US_CODE_DROP]++;
+    dropped_1g++;
   endfunction
 
   // 10G BLOCK FAULTS
