@@ -297,16 +297,19 @@ of that padding take 7.5 ns. The worst hold between units is from
   stopped (`doc/interface.rst`, MPCP frames). The register file does not
   enforce either rule.
 - Some 1G tests check less than their names suggest: `top_1g_switch_errors`
-  compares counter totals after the run, not the cycle of each count (that is
-  checked at unit level by `stats_rate_1g`); `full_1g_mixed_dba` and
+  compares counter totals after the run, not the cycle of each count (that
+  is checked at unit level by `stats_rate_1g`); `full_1g_mixed_dba` and
   `alloc_1g_mixed_dba` check that every ONU is served in order with valid
   grants, but compare no grant with the allocation model (`dba_1g_mixed`
   does, at unit level); `us1g_pcs_wrap` does not check that a window spans
   the wrap; `top_1g_discovery` has no partial overlap of two bursts;
   `full_1g_disc_deny` does not check the rate of each deny; and
-  `ds_mac_mpcp_sample` checks the 1G fields of MPCP frames only. The relock
-  after lost lock is tested with signal detect low for one word, not with a
-  receiver reset pulse or a drop of the rate in the same place.
+  `ds_mac_mpcp_sample` checks the 1G fields of MPCP frames only. The 1G PCS
+  bench's check of damaged frames compares their data bytes only, so a frame
+  whose damaged byte is not zero passes it whether it is marked bad or not
+  (`us1g_pcs_errprop` checks the mark itself). The relock after lost lock is
+  tested with signal detect low for one word, not with a receiver reset
+  pulse or a drop of the rate in the same place.
 - Several unit benches change a setting (`i_cfg`, a reset, a time jump) with
   a blocking write right after a clock edge, which the two simulators may
   order differently by one cycle: `tb_grant`, `tb_grant_1g`, `tb_dba`,
