@@ -23,6 +23,13 @@ placement takes the receiver reset lead into each window's earliest
 arrival, and the burst receiver raises every receiver reset pulse in the
 first cycle that the rule allows.
 
+After release 1.1, a /V/ in the parity of a 1G FEC frame marks the frame
+bad as the interface requires, every unit has been laid out again under a
+hold budget that both sides of a path between units share, and
+`make pnr-block` times the assembled block from the units' layouts. It meets
+hold at both corners and misses setup at the slow corner on paths through
+units (Known issues).
+
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
                 ^ GATE         ^ REGISTER
