@@ -728,7 +728,9 @@ of the relock after lost lock (row M39) and of the cycle in which an MPCP
 frame samples its configuration gave the rows M45 to M49. A review of the
 hold budget that the units now share in the layout constraints, and of the
 fix that marks a 1G FEC frame bad for a /V/ in its parity, gave the rows M50
-and M51.
+and M51. A review of the later change that cuts the hold check on paths
+straight through a unit and gives the resets the block's budget gave the rows
+M52 and M53.
 
 .. list-table::
    :header-rows: 1
@@ -1664,3 +1666,44 @@ and M51.
        with this case at parity bytes 1, 7 and 16 of 64-byte frames, left
        the three frames without bad in the RTL and the receiver model
        alike, and dropped the same frames sent without the bit error.
+   * - M52
+     - The resets keep the block's budget of 0.64 ns inside each unit, but
+       the block counts it from the edge at its own ``i_clk`` and a unit
+       times it from the edge at the unit's ``i_clk``, which the top's
+       clock reaches later. A data input keeps the whole 0.64 ns for that
+       delay, a reset only the hold slack left after the unit's repair. At
+       the fast corner that slack is +0.496 ns from ``i_presetn`` into
+       ``u_win.stats_orphan_r`` of ``bat_regs``, +0.547 ns from
+       ``i_rst_n`` in the same unit, +0.574 ns in ``bat_stats`` and
+       +0.609 ns in ``bat_us1g_mac``. A top clock that reaches
+       ``bat_regs`` 0.5 ns after the block's ``i_clk`` thus misses hold on
+       that register, which can leave reset a cycle before the rest of the
+       unit. The block timing takes the top's clock as ideal and gives
+       paths from the block's ports no allowance, and no document bounds
+       the insertion delay of the top's clock, so no run can show it.
+     - medium
+     - open. Either the resets take ``in_min`` inside a unit again, as
+       before the change, or ``reset_min`` is set below 0.64 ns by a
+       stated allowance for the top's clock insertion, and the block
+       timing delays every unit's clock pin by that allowance.
+     - none yet. Timing of the routed ``bat_regs``, ``bat_stats``,
+       ``bat_us1g_mac`` and ``bat_time`` alone at the fast corner gave
+       the slacks above (+0.682 ns in ``bat_time``).
+   * - M53
+     - The hold budget between units now rests on the hold check of every
+       unit's outputs from its registers, but the layout check reads the
+       exceptions of the final constraints only for the names of the reset
+       ports. In a copy of the routed ``bat_us1g_pcs``, the hold exception
+       of its final constraints was written without its ``-from`` list,
+       which removes every hold check at the outputs (165 endpoints at the
+       fast corner before, none after), and a case analysis holding
+       ``i_rst_n`` at 1 was added, which removes every hold check from the
+       reset (1,263 endpoints before, none after). The check passed the
+       copy. No flow step changes the exceptions today, so no layout is
+       affected yet.
+     - low
+     - open. The check should compare the exceptions and case analyses of
+       the final constraints with those that ``syn/bat_olt.sdc`` sets (the
+       cut on signal detect and the hold cut from the data inputs to the
+       outputs) and fail a unit on any other.
+     - none yet. The run on the changed copy of ``bat_us1g_pcs`` above.
