@@ -1682,10 +1682,12 @@ M52 and M53.
        paths from the block's ports no allowance, and no document bounds
        the insertion delay of the top's clock, so no run can show it.
      - medium
-     - open. Either the resets take ``in_min`` inside a unit again, as
-       before the change, or ``reset_min`` is set below 0.64 ns by a
-       stated allowance for the top's clock insertion, and the block
-       timing delays every unit's clock pin by that allowance.
+     - not fixed in the layout. The top's clock is not built, and the
+       README states the bound that it must meet: every unit's clock pin
+       within 0.1 ns of the others, and no later than 0.45 ns after the
+       block's ``i_clk`` at the fast corner, which the reset slacks above
+       allow with 0.05 ns to spare. A layout with ``reset_min`` lowered
+       by that allowance was not tried.
      - none yet. Timing of the routed ``bat_regs``, ``bat_stats``,
        ``bat_us1g_mac`` and ``bat_time`` alone at the fast corner gave
        the slacks above (+0.682 ns in ``bat_time``).
@@ -1702,8 +1704,10 @@ M52 and M53.
        copy. No flow step changes the exceptions today, so no layout is
        affected yet.
      - low
-     - open. The check should compare the exceptions and case analyses of
-       the final constraints with those that ``syn/bat_olt.sdc`` sets (the
-       cut on signal detect and the hold cut from the data inputs to the
-       outputs) and fail a unit on any other.
-     - none yet. The run on the changed copy of ``bat_us1g_pcs`` above.
+     - fixed: ``syn/check_layout.py`` fails a unit whose final constraints
+       hold a command other than clocks, port delays, drive, load and false
+       paths, or a false path other than the cut on signal detect and the
+       hold cut from exactly the data inputs to exactly the outputs
+     - ``make pnr`` (the check passed on all fourteen routed units, and
+       failed copies of ``bat_us1g_pcs`` with a case analysis added or one
+       port left out of the hold cut)

@@ -10,6 +10,11 @@ PLATFORM = "ihp-sg13g2"
 VARIANT = "base"
 SDC = Path(__file__).resolve().parent / "bat_olt.sdc"
 RESETS = {"i_rst_n", "i_presetn"}
+SIGNAL_DETECT = {"i_pma_sd", "i_pma_rx_sd"}
+SDC_COMMANDS = {
+    "create_clock", "current_design", "set_clock_uncertainty", "set_propagated_clock",
+    "set_input_delay", "set_output_delay", "set_driving_cell", "set_load", "set_false_path",
+}
 
 
 class Miss(Exception):
@@ -96,15 +101,20 @@ def port_delays(sdc):
         raise Miss(f"missing constraints {sdc}")
     found = {}
     clocks = set()
+    exceptions = []
     for number, line in sdc_commands(sdc):
         if line.startswith("create_clock"):
             match = re.search(r"\[get_ports \{?([^}\]]+)\}?\]", line)
             if not match:
                 raise Miss(f"{sdc}:{number}: clock port not parsed")
             clocks.update(match[1].split())
-        if re.match(r"set_(false_path|multicycle_path|max_delay|min_delay)\b", line):
+        command = line.split(maxsplit=1)[0] if line.strip() else ""
+        if command and not command.startswith("#") and command not in SDC_COMMANDS:
+            raise Miss(f"{sdc}:{number}: unexpected command {command}")
+        if command == "set_false_path":
             if re.search(r"\b(i_rst_n|i_presetn)\b", line):
                 raise Miss(f"{sdc}:{number}: the reset paths are not timed at the end")
+            exceptions.append((number, false_path(sdc, number, line)))
         if not re.match(r"set_(input|output)_delay\b", line):
             continue
         match = re.fullmatch(
@@ -117,7 +127,17 @@ def port_delays(sdc):
         direction, value, bound, ports = match.groups()
         for port in ports.split():
             found.setdefault((direction, bound[1:]), {})[port] = float(value)
-    return found, clocks
+    return found, clocks, exceptions
+
+
+def false_path(sdc, number, line):
+    """A false path as (hold only, from ports, to ports)."""
+    match = re.fullmatch(r"set_false_path( -hold)? -from (.+?)(?: -to (.+))?", " ".join(line.split()))
+    if not match:
+        raise Miss(f"{sdc}:{number}: false path not parsed")
+    hold, start, end = match.groups()
+    ports = lambda text: set(re.findall(r"\[get_ports \{([^}]+)\}\]", text or ""))
+    return bool(hold), ports(start), ports(end)
 
 
 def hold_budget(sdc):
@@ -177,7 +197,7 @@ def check(flow_dir, unit):
                 misses.append(f"negative {kind.replace('_', ' ')} {value:.3f} ns at {corner}")
 
     bits = port_bits(results / "6_final.v", unit)
-    delays, clocks = port_delays(results / "6_final.sdc")
+    delays, clocks, exceptions = port_delays(results / "6_final.sdc")
     if not clocks:
         misses.append("no clock in the final constraints")
     for direction in ("input", "output"):
@@ -186,6 +206,15 @@ def check(flow_dir, unit):
             if missing:
                 names = ", ".join(sorted(missing)[:5])
                 misses.append(f"{len(missing)} {direction}s without a {bound} delay ({names})")
+
+    # The only exceptions are the cut of signal detect and the hold cut of the
+    # paths straight through the unit, each exactly as the SDC states it.
+    data_inputs = bits["input"] - clocks - RESETS
+    for number, (hold, start, end) in exceptions:
+        through = hold and start == data_inputs and end == bits["output"]
+        detect = not hold and not end and start and start <= SIGNAL_DETECT
+        if not (through or detect):
+            misses.append(f"6_final.sdc:{number}: an exception that the SDC does not set")
 
     # The hold budget holds only if both sides of a path between units keep
     # the shared minimum delays, so a flow step that changed one fails here.

@@ -162,8 +162,9 @@ proves each routed netlist equal to its RTL. The full build has far more
 than 40,000 cells, so it is laid out unit by unit and not whole (a whole run
 was not tried). `syn/check_layout.py` fails the target on any unrouted net,
 router DRC violation, negative setup or hold slack at either corner, a port
-without both delays, a minimum port delay other than the SDC's budget, or a
-missing or unparsed report. `bat_stats_port` is laid out inside `bat_stats`.
+without both delays, a minimum port delay other than the SDC's budget, an
+exception or other command that the SDC does not set, or a missing or
+unparsed report. `bat_stats_port` is laid out inside `bat_stats`.
 All fourteen units were laid out on the RTL of this version, in three runs
 side by side with 3 cores each, in 10 minutes (0 to 3 minutes a unit,
 `bat_us_fec` the longest).
@@ -238,6 +239,13 @@ of that padding take 7.5 ns. The worst hold between units is from
   input that may change at the edge. Closing these paths needs a budget that
   knows the clock insertion delay of the driving unit, with the top's clock
   balanced across units, or a register on the paths.
+- The top's clock distribution is not built, and `make pnr-block` takes
+  the clock as reaching every unit at the same time as the block's `i_clk`.
+  The layouts need it to reach every unit's clock pin within 0.1 ns of the
+  others, and no later than 0.45 ns after the block's `i_clk` at the fast
+  corner, because a unit times the resets from its own clock pin with the
+  block's budget of 0.64 ns and keeps as little as +0.496 ns of reset hold
+  slack (`bat_regs`, review row M52).
 - `make synth-eq` has not proved the netlist of the full build equal to its
   RTL. Two runs on the loaded machine ended without an answer, at time
   limits of 30 and 62 minutes, with about 49,000 compare points still open
