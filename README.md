@@ -148,7 +148,7 @@ measured on.
 | size of the full build | none | 535,122 cells, 73,986 registers, 65 SRAM macros, 14.46 mm2 of cells and macros (8.15 of standard cells) | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | not proved: two runs on the loaded machine ended without an answer at their time limits of 30 and 62 minutes, with no difference found (Known issues); each unit's own netlist is proved equivalent after layout by `make pnr` | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
-| line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.8% of lines and 98.0% of branches after exclusions (96.7% and 96.8% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.7% and 93.2%), 182 of 183 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 31 runs of the coverage list | `make coverage` |
+| line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.8% of lines and 98.0% of branches after exclusions (96.7% and 96.8% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.9% and 93.4%), 182 of 183 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 32 runs of the coverage list | `make coverage` |
 | mutants | every one killed | of the first 30, 27 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason; of the 12 drawn in the 1G units, 8 killed and 4 proved equivalent (mutants 32, 33 and 35 of `bat_us1g_pcs` by a miter of its delineation stage from reset, with five input facts assumed, Known issues), all in CI | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement of windows of both rates | `make formal` |
 | LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
@@ -266,9 +266,10 @@ of that padding take 7.5 ns. The worst hold between units is from
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
 - Synthesis warns that four array reads may pass the end of their array
   (`bat_regs.sv` line 316, `bat_us1g_pcs_frame.sv` lines 209, 430 and 457),
-  where simulation gives X and the netlist any value. The case arms of the
-  `bat_regs` read keep its index in range. The three PCS reads have not been
-  examined.
+  where simulation gives X and the netlist any value. `make elab` warns of
+  the same reads and, in the allocator and full builds, of a fifth
+  (`bat_us1g_pcs_align.sv` line 187). The case arms of the `bat_regs` read
+  keep its index in range. The four PCS reads have not been examined.
 - The proofs of mutants 32, 33 and 35 are made on the delineation stage of
   `bat_us1g_pcs`, not on the whole unit, whose miter did not finish in a
   time that CI allows. They assume five facts of the stage's inputs, argued
