@@ -2450,11 +2450,11 @@ bad (one for the data, one for the parity), and this run reaches both.
      - cover points
      - CPU time
    * - the coverage list, ``make coverage`` in the two-core CI timing run
-     - 31
+     - 32
      - 97.8% (96.7%)
      - 98.0% (96.8%)
      - 182 of 183, the missing one unreachable
-     - 31.3 minutes wall for the target with its builds at ``JOBS=2`` on two
+     - 17.3 minutes wall for the target with its builds at ``JOBS=2`` on two
        cores
    * - the coverage list before the reduced and allocator builds left it
        (with ``us1g_pcs_start`` and the fixed ``c_fec1g_frame_marked``)
@@ -2481,9 +2481,12 @@ bad (one for the data, one for the parity), and this run reaches both.
      - 284 minutes of runs, builds not counted
 
 The figures are after the exclusions, with those before them in
-parentheses. The first row is from the CI run of release 1.1 on two cores,
-with every unit held to the target at 93% or more of its lines and branches
-(``bat_us1g_pcs`` 93.7% and 93.2%, ``bat_regs`` 93.7% and 93.0%). The second
+parentheses. The first row is from the two-core CI timing run of the
+present RTL, with ``us1g_pcs_errprop`` in the list, and every unit held to
+the target at 93% or more of its lines and branches (``bat_us1g_pcs`` 93.9%
+and 93.4%, ``bat_regs`` 93.7% and 93.0%). The CI run of release 1.1 gave
+the same merged figures from 31 runs (``bat_us1g_pcs`` 93.7% and 93.2%). The
+second
 row is from a run of the same RTL with the list as it was before the runs of the reduced and allocator builds were
 replaced by full-build runs (tests left out, below). That run failed the
 target only because ``us1g_pcs_relock`` was not yet named in the table of
