@@ -368,7 +368,8 @@ A clean clone of the present tree with an empty `HOME` passed `.ci/run` in
 43.0 minutes on two cores (`taskset -c 0,1 env JOBS=2 .ci/run`, with little
 else running on the machine's other cores): `make test` 17.0 minutes,
 `make coverage` 17.3, and `make lint`, `make elab`, `make mutants` and
-`make formal` 8.7 together. Release 1.1 took 93.5 minutes in the same way,
+`make formal` 8.7 together. On eight cores (`JOBS=8`) it took 21.6 minutes,
+with `make test` 4.3 and `make coverage` 13.1. Release 1.1 took 93.5 minutes in the same way,
 with `make test` at 40.9 minutes, on a machine loaded by other work. To stay
 inside the two-hour limit, the further seeds of 32 long tests run only in
 `make test-more` (all 32 passed on every seed on the RTL of release 1.1,
