@@ -2202,8 +2202,9 @@ Numbers
    * - upstream 10G frame latency, from the cycle whose ``i_pma_rx_data``
        holds the last bit of the frame's /T/ block to its first beat, with
        no earlier frame waiting and TREADY high
-     - 73 to 75 cycles, measured by a trace of ``top_traffic``,
-       ``top_scale_128`` and ``dba_rates`` (the tests do not print it)
+     - 73 to 76 cycles over every bit alignment of the burst (traces of
+       ``top_traffic``, ``top_scale_128`` and ``dba_rates`` saw 73 to 75,
+       and the tests do not print it)
    * - maximum fiber round trip (20 km)
      - 12,500 TQ, so at most 12,509 TQ of RTT with Lds
    * - RTT field
