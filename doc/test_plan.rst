@@ -2567,7 +2567,8 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
    * - ``us_sync_end_rules_s13``, ``us_sync_end_rules_s18``,
        ``us_sync_end_rules_s19``, ``us_sync_end_rules_s24``,
        ``us_sync_end_rules_s29``
-     - It is a known failure, and a failing run writes no coverage data.
+     - It runs ``us_sync_end_rules`` on further seeds, and what it adds to
+       the runs of the coverage list has not been measured.
    * - ``ds_mac_mpcp_sample``
      - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in
        ``make test``. The lines of the MPCP frame builder are reached by
