@@ -860,6 +860,18 @@ means that the test is not the main cover for any finding.
        the wrap, so that it wraps while a burst leaves the receiver.
      - ``localTime`` wrapping during a grant
      - \-
+   * - ``us_sync_wide_wrap``
+     - The window scenarios with ``WIN_TOL`` at its largest (255 TQ) and a
+       2,000 TQ receiver reset lead. ``localTime`` wraps in the discovery
+       window that takes several bursts.
+     - ``localTime`` wrapping during a grant
+     - \-
+   * - ``us_sync_wide_tol_wrap``
+     - The tolerance scenarios at ``WIN_TOL`` of 255, 200 and 254 TQ with a
+       2,000 TQ receiver reset lead. One expected delimiter falls exactly on
+       the wrap, so its tolerance zone spans it.
+     - ``localTime`` wrapping during a grant
+     - \-
    * - ``us_sync_cut``
      - Bursts with the end delimiter lost, cut with the window close in the
        third or fourth parity block of the last codeword or in the block
@@ -2564,6 +2576,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - It repeats the test of the same name without ``_fv`` with the formal
        checkers bound, which are not shipped RTL, and adds no line, branch or
        cover point.
+   * - ``us_sync_wide_wrap``, ``us_sync_wide_tol_wrap``
+     - They check the window arithmetic at the largest tolerance across the
+       wrap. They were added after the coverage figures above and have not
+       been measured against the coverage list.
    * - ``us_sync_end_rules_s13``, ``us_sync_end_rules_s18``,
        ``us_sync_end_rules_s19``, ``us_sync_end_rules_s24``,
        ``us_sync_end_rules_s29``

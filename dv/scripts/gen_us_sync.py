@@ -77,6 +77,9 @@ SHORT_CFG = {"laser_on": 4, "sync_time": 6, "laser_off": 16, "guard": 4, "rx_res
 # receiver reset falls due 2 TQ after the latest end of the burst before, so it often waits for that burst
 TIGHT_CFG = {"laser_off": 6, "guard": 2, "rx_reset_lead": 2}
 
+# Largest arrival tolerance and a long receiver reset lead, with LASER_OFF + GUARD the largest term of the gap
+WIDE_CFG = {"win_tol": 255, "rx_reset_lead": 2000, "laser_off": 2300}
+
 # A short line with every scenario kind, windows all in the list from the start
 SMOKE_CFG = {"laser_on": 4, "sync_time": 6, "laser_off": 4, "guard": 4, "win_tol": 2, "bd_tol": 4, "rx_reset_lead": 6}
 
@@ -133,6 +136,7 @@ class Line:
         self.cfg = dict(DEFAULT_CFG)
         self.cfg.update(cfg)
         self.tight = args.tight
+        self.reset_room = self.cfg["rx_reset_lead"] if args.wide else 0  # keeps appends ahead of a long lead
         self.cfg["us_seed"] = rng.getrandbits(58)
         self.time_start = args.time_start
         self.writes = []
@@ -152,7 +156,7 @@ class Line:
         self.pulse_windows = []  # windows owed a receiver reset pulse
         self.receiving = []  # (segment, first cycle, last cycle) in which an accepted burst holds the pulse off
         self.origin = -self.time_start * BITS_PER_TQ
-        self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 200
+        self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 200 + self.reset_room
         self.end_bit = 0
         self.counts = {}
         self.command(0, "G " + " ".join(f"{k}={v:x}" for k, v in self.cfg.items()))
@@ -207,8 +211,8 @@ class Line:
 
     def quiet_change(self, **values):
         """Changes the configuration between windows, with no window in the list."""
-        self.gap(100)
-        bit = self.bit_at(self.cursor - 60)
+        self.gap(100 + self.reset_room)
+        bit = self.bit_at(self.cursor - 60 - self.reset_room)
         cycle = self.cycle_of(bit)
         self.set_cfg(cycle, **values)
         self.last_append = cycle + 1
@@ -239,6 +243,8 @@ class Line:
         if append is None:
             # bat_grant appends a window some hundreds of TQ before its start
             lead = lead or self.rng.randrange(60, 600)
+            if self.reset_room:
+                lead = max(lead, self.reset_room + self.rng.randrange(60, 600))
             append = max(self.last_append, self.cycle_reaching(start - lead), self.segment_start + SWEEP_CYCLES)
         assert append < self.cycle_reaching(start - cfg["rx_reset_lead"]) - 20
         self.last_append = append
@@ -532,7 +538,7 @@ class Line:
         self.segment += 1
         self.segment_start = cycle + length
         self.origin = self.segment_start * WORD - self.time_start * BITS_PER_TQ
-        self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 120
+        self.cursor = self.time_start + (SWEEP_CYCLES * 4) // 5 + 120 + self.reset_room
         self.last_append = 0
         self.windows1g = 0
 
@@ -625,7 +631,7 @@ def plan_tolerance(line, rng, args):
         if len(group) < 2 and (not group or (group[0] < CW_DATA) != (data_blocks < CW_DATA)):
             group.append(data_blocks)
     llid = 7
-    for tol in (2, 1, 4):
+    for tol in (255, 200, 254) if args.wide else (2, 1, 4):
         line.quiet_change(win_tol=tol)
         span = tol * BITS_PER_TQ
         for residue in range(5):
@@ -642,7 +648,7 @@ def plan_tolerance(line, rng, args):
                 line.event(EV_BURST_UNEXPECTED, line.cycle_of(bd_bit + BLK - 1),
                            line.cycle_of(burst["end"]) + EVENT_SLACK)
                 line.missed(window)
-    line.quiet_change(win_tol=2)
+    line.quiet_change(win_tol=WIDE_CFG["win_tol"] if args.wide else 2)
 
 
 def plan_windows(line, rng, args):
@@ -679,7 +685,7 @@ def plan_windows(line, rng, args):
     line.expect_burst(window, burst, cut_at=line.bit_at(window["stop"] + tol))
     window = line.window(window_length(line, 20), 0x28)
     line.gap(40)
-    burst = line.burst(unicast_offset(line, window, rng), 40, 0, 0)
+    burst = line.burst(unicast_offset(line, window, rng), 40 + (6 * tol if args.wide else 0), 0, 0)
     line.expect_burst(window, burst, cut_at=line.bit_at(window["stop"] + tol))
 
     # burst in the window of an LLID that is not active
@@ -1692,6 +1698,7 @@ def main():
     parser.add_argument("--mode", choices=MODES, required=True)
     parser.add_argument("--short", action="store_true", help="short laser and sync times")
     parser.add_argument("--tight", action="store_true", help="windows packed at the placement minimum")
+    parser.add_argument("--wide", action="store_true", help="largest arrival tolerance, long receiver reset lead")
     parser.add_argument("--time-start", type=lambda text: int(text, 0), default=0, help="localTime after reset, TQ")
     args = parser.parse_args()
     rng = random.Random(args.seed * 104729 + MODES.index(args.mode))
@@ -1701,6 +1708,8 @@ def main():
         cfg.update(SHORT_CFG)
     if args.tight:
         cfg.update(TIGHT_CFG)
+    if args.wide:
+        cfg.update(WIDE_CFG)
     line = Line(args, rng, cfg)
     PLANS[args.mode](line, rng, args)
     line.gap(100)
