@@ -91,8 +91,9 @@ Its properties are these:
 What it leaves out:
 
 - The wrap of the 16-bit last-seen field. Stored times are ages in the model,
-  so the modulo comparisons are not checked here, and the unit testbench does
-  not reach a wrap either.
+  so the modulo comparisons are not checked here. The unit test
+  ``disc_largest`` takes them to the edge of their half range and across the
+  wrap of the field.
 - Host reads other than in the worst-case arrival slot, and LLID_STATE reads,
   which come from flops.
 - The last-seen and MAC words of a FREE or QUARANTINE LLID, which only the

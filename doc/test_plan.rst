@@ -1217,6 +1217,21 @@ means that the test is not the main cover for any finding.
        end.
      - \-
      - C2, C3, M12
+   * - ``disc_largest``
+     - ``bat_disc`` with ``ONU_TIMEOUT`` at 2^32 - 1, so the timeout of
+       2^27 - 2^14 TQ applies. A silent LLID times out within its bounds
+       while another reports, and an LLID deregistered late in a last-seen
+       unit stays in quarantine for the longest time and is then released. A
+       REGISTER_ACK window that ends 107,000,000 TQ ahead, about the largest
+       schedule horizon, is found missing between 1,000 and 9,100 TQ after
+       its end. An LLID whose REGISTER_ACK grant is never placed is
+       deregistered at its REGISTER_REQ deadline, which LAST_SEEN shows.
+       Time runs fast up to each limit and at its own pace across it, and
+       the last-seen field wraps on the way. The scoreboard of
+       ``disc_quar_release`` runs as well, with the formal checkers of
+       ``bat_disc`` bound.
+     - last-seen and release compares at the edge of their half range
+     - \-
    * - ``disc_rate_1g_unit``
      - ``bat_disc`` with discovery requests under ``DISC_RATE`` 0, 1 and 2 and
        random overheads, each rate and length against the rule of the unit
@@ -2585,6 +2600,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
    * - ``model_selftest``
      - It checks the C reference model alone and compiles no RTL.
    * - ``top_code_marks``
+     - It runs on the simulator in ``make test``. It came after the coverage
+       list was chosen, and what it adds to the figures has not been
+       measured.
+   * - ``disc_largest``
      - It runs on the simulator in ``make test``. It came after the coverage
        list was chosen, and what it adds to the figures has not been
        measured.

@@ -166,6 +166,7 @@ module tb_disc;
   logic place_align;  // end windows place_align_tq short of a last-seen unit boundary
   longint place_align_tq;
   longint ack_time64[LLID_N];
+  logic req_block;  // take no grant request
 
   always @(posedge clk) begin
     place_valid <= 1'b0;
@@ -174,7 +175,7 @@ module tb_disc;
       place_due   <= 1'b0;
       place_delay <= 0;
     end else begin
-      req_ready <= (rnd() % 4) != 0;
+      req_ready <= !req_block && (rnd() % 4) != 0;
       if (req_valid && req_ready) begin
         if (place_due) fail("second request before the first was placed");
         req_seen.push_back(req);
@@ -1554,6 +1555,176 @@ module tb_disc;
     if (takes_seen < 200) fail("too few LLIDs taken");
   endtask
 
+  // LARGEST TIMEOUT AND HORIZON TEST
+  // ONU_TIMEOUT at its largest value and a REGISTER_ACK window near the
+  // largest schedule horizon bring the 16-bit last-seen and release compares
+  // to the edge of their half range. Time runs fast up to each edge and at its
+  // own pace across it. LLID 1 reports now and then to stay REGISTERED.
+  localparam longint TIMEOUT_MAX_TQ = (longint'(1) << 27) - (longint'(1) << 14);
+  localparam longint KEEP_TQ = 40_000_000;
+  localparam longint HORIZON_TQ = 107_000_000;  // list full of the longest windows
+  localparam longint MISSING_ACK_LATEST_TQ = 9_100;
+  localparam longint TIMEOUT_LATEST_TQ = 13_200;
+  localparam longint QUAR_EXTRA_TQ = 6_400;
+  longint keep_last;
+
+  // Runs time at jump TQ a cycle up to target, or until the LLID leaves
+  // its state, keeping LLID 1 alive on the way.
+  task automatic run_until(input longint target, input int jump, input llid_t llid);
+    jump_tq = jump;
+    while (now64 < target && llid_active[llid]) begin
+      @(posedge clk);
+      if (llid_active[1] && now64 - keep_last >= KEEP_TQ) begin
+        send(MSG_REPORT, 8'd1, 1'b0, onu_mac(1), '0, '0, 16'd201);
+        keep_last = now64;
+      end
+    end
+    jump_tq = 0;
+  endtask
+
+  // Runs time up to a fixed distance before a limit, then slowly across it
+  task automatic approach(input longint limit, input llid_t llid);
+    run_until(limit - 2_000_000, 100_000, llid);
+    run_until(limit - 20_000, 50, llid);
+  endtask
+
+  task automatic wait_state(input llid_t llid, input logic [1:0] state, input longint limit_tq,
+                            output longint at64);
+    logic [31:0] data;
+    longint start = now64;
+    do begin
+      repeat (40) @(posedge clk);
+      host_read(llid, 2'd3, data);
+    end while (data[1:0] != state && now64 - start < limit_tq);
+    at64 = now64;
+    if (data[1:0] != state)
+      fail($sformatf("LLID %0d in state %0d, not %0d, after %0d TQ", llid, data[1:0], state,
+                     limit_tq));
+  endtask
+
+  task automatic run_largest();
+    logic [31:0] data;
+    longint t0, td, tr, tf, limit, unit_req, deadline;
+    llid_t llid;
+
+    jump_tq = 20;
+    while (disc_hold) @(posedge clk);
+    jump_tq = 0;
+    repeat (20) @(posedge clk);
+    cfg.disc_en = 1'b0;
+    cfg.onu_timeout = '1;
+    repeat (4) @(posedge clk);
+
+    // MPCP TIMEOUT
+    $display("tb_disc: MPCP timeout at the largest ONU_TIMEOUT");
+    register(0, 8'd0);
+    register(1, 8'd1);
+    keep_last = now64;
+    t0 = ack_time64[0];
+    approach(t0 + TIMEOUT_MAX_TQ, 8'd0);
+    if (!llid_active[0])
+      fail($sformatf("silent LLID deregistered %0d TQ after its ACK", now64 - t0));
+    run_until(t0 + TIMEOUT_MAX_TQ + TIMEOUT_LATEST_TQ + 2 * UNIT_TQ, 0, 8'd0);
+    td = now64;
+    if (llid_active[0]) fail("silent LLID not deregistered at the largest ONU_TIMEOUT");
+    else if (td - t0 <= TIMEOUT_MAX_TQ || td - t0 > TIMEOUT_MAX_TQ + TIMEOUT_LATEST_TQ)
+      fail($sformatf("silent LLID deregistered %0d TQ after its ACK, timeout %0d", td - t0,
+                     TIMEOUT_MAX_TQ));
+    if (!llid_active[1]) fail("reporting LLID deregistered");
+
+    // QUARANTINE
+    // LLID 1 is deregistered late in a last-seen unit, where its release
+    // lands 32,767 units ahead, the most that the signed compare takes.
+    $display("tb_disc: quarantine at the largest ONU_TIMEOUT");
+    while (now64 % UNIT_TQ < 3000 || now64 % UNIT_TQ > 3500) @(posedge clk);
+    host_dereg(8'd1);
+    while (llid_active[1]) @(posedge clk);
+    tr = now64;
+    $display("tb_disc: LLID 1 deregistered %0d TQ into its unit", tr % UNIT_TQ);
+    for (int l = 0; l < 2; l++) begin
+      host_read(llid_t'(l), 2'd3, data);
+      if (data[1:0] != 2'd3)
+        fail($sformatf("LLID %0d in state %0d right after its deregistration", l, data[1:0]));
+    end
+    limit = td + TIMEOUT_MAX_TQ + QUAR_EXTRA_TQ;
+    jump_tq = 100_000;
+    while (now64 < limit - 2_000_000) begin
+      repeat (5) @(posedge clk);
+      host_read(8'd1, 2'd3, data);
+      if (data[1:0] != 2'd3) begin
+        fail($sformatf("LLID 1 left quarantine %0d TQ after its deregistration", now64 - tr));
+        break;
+      end
+    end
+    jump_tq = 50;
+    while (now64 < limit - 20_000) @(posedge clk);
+    jump_tq = 0;
+    wait_state(8'd0, 2'd0, 20_000 + 3 * UNIT_TQ, tf);
+    if (tf - td > TIMEOUT_MAX_TQ + QUAR_EXTRA_TQ + 2 * UNIT_TQ)
+      fail($sformatf("LLID 0 released %0d TQ after its timeout", tf - td));
+    wait_state(8'd1, 2'd0, tr - td + 3 * UNIT_TQ, tf);
+    if (tf - tr > TIMEOUT_MAX_TQ + QUAR_EXTRA_TQ + 2 * UNIT_TQ)
+      fail($sformatf("LLID 1 released %0d TQ after its deregistration", tf - tr));
+
+    // REGISTER_ACK WINDOW NEAR THE LARGEST HORIZON
+    // The free list hands out LLID 2 next, and its window ends HORIZON_TQ
+    // ahead. No REGISTER_ACK comes.
+    $display("tb_disc: REGISTER_ACK window near the largest horizon");
+    reg_seen.delete();
+    req_seen.delete();
+    place_ahead = int'(HORIZON_TQ);
+    horizon = tq_t'(HORIZON_TQ + 100_000);
+    llid = 8'd2;
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(2), REQ_FLAG_REGISTER, '0, 16'd102);
+    expect_reg(REG_FLAG_REGISTER, llid, onu_mac(2), 200);
+    repeat (15) @(posedge clk);
+    expect_ack_req(llid, 200);
+    repeat (20) @(posedge clk);
+    limit = place_stop64[llid] + 1_000;
+    approach(limit, llid);
+    if (!llid_active[llid])
+      fail($sformatf("LLID %0d deregistered %0d TQ before its window end", llid,
+                     place_stop64[llid] - now64));
+    run_until(limit + MISSING_ACK_LATEST_TQ, 0, llid);
+    if (llid_active[llid]) fail("missing REGISTER_ACK not found after the far window");
+    else if (now64 <= limit || now64 > place_stop64[llid] + MISSING_ACK_LATEST_TQ)
+      fail($sformatf("missing REGISTER_ACK found %0d TQ after the window end",
+                     now64 - place_stop64[llid]));
+
+    // REGISTER_REQ DEADLINE
+    // The ACK grant is never placed, so the deadline stays the REGISTER_REQ's
+    // unit plus ONU_TIMEOUT / 4,096 plus 2, with the clamped timeout.
+    $display("tb_disc: REGISTER_REQ deadline at the largest ONU_TIMEOUT");
+    repeat (200) @(posedge clk);
+    reg_seen.delete();
+    req_block = 1'b1;
+    place_ahead = 3000;
+    horizon = tq_t'(20_000);
+    llid = 8'd3;
+    unit_req = now64 / UNIT_TQ;
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(3), REQ_FLAG_REGISTER, '0, 16'd103);
+    expect_reg(REG_FLAG_REGISTER, llid, onu_mac(3), 200);
+    host_read(llid, 2'd2, data);
+    // The REGISTER_REQ is taken in the unit of the send or the next one
+    deadline = unit_req + TIMEOUT_MAX_TQ / UNIT_TQ + 2 + longint'(16'(data[15:0]
+        - 16'(unit_req + TIMEOUT_MAX_TQ / UNIT_TQ + 2)));
+    if (deadline > unit_req + TIMEOUT_MAX_TQ / UNIT_TQ + 3)
+      fail($sformatf("LAST_SEEN of the REGISTERING LLID %0d reads %0d, REGISTER_REQ unit %0d",
+                     llid, data[15:0], 16'(unit_req)));
+    limit = (deadline + 1) * UNIT_TQ;
+    approach(limit, llid);
+    if (!llid_active[llid])
+      fail($sformatf("LLID %0d deregistered %0d TQ before its deadline unit", llid,
+                     limit - now64));
+    run_until(limit + 2 * UNIT_TQ, 0, llid);
+    if (llid_active[llid]) fail("REGISTER_REQ deadline not found");
+    else if (now64 < limit || now64 > limit + PASS_CYCLES)
+      fail($sformatf("REGISTER_REQ deadline found %0d TQ past its unit", now64 - limit));
+    req_block = 1'b0;
+    repeat (100) @(posedge clk);
+    req_seen.delete();
+  endtask
+
   // TEST
   initial begin
     longint seed;
@@ -1580,6 +1751,7 @@ module tb_disc;
     cfg.ack_len = 16'd100;
     scan_on = 1'b0;
     scan_busy = 1'b0;
+    req_block = 1'b0;
     rate_check_on = 1'b0;
     disc_check_on = 1'b0;
     disc_taken = '{0, 0};
@@ -1606,6 +1778,7 @@ module tb_disc;
       "quar_release": run_quar_release();
       "rate_1g": run_rate_1g();
       "disc_rate": run_disc_rate();
+      "largest": run_largest();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += owner_errors;
