@@ -1554,6 +1554,297 @@ module tb_disc;
     if (takes_seen < 200) fail("too few LLIDs taken");
   endtask
 
+  // DISCOVERY TIMING
+  // A discovery request is loaded in the cycle before o_req_valid rises, so
+  // its load time and cycle are those of the cycle before.
+  localparam longint TIMEOUT_MAX_TQ = (64'd1 << 27) - (64'd1 << 14);
+  localparam longint HOLD_EXTRA_TQ = 6400;
+
+  logic timing_on;
+  logic sweep_prev;
+  logic hold_prev;
+  logic req_valid_prev;
+  longint now64_prev;
+  longint sweep_end64;  // TQ of the first cycle after the sweep
+  longint hold_end64;  // TQ of the first cycle with the hold low
+  longint hold_end_cycle;
+  longint disc_place_cycle;
+  longint disc_load64[$];
+  longint disc_load_cycle[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_end64 = -1;
+      sweep_prev = 1'b1;
+      hold_prev = 1'b1;
+      req_valid_prev = 1'b0;
+    end else begin
+      if (sweep_prev && !sweep_busy) sweep_end64 = now64;
+      if (hold_prev && !disc_hold) begin
+        hold_end64 = now64;
+        hold_end_cycle = cycle;
+      end
+      if (req_valid && !req_valid_prev && req.disc) begin
+        disc_load64.push_back(now64_prev);
+        disc_load_cycle.push_back(cycle - 1);
+        if (timing_on && disc_hold) fail("discovery request during the reset hold");
+      end
+      if (place_valid && place.disc) disc_place_cycle = cycle;
+      sweep_prev = sweep_busy;
+      hold_prev = disc_hold;
+      req_valid_prev = req_valid;
+    end
+    now64_prev = now64;
+  end
+
+  task automatic wait_sweep_end();
+    while (sweep_end64 < 0) @(negedge clk);
+  endtask
+
+  // Runs time up to target TQ, fast while far from it and at the normal rate
+  // over its last 160 TQ, so that no compare is jumped over. Stops early at a
+  // new discovery request or a change of the hold.
+  task automatic run_until(input longint target);
+    int loads;
+    logic held;
+    longint left;
+    loads = disc_load64.size();
+    held  = disc_hold;
+    @(negedge clk);
+    while (now64 < target && disc_load64.size() == loads && disc_hold == held) begin
+      left = target - now64;
+      jump_tq = left > 160 ? int'(smaller(left / 8, 64'd1 << 26)) : 0;
+      @(negedge clk);
+    end
+    jump_tq = 0;
+    // The monitor records an event at the end of its cycle
+    @(negedge clk);
+  endtask
+
+  // RESET HOLD TEST
+  // One reset with ONU_TIMEOUT written before the sweep ends, and changed at
+  // change_at TQ after the sweep unless that is zero. The hold must end
+  // hold_tq after the sweep, or two cycles after a change that leaves it
+  // past its new end. The hold falls in the cycle after the first one at or
+  // past its end, and time moves 0 or 1 TQ a cycle there, so the end is
+  // 0 or 1 TQ late.
+  task automatic hold_case(input tq_t timeout, input longint change_at, input tq_t changed,
+                           input longint hold_tq);
+    longint start;
+    longint change_cycle;
+    int loads;
+
+    $display("tb_disc: ONU_TIMEOUT %0d, changed to %0d at %0d TQ, hold of %0d TQ", timeout, changed,
+             change_at, hold_tq);
+    jump_tq = 0;
+    cfg.onu_timeout = timeout;
+    do_reset();
+    wait_sweep_end();
+    start = sweep_end64;
+    loads = disc_load64.size();
+    // At the normal rate over the first 6,500 TQ, where a wrapped limit would end the hold
+    repeat (8200) @(negedge clk);
+    if (!disc_hold) begin
+      fail($sformatf("hold ended %0d TQ after the sweep, expected %0d", hold_end64 - start, hold_tq));
+      return;
+    end
+
+    if (change_at != 0) begin
+      run_until(start + change_at);
+      if (!disc_hold) begin
+        fail($sformatf("hold ended %0d TQ after the sweep, before the change", hold_end64 - start));
+        return;
+      end
+      cfg.onu_timeout = changed;
+      change_cycle = cycle;
+      repeat (4) @(negedge clk);
+    end
+
+    if (hold_tq <= change_at) begin
+      if (disc_hold) fail("hold did not end after a timeout below the time already held");
+      else if (hold_end_cycle != change_cycle + 2)
+        fail($sformatf("hold ended %0d cycles after the lower timeout, expected 2",
+                       hold_end_cycle - change_cycle));
+    end else begin
+      run_until(start + hold_tq - 200);
+      if (!disc_hold) begin
+        fail($sformatf("hold ended %0d TQ after the sweep, expected %0d", hold_end64 - start, hold_tq));
+        return;
+      end
+      // A REGISTER_REQ just before the end is still dropped
+      send(MSG_REG_REQ, '0, 1'b1, onu_mac(20), REQ_FLAG_REGISTER, '0, 16'd50);
+      expect_no_reg(40);
+      run_until(start + hold_tq + 20);
+      if (disc_hold) begin
+        fail($sformatf("hold still set %0d TQ after the sweep, expected %0d", now64 - start, hold_tq));
+        return;
+      end
+      if (hold_end64 - start < hold_tq || hold_end64 - start > hold_tq + 1)
+        fail($sformatf("hold ended %0d TQ after the sweep, expected %0d", hold_end64 - start, hold_tq));
+    end
+
+    // The first window at once, and LLIDs handed out again
+    repeat (4) @(negedge clk);
+    if (disc_load64.size() != loads + 1) fail("no discovery request right after the hold");
+    else if (disc_load_cycle[loads] != hold_end_cycle)
+      fail($sformatf("first discovery request %0d cycles after the hold", disc_load_cycle[loads] - hold_end_cycle));
+    send(MSG_REG_REQ, '0, 1'b1, onu_mac(21), REQ_FLAG_REGISTER, '0, 16'd50);
+    expect_reg(REG_FLAG_REGISTER, 8'd0, onu_mac(21), 200);
+  endtask
+
+  task automatic run_hold_timeout();
+    longint hold_max;
+    timing_on = 1'b1;
+    hold_max  = TIMEOUT_MAX_TQ + HOLD_EXTRA_TQ;
+    hold_case(32'hFFFF_E73A, 0, '0, hold_max);  // 2^32 - 6,342
+    hold_case(32'hFFFF_FFFF, 0, '0, hold_max);
+    hold_case(tq_t'(TIMEOUT_MAX_TQ + 1), 0, '0, hold_max);
+    hold_case(32'h8000_0000, 0, '0, hold_max);
+    hold_case(tq_t'(TIMEOUT_MAX_TQ), 0, '0, hold_max);
+    hold_case(32'd3_125_000, 0, '0, 3_131_400);
+    hold_case(32'hFFFF_FFFF, 50_000_000, 32'd20_000_000, 20_006_400);
+    hold_case(32'hFFFF_FFFF, 50_000_000, 32'd100_000_000, 100_006_400);
+    hold_case(32'd3_125_000, 3_000_000, 32'hFFFF_FFFF, hold_max);
+    cfg.onu_timeout = tq_t'(TIMEOUT_TQ);
+  endtask
+
+  // DISCOVERY PERIOD TEST
+  // The next discovery request is loaded DISC_PERIOD after the last one, or
+  // 1 TQ later: the due flag is set in the cycle after the elapsed time
+  // reaches the period and the request is loaded in the next, with time
+  // moving 0 or 1 TQ a cycle.
+  task automatic expect_period(input longint period);
+    int loads;
+    int waited;
+    longint from;
+    loads = disc_load64.size();
+    from = disc_load64[loads-1];
+    // At the normal rate first, where an early window would come
+    repeat (40) @(negedge clk);
+    if (disc_load64.size() == loads) run_until(from + period);
+    waited = 0;
+    while (disc_load64.size() == loads && waited < 10) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (disc_load64.size() == loads)
+      fail($sformatf("no discovery request %0d TQ after the last, DISC_PERIOD %0d", now64 - from, period));
+    else if (disc_load64[loads] - from < period || disc_load64[loads] - from > period + 1)
+      fail($sformatf("discovery request %0d TQ after the last, DISC_PERIOD %0d", disc_load64[loads] - from,
+                     period));
+  endtask
+
+  // Waits for the next discovery request after a write of DISC_PERIOD, which
+  // comes by the new period or, when that is longer, by the old one
+  task automatic next_load(input longint period, input longint old_period);
+    int loads;
+    longint from;
+    loads = disc_load64.size();
+    from = disc_load64[loads-1];
+    run_until(from + period + 2);
+    if (disc_load64.size() == loads) run_until(from + old_period + 2);
+    repeat (4) @(negedge clk);
+    if (disc_load64.size() == loads) fail($sformatf("no discovery request after DISC_PERIOD %0d", period));
+  endtask
+
+  // DISC_EN is set in cycle `at` while discovery is due: the request is loaded in that cycle
+  task automatic expect_at_once(input longint at, input string what);
+    int loads;
+    loads = disc_load64.size();
+    repeat (4) @(negedge clk);
+    if (disc_load64.size() != loads + 1) fail($sformatf("no discovery request at once %s", what));
+    else if (disc_load_cycle[loads] != at)
+      fail($sformatf("discovery request %0d cycles after DISC_EN %s", disc_load_cycle[loads] - at, what));
+  endtask
+
+  task automatic run_disc_period();
+    longint periods[] = '{
+        20_000,
+        1_000_000,
+        (64'd1 << 31) - 1,
+        64'd1 << 31,
+        (64'd1 << 31) + 1,
+        32'hC000_0000,
+        32'hFFFF_FFFF,
+        0
+    };
+    longint old_period;
+    longint at;
+    longint from;
+    int loads;
+
+    timing_on = 1'b1;
+
+    // DISC_EN clear at the end of the hold: the first window when it is set
+    $display("tb_disc: DISC_EN set after the hold");
+    cfg.disc_en = 1'b0;
+    wait_sweep_end();
+    loads = disc_load64.size();
+    run_until(sweep_end64 + TIMEOUT_TQ + HOLD_EXTRA_TQ + 20);
+    if (disc_hold) fail("hold did not end");
+    run_until(now64 + 100_000);
+    if (disc_load64.size() != loads) fail("discovery request with DISC_EN clear");
+    cfg.disc_en = 1'b1;
+    at = cycle;
+    expect_at_once(at, "after the hold");
+
+    // EVERY PERIOD
+    old_period = longint'(cfg.disc_period);
+    foreach (periods[i]) begin
+      $display("tb_disc: DISC_PERIOD %0d", periods[i]);
+      @(negedge clk);
+      cfg.disc_period = tq_t'(periods[i]);
+      next_load(periods[i], old_period);
+      if (periods[i] == 0) begin
+        // Back to back: each request is loaded in the cycle after the last one's placement
+        for (int k = 0; k < 8; k++) begin
+          loads = disc_load64.size();
+          run_until(now64 + 200);
+          if (disc_load64.size() == loads) fail("no discovery request with DISC_PERIOD 0");
+          else if (disc_load_cycle[loads] != disc_place_cycle + 1)
+            fail($sformatf("discovery request %0d cycles after the last placement with DISC_PERIOD 0",
+                           disc_load_cycle[loads] - disc_place_cycle));
+        end
+      end else begin
+        expect_period(periods[i]);
+        expect_period(periods[i]);
+      end
+      old_period = periods[i];
+      drop_disc_reqs();
+    end
+
+    // DISC_EN CLEARED AND SET
+    // A short clear keeps the period. A clear of more than the period, or
+    // of more than 2^32 TQ, gives a window as soon as it is set.
+    $display("tb_disc: DISC_EN cleared and set");
+    @(negedge clk);
+    cfg.disc_period = 32'd1_000_000;
+    next_load(1_000_000, 0);
+    expect_period(1_000_000);
+    cfg.disc_en = 1'b0;
+    repeat (2) @(negedge clk);
+    cfg.disc_en = 1'b1;
+    expect_period(1_000_000);
+
+    loads = disc_load64.size();
+    from = disc_load64[loads-1];
+    cfg.disc_en = 1'b0;
+    run_until(from + 3_000_000);
+    cfg.disc_en = 1'b1;
+    at = cycle;
+    expect_at_once(at, "after 3,000,000 TQ clear");
+
+    loads = disc_load64.size();
+    from = disc_load64[loads-1];
+    cfg.disc_en = 1'b0;
+    run_until(from + (64'd1 << 32) + 500_000);
+    cfg.disc_en = 1'b1;
+    at = cycle;
+    expect_at_once(at, "after a clear of more than 2^32 TQ");
+    expect_period(1_000_000);
+    drop_disc_reqs();
+  endtask
+
   // TEST
   initial begin
     longint seed;
@@ -1582,6 +1873,7 @@ module tb_disc;
     scan_busy = 1'b0;
     rate_check_on = 1'b0;
     disc_check_on = 1'b0;
+    timing_on = 1'b0;
     disc_taken = '{0, 0};
     disc_len_checks = 0;
     took_rate = '0;
@@ -1606,6 +1898,8 @@ module tb_disc;
       "quar_release": run_quar_release();
       "rate_1g": run_rate_1g();
       "disc_rate": run_disc_rate();
+      "hold_timeout": run_hold_timeout();
+      "disc_period": run_disc_period();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     errors += owner_errors;
