@@ -180,10 +180,18 @@ discarded and counted (``DS_RESET_DISCARD``, once per frame) up to and including
 the first beat with TLAST, because a client that was not reset may be in the
 middle of a frame. A client that sees ``i_rst_n`` asserted must discard any
 upstream frame it has received without TLAST. Discovery stays closed for
-``ONU_TIMEOUT`` plus 6,400 TQ after the sweep (with ``ONU_TIMEOUT`` as it
-stands during the hold), and no LLID is handed out in that time, because ONUs
-keep their LLIDs through the OLT's reset until their own timeout. Once open,
-discovery is not held again until the next ``i_rst_n``.
+``O`` plus 6,400 TQ after the sweep, with ``O`` (Registers, ``ONU_TIMEOUT``)
+taken from ``ONU_TIMEOUT`` as it stands during the hold, and no LLID is
+handed out in that time, because ONUs keep their LLIDs through the OLT's
+reset until their own timeout. A write that lowers ``O`` below the time
+already held ends the hold at once. Once open, discovery is not held again
+until the next ``i_rst_n``.
+
+``ONU_TIMEOUT`` is reset with the rest of the configuration, so the hold
+runs on the reset value unless the host writes it during the hold. A host
+whose ONUs time out later than the reset value must therefore write
+``ONU_TIMEOUT`` while ``STATUS.DISC_HOLD`` reads 1, which at the reset value
+is within 3,131,400 TQ of the sweep.
 
 ``i_presetn`` resets only the APB slave's protocol state: an access in progress
 is abandoned, and ``o_pready`` and ``o_pslverr`` return to their idle values.
@@ -684,8 +692,8 @@ short by ``i_presetn`` that still reaches the table is applied the same way.
    credit, and its guaranteed bytes are ``gb = min(q, E)``. It wants a grant
    when ``q > 0`` or a poll is due.
 3. Poll. A poll is due when the LLID was not eligible in the previous pass,
-   or when its age is at least ``min(DBA_POLL >> 11, O >> 13)`` with
-   ``O = min(ONU_TIMEOUT, 2^27 - 2^14)``, the timeout that discovery applies.
+   or when its age is at least ``min(DBA_POLL >> 11, O >> 13)``, with ``O``
+   the timeout that discovery applies (Registers, ``ONU_TIMEOUT``).
    The age is ``localTime[26:11]`` at the boundary less the stamp of its last
    grant, modulo 2^16, in units of 2,048 TQ. The threshold is therefore at
    most 16,382 units, well inside the stamp's range.
@@ -768,9 +776,9 @@ list has room for a pass's requests:
   largest sum of the other sources' windows placed in one allocation cycle.
 - A pass offers its last request at most 4,096 cycles after its boundary.
 - An eligible LLID is granted at least every
-  ``min(DBA_POLL, ONU_TIMEOUT / 4)`` plus the passes that the rotation takes
+  ``min(DBA_POLL, O / 4)`` plus the passes that the rotation takes
   to reach it. When the footprints ``F(gb)`` of all eligible LLIDs fit in
-  two passes, no LLID therefore waits more than half of ``ONU_TIMEOUT`` for
+  two passes, no LLID therefore waits more than half of ``O`` for
   a grant.
 
 An ONU given ``T(b)`` for ``b`` bytes sends every frame that its REPORT
@@ -1643,7 +1651,13 @@ only.
      - DISC_PERIOD
      - RW
      - 1,000,000
-     - discovery window period, TQ
+     - discovery window period, TQ. A window is requested once the time
+       since the last request, modulo 2^32, is at least ``DISC_PERIOD`` as
+       an unsigned number, and this time runs on while ``DISC_EN`` is
+       clear. After ``DISC_EN`` is set the first window therefore comes
+       ``DISC_PERIOD`` after the last one, or at once if that time has
+       passed or there was none since ``i_rst_n``. With 0 the windows follow
+       each other as fast as they are placed
    * - 0x0050
      - DISC_LEN
      - RW
@@ -1653,7 +1667,9 @@ only.
      - ONU_TIMEOUT
      - RW
      - 3,125,000
-     - MPCP timeout of the OLT and the ONUs, TQ (50 ms)
+     - MPCP timeout of the OLT and the ONUs, TQ (50 ms). Discovery applies
+       ``O = min(ONU_TIMEOUT, 2^27 - 2^14)`` (about 2.1 s), because the
+       16-bit last-seen times compare within half their range
    * - 0x0058
      - ACK_LEN
      - RW
@@ -1830,7 +1846,7 @@ only.
      - 0
      - [15:0] ``localTime[27:12]`` (units of 4,096 TQ) of the latest MPCPDU
        from a REGISTERED LLID. For a REGISTERING LLID it holds the deadline
-       unit: the REGISTER_REQ's unit plus ``ONU_TIMEOUT / 4096`` plus 2 until
+       unit: the REGISTER_REQ's unit plus ``O / 4096`` plus 2 until
        the REGISTER_ACK window is placed, then the unit of the window end plus
        1,000 TQ (3,000 TQ for a 1G LLID). The LLID is deregistered at the
        first sweep in a later unit

@@ -164,12 +164,13 @@ The rules are these:
 Times in the last-seen RAM are in units of 4,096 TQ (``localTime[27:12]``).
 A REGISTERED LLID holds the time of its latest REPORT, REGISTER_REQ or
 REGISTER_ACK. A REGISTERING LLID holds its REGISTER_ACK deadline: the
-REGISTER_REQ time plus ``ONU_TIMEOUT / 4096 + 2`` units until the ACK grant
+REGISTER_REQ time plus ``O / 4096 + 2`` units until the ACK grant
 is placed, then ``(stop + 1000) >> 12`` from the placed window's end, or
 ``(stop + 3000) >> 12`` for an LLID of 1.25 Gb/s. A
-QUARANTINE or FREE LLID keeps its last value. The unit testbench in
-``dv/unit/disc`` checks the three rules below against their unit
-boundaries, within one sweeper pass.
+QUARANTINE or FREE LLID keeps its last value. ``O`` is the timeout that
+discovery applies, ``min(ONU_TIMEOUT, 2^27 - 2^14)`` (interface
+specification, Registers). The unit testbench in ``dv/unit/disc`` checks the
+three rules below against their unit boundaries, within one sweeper pass.
 
 .. list-table::
    :header-rows: 1
@@ -178,20 +179,17 @@ boundaries, within one sweeper pass.
    * - event
      - rule
    * - MPCP timeout
-     - deregistered when ``now - LAST_SEEN`` exceeds ``ONU_TIMEOUT / 4096 + 1``
-       units, which is later than ``ONU_TIMEOUT`` and at most 13,200 TQ
-       later than it
+     - deregistered when ``now - LAST_SEEN`` exceeds ``O / 4096 + 1`` units,
+       which is later than ``O`` and at most 13,200 TQ later than it
    * - missing REGISTER_ACK
      - deregistered at the first sweep with ``localTime[27:12]`` past the
        deadline, between 1,000 and 9,100 TQ after the window's end (3,000
        and 11,100 TQ for an LLID of 1.25 Gb/s)
    * - quarantine release
      - at the first slot 3 with ``now`` at or past
-       ``((t + max(i_horizon, ONU_TIMEOUT)) >> 12) + 1`` units, ``t`` the
-       deregistration time, once the LLID reaches the head of the FIFO
-   * - ``ONU_TIMEOUT`` range
-     - values above 2^27 - 2^14 TQ (about 2.1 s) act as that value, because
-       the 16-bit last-seen field compares within half its range
+       ``((t + max(min(i_horizon, 2^27 - 2^14), O) + 6400) >> 12) + 1``
+       units, ``t`` the deregistration time, once the LLID reaches the head
+       of the FIFO
 
 Findings
 --------
@@ -257,9 +255,9 @@ specification.
   deregistered meanwhile, and the deregister REGISTER follows it.
 - The OLT cannot search the MAC RAM, so a REGISTER_REQ from an ONU that the
   OLT still holds registered gets a new LLID. The old LLID times out.
-- ``ONU_TIMEOUT`` must cover the ONUs' own timeout plus the downstream delay,
-  because the model relies on the OLT's quarantine and reset hold outlasting
-  every ONU that may still hold the LLID.
+- ``O`` must cover the ONUs' own timeout plus the downstream delay, because
+  the model relies on the OLT's quarantine and reset hold outlasting every
+  ONU that may still hold the LLID.
 - A REGISTER_REQ that arrives during the reset hold is dropped without a
   REGISTER.
 - A REGISTER_ACK with the refuse flag, or whose echoed port is not the
@@ -292,9 +290,10 @@ top-level tests. The run times of ``make model`` follow them.
        in A's old window is accepted.
    * - ``disc_reset_hold``
      - Register A and B, pulse ``i_rst_n`` in mid-traffic without resetting
-       the ONU models, then keep discovery enabled.
+       the ONU models, write ``ONU_TIMEOUT`` again while STATUS.DISC_HOLD
+       reads 1, then keep discovery enabled.
      - STATUS.DISC_HOLD stays set and no discovery GATE leaves for
-       ONU_TIMEOUT after the sweep; no LLID has two owners.
+       ``O`` + 6,400 TQ after the sweep; no LLID has two owners.
    * - ``disc_gate_after_dereg``
      - Fill the GATE FIFO with host grants for A, then deregister A while its
        deregister REGISTER is dropped.

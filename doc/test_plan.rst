@@ -1217,6 +1217,38 @@ means that the test is not the main cover for any finding.
        end.
      - \-
      - C2, C3, M12
+   * - ``disc_hold_timeout``
+     - ``bat_disc`` reset with ``ONU_TIMEOUT`` written before the sweep ends:
+       2^32 - 6,342, 0xFFFFFFFF, 2^31, 2^27 - 2^14 + 1, 2^27 - 2^14 and the
+       reset value. Then 0xFFFFFFFF lowered during the hold, once below the
+       time already held and once above it, and the reset value raised to
+       0xFFFFFFFF during the hold. The hold must end ``O`` + 6,400 TQ after
+       the sweep (0 or 1 TQ later), or two cycles after a lower value that
+       the time held has passed. A REGISTER_REQ 200 TQ before the end gets no
+       REGISTER, the first discovery request is loaded in the first cycle
+       after the hold, and a REGISTER_REQ after it takes LLID 0. Time runs
+       fast between the checks and at the normal rate over the first
+       6,500 TQ and the last 160 TQ before each end.
+       ``disc_hold_timeout_fv`` runs the same with the formal checkers bound.
+     - reset hold at every 32-bit ``ONU_TIMEOUT``
+     - \-
+   * - ``disc_hold_timeout_fv``
+     - As ``disc_hold_timeout`` with the formal checkers of ``bat_disc``
+       bound, which are not shipped RTL.
+     - \-
+     - \-
+   * - ``disc_period``
+     - ``bat_disc`` with ``DISC_PERIOD`` 20,000, 1,000,000 (the reset value),
+       2^31 - 1, 2^31, 2^31 + 1, 0xC000_0000 and 0xFFFFFFFF: two intervals
+       each between the cycles in which discovery requests are loaded, which
+       must be ``DISC_PERIOD`` or 1 TQ more, with no request between them.
+       With 0 each request is loaded in the cycle after the placement of the
+       one before. ``DISC_EN`` clear through the end of the hold, cleared for
+       two cycles after a request, cleared for 3,000,000 TQ and for more
+       than 2^32 TQ: the first window then comes one period after the last,
+       or in the cycle ``DISC_EN`` is set once that has passed.
+     - discovery period at every 32-bit ``DISC_PERIOD``
+     - \-
    * - ``disc_rate_1g_unit``
      - ``bat_disc`` with discovery requests under ``DISC_RATE`` 0, 1 and 2 and
        random overheads, each rate and length against the rule of the unit
@@ -2560,7 +2592,8 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        list, on any of its seeds.
    * - ``ds_pcs_smoke_fv``, ``stats_repeat_fv``, ``stats_snapshot_fv``,
        ``stats_clear_fv``, ``stats_reset_fv``, ``ds_mac_smoke_fv``,
-       ``disc_smoke_fv``, ``disc_smoke_fv_rinit``, ``disc_quar_release_fv``
+       ``disc_smoke_fv``, ``disc_smoke_fv_rinit``, ``disc_quar_release_fv``,
+       ``disc_hold_timeout_fv``
      - It repeats the test of the same name without ``_fv`` with the formal
        checkers bound, which are not shipped RTL, and adds no line, branch or
        cover point.

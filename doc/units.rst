@@ -51,7 +51,11 @@ after that adds 4 fifths. ``o_sweep_addr`` is zero in that same cycle. The fract
 therefore runs 0, 4, 3, 2, 1 and ``tq`` advances by 0, 1, 1, 1, 1. The
 package functions ``time_add``, ``time_round``, ``ltime_round`` and ``tq_diff``
 are the only time arithmetic in the design. Every comparison of two times is a
-signed 32-bit difference.
+signed 32-bit difference. The exception is an elapsed time compared with a
+limit, which the discovery unit does unsigned: the time since the sweep
+against the reset hold, whose limit is below 2^28, and the time since the
+last discovery request against ``DISC_PERIOD``. That register takes every
+32-bit value, and a signed difference would cover only half of them.
 
 bat_ds_mac
 ----------
@@ -1373,11 +1377,20 @@ its slot order, stalls and forwarding, is specified in the protocol model note
 (MPCP protocol models). The handshake is that of the architecture, with these
 rules:
 
-- A discovery window is requested every ``DISC_PERIOD`` while ``DISC_EN`` is
-  set and ``o_disc_hold`` is low. ``o_disc_hold`` is high for ``ONU_TIMEOUT``
-  plus 6,400 TQ after the sweep. The 6,400 TQ cover the longest one-way delay
-  with Lds, because a GATE sent just before the reset can still restart an
-  ONU's timer when it lands.
+- Discovery windows follow ``DISC_PERIOD`` and ``DISC_EN`` as the register
+  table of the interface specification gives. The unit keeps the TQ count of
+  the cycle in which it loaded its last discovery request and a due flag.
+  The flag is set in the cycle after the time since that load reaches
+  ``DISC_PERIOD``, and in every cycle of the reset hold. A request is loaded
+  while the flag and ``DISC_EN`` are set and ``o_disc_hold`` is low, and the
+  load clears the flag ahead of a set in the same cycle, so a period is
+  never counted twice.
+- ``o_disc_hold`` is high for ``O`` plus 6,400 TQ after the sweep, with ``O``
+  the timeout that discovery applies (interface specification, Registers,
+  ``ONU_TIMEOUT``). The 6,400 TQ cover the longest one-way delay with Lds,
+  because a GATE sent just before the reset can still restart an ONU's timer
+  when it lands. ``O`` is registered one cycle after ``i_cfg``, and the
+  sweeper, the quarantine and the hold all take it from that register.
 - The REGISTER_ACK grant (its length is given under Upstream rates below)
   is requested only after ``i_reg_sent_valid`` for that LLID's REGISTER.
   ``i_place_valid`` reports the placed window. With no REGISTER_ACK by the
@@ -1387,14 +1400,13 @@ rules:
   every REPORT's RTT is written to the RTT RAM through ``o_rtt_wr`` so that
   windows placed later follow a drifting fiber.
 - Deregistration sends a REGISTER with the deregister flag and puts the LLID in
-  quarantine until ``now + max(i_horizon, ONU_TIMEOUT) + 6400``, for the same
-  reason. An LLID is released
+  quarantine until ``now + max(min(i_horizon, 2^27 - 2^14), O) + 6400``, for
+  the same reason. An LLID is released
   only after its deregister REGISTER has been queued.
-- An MPCP timeout deregisters an LLID between ``ONU_TIMEOUT`` and
-  ``ONU_TIMEOUT`` + 13,200 TQ after its last MPCPDU. A missing REGISTER_ACK
+- An MPCP timeout deregisters an LLID between ``O`` and ``O`` + 13,200 TQ
+  after its last MPCPDU. A missing REGISTER_ACK
   deregisters it between 1,000 and 9,100 TQ after the window end. A refused
   REGISTER_ACK, or one that echoes another port, deregisters the LLID at once.
-  ``ONU_TIMEOUT`` values above 2^27 - 2^14 TQ act as that maximum.
 - A REGISTER_REQ during the reset hold is dropped without a count.
 - A missed REGISTER_ACK window is found by its deadline, which also covers
   an ACK lost inside a burst, so the unit takes no missed-window report.

@@ -618,6 +618,7 @@ module bat_disc
       .i_rst_n         (i_rst_n),
       .i_cfg           (i_cfg),
       .i_now           (i_now),
+      .i_timeout       (timeout_r),
       .i_sweep_busy    (i_sweep_busy),
       .i_alloc         (free_pop),
       .o_wait_full     (wait_full),

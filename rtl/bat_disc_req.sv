@@ -13,6 +13,7 @@ module bat_disc_req
     input cfg_t  i_cfg,
     input time_t i_now,
     /* verilator lint_on UNUSEDSIGNAL */
+    input tq_t   i_timeout,    // ONU_TIMEOUT clamped to 2^27 - 2^14, one cycle behind
     input logic  i_sweep_busy,
 
     // REGISTRATIONS
@@ -63,8 +64,9 @@ module bat_disc_req
   logic hold_r;
   logic hold_started_r;
   tq_t hold_start_r;
-  tq_t hold_limit_r;
+  tq_t hold_limit;
   tq_t hold_elapsed;
+  logic hold_end;
 
   // ACK REQUEST QUEUE
   logic ack_push;
@@ -85,7 +87,9 @@ module bat_disc_req
   logic load_ack;
   logic load_disc;
   logic disc_due;
-  tq_t disc_next_r;
+  logic disc_due_r;
+  tq_t disc_last_r;
+  tq_t disc_elapsed;
   logic deadline_valid_r;
   llid_t deadline_llid_r;
   logic [UNIT_W-1:0] deadline_r;
@@ -108,14 +112,13 @@ module bat_disc_req
   logic [15:0] ack_len;
 
   // RESET HOLD
-  // Discovery stays closed for ONU_TIMEOUT after the sweep, plus the longest
-  // one-way delay, because the last GATE sent before the reset can still reach
-  // an ONU and restart its timer. The limit follows the configuration one
-  // cycle behind, so a timeout written during the hold still applies, and the
-  // addition stays out of the compare.
+  // Discovery stays closed for the clamped ONU timeout after the sweep, plus
+  // the longest one-way delay, because the last GATE sent before the reset
+  // can still reach an ONU and restart its timer. The limit stays below
+  // 2^27 + 6,400 TQ, so neither it nor the elapsed time wraps.
   assign hold_elapsed = i_now.tq - hold_start_r;
-
-  always_ff @(posedge i_clk) hold_limit_r <= i_cfg.onu_timeout + tq_t'(ONU_DELAY_MAX_TQ);
+  assign hold_limit = i_timeout + tq_t'(ONU_DELAY_MAX_TQ);
+  assign hold_end = hold_r && hold_started_r && !i_sweep_busy && hold_elapsed >= hold_limit;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -126,7 +129,7 @@ module bat_disc_req
       if (!hold_started_r) begin
         hold_started_r <= 1'b1;
         hold_start_r   <= i_now.tq;
-      end else if (hold_r && hold_elapsed >= hold_limit_r) begin
+      end else if (hold_end) begin
         hold_r <= 1'b0;
       end
     end
@@ -173,19 +176,24 @@ module bat_disc_req
   assign o_wait_full = wait_count_r == WAIT_W'(WAIT_MAX);
 
   // DISCOVERY TIMER
-  // The next window is held at now while discovery is closed, so it is due
-  // at once when discovery opens and never wraps into the future.
-  assign disc_due = i_cfg.disc_en && !hold_r && !tq_before(i_now.tq, disc_next_r);
+  // The time since the last request is compared unsigned, so that every
+  // 32-bit period works. It passes every value before it wraps and the flag
+  // is sticky, so a due window waits out a clear DISC_EN. The hold sets the
+  // flag, so the first window after it comes at once.
+  assign disc_elapsed = i_now.tq - disc_last_r;
+  assign disc_due = i_cfg.disc_en && !hold_r && disc_due_r;
   assign load_disc = disc_due && !ack_valid && !req_valid_r && !outstanding_r
       && !deadline_valid_r && !i_sweep_busy;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      disc_next_r <= '0;
-    end else if (!i_cfg.disc_en || hold_r) begin
-      disc_next_r <= i_now.tq;
+      disc_due_r  <= 1'b0;
+      disc_last_r <= '0;
     end else if (load_disc) begin
-      disc_next_r <= i_now.tq + i_cfg.disc_period;
+      disc_due_r  <= 1'b0;
+      disc_last_r <= i_now.tq;
+    end else if (hold_r || disc_elapsed >= i_cfg.disc_period) begin
+      disc_due_r <= 1'b1;
     end
   end
 
@@ -320,6 +328,11 @@ module bat_disc_req
   a_disc_rate_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_disc |-> i_cfg.disc_rate != 2'd3)
   else $error("bat_disc_req: DISC_RATE of 3 reached the discovery unit");
+
+  a_hold_past_delay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_end |-> hold_elapsed >= tq_t'(ONU_DELAY_MAX_TQ))
+  else $error("bat_disc_req: reset hold ended before the one-way delay, limit wrapped");
 
   a_no_req_in_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load_disc |-> !hold_r)

@@ -337,10 +337,6 @@ of that padding take 7.5 ns. The worst hold between units is from
   is then left to the decoder and does not mark the frame bad, so the frame
   is delivered when the decoder corrects it (review row M51). No test
   covers the case.
-- The discovery hold after reset lasts `ONU_TIMEOUT` plus 6,400 TQ, summed
-  in 32 bits. An `ONU_TIMEOUT` within 6,400 TQ of 2^32 wraps the sum and
-  makes the hold end almost at once, where discovery itself clamps the
-  timeout it applies. No test covers such a value.
 - The interface leaves some outcomes of damaged 10G upstream blocks open,
   and no test checks them: an all-idle or /S/ block inside a frame (which
   drop counter, and whether the new /S/ opens a frame), an error block in
