@@ -730,7 +730,10 @@ hold budget that the units now share in the layout constraints, and of the
 fix that marks a 1G FEC frame bad for a /V/ in its parity, gave the rows M50
 and M51. A review of the later change that cuts the hold check on paths
 straight through a unit and gives the resets the block's budget gave the rows
-M52 and M53.
+M52 and M53. A review of the fix that bounds the discovery hold after reset
+by the timeout that discovery applies, and times discovery windows by an
+unsigned compare of the time since the last request with ``DISC_PERIOD``,
+gave the rows M54 to M59.
 
 .. list-table::
    :header-rows: 1
@@ -1711,3 +1714,70 @@ M52 and M53.
      - ``make pnr`` (the check passed on all fourteen routed units, and
        failed copies of ``bat_us1g_pcs`` with a case analysis added or one
        port left out of the hold cut)
+   * - M54
+     - The period restarted whenever ``DISC_EN`` was clear, and the change
+       as proposed kept that. A discovery request is loaded at ``T``, the
+       host clears ``DISC_EN`` at ``T + 1`` and sets it at ``T + 3``: the
+       next request is loaded at once, so at ``DISC_PERIOD`` 15,625 and
+       ``DBA_CYCLE`` 15,625 two discovery windows fall in one allocation
+       cycle, against the bound that assumes one. The interface's own
+       procedure for raising ``WIN_TOL`` clears and sets ``DISC_EN`` the
+       same way.
+     - medium
+     - The time since the last request runs on while ``DISC_EN`` is clear,
+       and only the reset hold makes a window due at once. The register
+       table states when the first window after ``DISC_EN`` is set comes.
+     - ``disc_period`` (``DISC_EN`` clear for two cycles, for 3,000,000 TQ
+       and for more than 2^32 TQ), ``top_disc_en_toggle``
+   * - M55
+     - ``ONU_TIMEOUT`` is reset with the configuration, so after a pulse of
+       ``i_rst_n`` the hold runs on the reset value of 3,125,000 TQ. ONUs
+       with a 1 s timeout and a host that writes ``ONU_TIMEOUT`` 60 ms after
+       the sweep get discovery open at 50.1 ms, while ONUs of before the
+       reset may still hold their LLIDs.
+     - medium
+     - Resets states the host's duty: with ONUs that time out later than the
+       reset value, ``ONU_TIMEOUT`` is written while ``STATUS.DISC_HOLD``
+       reads 1. The hold follows such a write. No RTL change.
+     - ``disc_hold_timeout`` (the reset value raised to 0xFFFFFFFF during the
+       hold), ``top_rst_datapath`` (writes it during the hold)
+   * - M56
+     - The proposed change did not say whether the load of a request or the
+       set of the due flag wins in the load cycle. With the set winning, a
+       request loaded at 1,000,003 after one at 0 with ``DISC_PERIOD``
+       1,000,000 leaves the flag set, and requests follow back to back.
+     - low
+     - The load clears the flag ahead of a set in the same cycle, as the
+       unit notes say.
+     - ``disc_period`` (requests exactly ``DISC_PERIOD`` or 1 TQ more apart)
+   * - M57
+     - The interface named ``O = min(ONU_TIMEOUT, 2^27 - 2^14)`` only in the
+       allocator's poll rule. The LAST_SEEN row gave the REGISTER_REQ
+       deadline as its unit plus ``ONU_TIMEOUT / 4096`` plus 2, which at
+       0xFFFFFFFF is the unit plus 1 modulo 2^16, where the unit and model
+       notes give the unit plus 32,766.
+     - low
+     - ``O`` is defined once, in the ``ONU_TIMEOUT`` row, and Resets,
+       LAST_SEEN, the poll rule and its bound, and the model notes' reset
+       hold case use it.
+     - ``disc_largest`` (LAST_SEEN of a REGISTERING LLID at 0xFFFFFFFF),
+       ``disc_hold_timeout``
+   * - M58
+     - The notes on ``bat_time`` said that every comparison of two times is
+       a signed 32-bit difference. With ``DISC_PERIOD`` 3,000,000,000 and
+       2,999,999,999 TQ since the last request, that rule reads the window
+       as overdue, which is the fault being fixed.
+     - low
+     - The notes state the exception: the discovery unit compares the time
+       since the sweep and the time since its last request unsigned.
+     - ``disc_period`` (0xC000_0000 and 0xFFFFFFFF)
+   * - M59
+     - The model notes gave the quarantine release as
+       ``((t + max(i_horizon, ONU_TIMEOUT)) >> 12) + 1`` units, without the
+       6,400 TQ of the unit notes and the RTL. With ``t`` 0, ``i_horizon``
+       200,000 and ``ONU_TIMEOUT`` 3,125,000 the two differ by 6,152 TQ.
+     - low
+     - The model notes' row now reads
+       ``((t + max(min(i_horizon, 2^27 - 2^14), O) + 6400) >> 12) + 1``, as
+       the RTL forms it. No RTL change.
+     - ``disc_quar_release``, ``disc_largest``

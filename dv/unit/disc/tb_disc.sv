@@ -1723,10 +1723,11 @@ module tb_disc;
     req_block = 1'b0;
     repeat (100) @(posedge clk);
     req_seen.delete();
+  endtask
+
   // DISCOVERY TIMING
   // A discovery request is loaded in the cycle before o_req_valid rises, so
   // its load time and cycle are those of the cycle before.
-  localparam longint TIMEOUT_MAX_TQ = (64'd1 << 27) - (64'd1 << 14);
   localparam longint HOLD_EXTRA_TQ = 6400;
 
   logic timing_on;
@@ -1773,7 +1774,7 @@ module tb_disc;
   // Runs time up to target TQ, fast while far from it and at the normal rate
   // over its last 160 TQ, so that no compare is jumped over. Stops early at a
   // new discovery request or a change of the hold.
-  task automatic run_until(input longint target);
+  task automatic run_to(input longint target);
     int loads;
     logic held;
     longint left;
@@ -1819,7 +1820,7 @@ module tb_disc;
     end
 
     if (change_at != 0) begin
-      run_until(start + change_at);
+      run_to(start + change_at);
       if (!disc_hold) begin
         fail($sformatf("hold ended %0d TQ after the sweep, before the change", hold_end64 - start));
         return;
@@ -1835,7 +1836,7 @@ module tb_disc;
         fail($sformatf("hold ended %0d cycles after the lower timeout, expected 2",
                        hold_end_cycle - change_cycle));
     end else begin
-      run_until(start + hold_tq - 200);
+      run_to(start + hold_tq - 200);
       if (!disc_hold) begin
         fail($sformatf("hold ended %0d TQ after the sweep, expected %0d", hold_end64 - start, hold_tq));
         return;
@@ -1843,7 +1844,7 @@ module tb_disc;
       // A REGISTER_REQ just before the end is still dropped
       send(MSG_REG_REQ, '0, 1'b1, onu_mac(20), REQ_FLAG_REGISTER, '0, 16'd50);
       expect_no_reg(40);
-      run_until(start + hold_tq + 20);
+      run_to(start + hold_tq + 20);
       if (disc_hold) begin
         fail($sformatf("hold still set %0d TQ after the sweep, expected %0d", now64 - start, hold_tq));
         return;
@@ -1890,7 +1891,7 @@ module tb_disc;
     from = disc_load64[loads-1];
     // At the normal rate first, where an early window would come
     repeat (40) @(negedge clk);
-    if (disc_load64.size() == loads) run_until(from + period);
+    if (disc_load64.size() == loads) run_to(from + period);
     waited = 0;
     while (disc_load64.size() == loads && waited < 10) begin
       @(negedge clk);
@@ -1910,8 +1911,8 @@ module tb_disc;
     longint from;
     loads = disc_load64.size();
     from = disc_load64[loads-1];
-    run_until(from + period + 2);
-    if (disc_load64.size() == loads) run_until(from + old_period + 2);
+    run_to(from + period + 2);
+    if (disc_load64.size() == loads) run_to(from + old_period + 2);
     repeat (4) @(negedge clk);
     if (disc_load64.size() == loads) fail($sformatf("no discovery request after DISC_PERIOD %0d", period));
   endtask
@@ -1949,9 +1950,9 @@ module tb_disc;
     cfg.disc_en = 1'b0;
     wait_sweep_end();
     loads = disc_load64.size();
-    run_until(sweep_end64 + TIMEOUT_TQ + HOLD_EXTRA_TQ + 20);
+    run_to(sweep_end64 + TIMEOUT_TQ + HOLD_EXTRA_TQ + 20);
     if (disc_hold) fail("hold did not end");
-    run_until(now64 + 100_000);
+    run_to(now64 + 100_000);
     if (disc_load64.size() != loads) fail("discovery request with DISC_EN clear");
     cfg.disc_en = 1'b1;
     at = cycle;
@@ -1968,7 +1969,7 @@ module tb_disc;
         // Back to back: each request is loaded in the cycle after the last one's placement
         for (int k = 0; k < 8; k++) begin
           loads = disc_load64.size();
-          run_until(now64 + 200);
+          run_to(now64 + 200);
           if (disc_load64.size() == loads) fail("no discovery request with DISC_PERIOD 0");
           else if (disc_load_cycle[loads] != disc_place_cycle + 1)
             fail($sformatf("discovery request %0d cycles after the last placement with DISC_PERIOD 0",
@@ -1998,7 +1999,7 @@ module tb_disc;
     loads = disc_load64.size();
     from = disc_load64[loads-1];
     cfg.disc_en = 1'b0;
-    run_until(from + 3_000_000);
+    run_to(from + 3_000_000);
     cfg.disc_en = 1'b1;
     at = cycle;
     expect_at_once(at, "after 3,000,000 TQ clear");
@@ -2006,7 +2007,7 @@ module tb_disc;
     loads = disc_load64.size();
     from = disc_load64[loads-1];
     cfg.disc_en = 1'b0;
-    run_until(from + (64'd1 << 32) + 500_000);
+    run_to(from + (64'd1 << 32) + 500_000);
     cfg.disc_en = 1'b1;
     at = cycle;
     expect_at_once(at, "after a clear of more than 2^32 TQ");
