@@ -218,6 +218,28 @@ means that the test is not the main cover for any finding.
        stale schedule pointer.
      - \-
      - S5
+   * - ``top_disc_en_toggle``
+     - ``ONU_TIMEOUT`` 200 and ``DISC_PERIOD`` 40,000 written during the
+       reset hold, with ``DISC_EN`` set, and no ONU. Each request time is
+       read back from its discovery GATE as the start less ``GATE_LEAD``
+       and 200 TQ, which is exact on an idle schedule, and the GATE's
+       timestamp must lie between that time and 200 TQ after it. The first
+       request comes within 16 TQ of the end of the hold (6,804 TQ, the
+       sweep ending at 204 TQ), and the next one DISC_PERIOD later. Then
+       ``DISC_EN`` is cleared 5 cycles after a GATE and set 10 cycles
+       later, and the next request must still come DISC_PERIOD after the
+       last one (8 TQ early to 16 TQ late). With ``DISC_EN`` clear for
+       DISC_PERIOD plus 5,000 TQ no GATE is sent, and once it is set the
+       request comes within 16 TQ. Last, ``WIN_TOL`` is raised from 2 to 40
+       as the interface prescribes in service (``DISC_EN`` cleared,
+       ``STATUS.SCHED_BUSY`` read until clear, raise, ``DISC_EN`` set), and
+       the next request again keeps DISC_PERIOD.
+     - \-
+     - \-
+   * - ``full_disc_en_toggle``
+     - As ``top_disc_en_toggle`` on the full build.
+     - \-
+     - \-
    * - ``top_min_overhead``
      - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0, ``SYNC_TIME`` at its
        floor of 5, ``WIN_TOL`` at 2 and then at 255, and ``RX_RESET_LEAD``
@@ -2624,6 +2646,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - It runs on the simulator in ``make test``. It came after the coverage
        list was chosen, and what it adds to the figures has not been
        measured.
+   * - ``top_disc_en_toggle``, ``full_disc_en_toggle``
+     - They run on the simulator in ``make test``. They came after the
+       coverage list was chosen, and what they add to the figures has not
+       been measured.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
        ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,

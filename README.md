@@ -341,6 +341,12 @@ of that padding take 7.5 ns. The worst hold between units is from
   in 32 bits. An `ONU_TIMEOUT` within 6,400 TQ of 2^32 wraps the sum and
   makes the hold end almost at once, where discovery itself clamps the
   timeout it applies. No test covers such a value.
+- Clearing `DISC_EN` restarts the discovery period. When `DISC_EN` is set
+  again within `DISC_PERIOD` of the last discovery window, the next window
+  is requested at once and not `DISC_PERIOD` after that one, so the
+  in-service raise of `WIN_TOL` or `RX_RESET_LEAD` (discovery stopped until
+  the schedule drains) also brings an early window. `top_disc_en_toggle` and
+  `full_disc_en_toggle` fail on it.
 - The interface leaves some outcomes of damaged 10G upstream blocks open,
   and no test checks them: an all-idle or /S/ block inside a frame (which
   drop counter, and whether the new /S/ opens a frame), an error block in
