@@ -218,6 +218,38 @@ means that the test is not the main cover for any finding.
        stale schedule pointer.
      - \-
      - S5
+   * - ``top_disc_hold_max``
+     - ``ONU_TIMEOUT`` is written in the sweep as 0xFFFF_E73A
+       (2^32 - 6,342), 0xFFFF_FFFF and 2^27 - 2^14 + 1, and ``DISC_PERIOD``
+       (13,000) and ``DISC_EN`` after it. At each value the hold lasts
+       134,207,744 TQ, so ``DISC_HOLD`` must read set in every ``STATUS``
+       read of a 100,000-cycle run, with no discovery GATE on the line.
+       ``localTime`` then jumps to 3,000 TQ before the hold end, and the
+       end and first window are checked as in ``top_disc_hold_end``.
+     - hold after ``i_rst_n`` at the largest ``ONU_TIMEOUT`` values
+     - \-
+   * - ``top_disc_hold_end``
+     - ``ONU_TIMEOUT`` of 20,000 TQ is written in the sweep, so the hold
+       ends 26,400 TQ after it. In a second run it is lowered to 5,000 TQ
+       at 8,000 TQ after the sweep and the hold ends at 11,400 TQ. In a
+       third it is lowered to 1,000 TQ at 12,000 TQ, past the new end, and
+       the hold ends when the write completes. ``STATUS`` is read back to
+       back. ``DISC_HOLD`` must clear no more than 2 TQ before the end and
+       no more than 4 TQ after it, and the first discovery window must
+       start ``GATE_LEAD`` plus 200 TQ after the end, with 45 TQ allowed
+       for the request to reach placement.
+     - exact end of the hold, ``ONU_TIMEOUT`` written during it
+     - \-
+   * - ``top_disc_period_max``
+     - ``DISC_PERIOD`` of 2^31 - 1, 2^31, 2^31 + 1, 0xC000_0000 and
+       0xFFFF_FFFF. Each is run once with discovery opened by the hold end
+       near ``localTime`` zero and once opened at 0xC000_0000, where the
+       next window lies past the wrap. No second window may follow the
+       first in 40,000 cycles. ``localTime`` then jumps to 4,000 TQ before
+       the second window, which must start ``DISC_PERIOD`` after the first,
+       up to 2 TQ early or 45 TQ late.
+     - one discovery window every ``DISC_PERIOD`` at every 32-bit value
+     - \-
    * - ``top_min_overhead``
      - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0, ``SYNC_TIME`` at its
        floor of 5, ``WIN_TOL`` at 2 and then at 255, and ``RX_RESET_LEAD``
@@ -610,6 +642,18 @@ means that the test is not the main cover for any finding.
        flop.
      - nothing relies on initial values
      - \-
+   * - ``dba_disc_hold_max``
+     - As ``top_disc_hold_max`` on the allocator build.
+     - \-
+     - \-
+   * - ``dba_disc_hold_end``
+     - As ``top_disc_hold_end`` on the allocator build.
+     - \-
+     - \-
+   * - ``dba_disc_period_max``
+     - As ``top_disc_period_max`` on the allocator build.
+     - \-
+     - \-
    * - ``dba_1g_mixed``
      - Allocator build with 10G and 1G LLIDs, the 1G ones with and without
        FEC. Every 1G grant is ``T1(R)`` from the model, every 1G poll
@@ -677,6 +721,18 @@ means that the test is not the main cover for any finding.
        ONU uses both windows, and no burst is missed or unexpected.
      - split grant in one GATE against discovery and REGISTER_ACK requests
      - G1
+   * - ``full_disc_hold_max``
+     - As ``top_disc_hold_max`` on the full build.
+     - \-
+     - \-
+   * - ``full_disc_hold_end``
+     - As ``top_disc_hold_end`` on the full build.
+     - \-
+     - \-
+   * - ``full_disc_period_max``
+     - As ``top_disc_period_max`` on the full build.
+     - \-
+     - \-
    * - ``ds_throughput``
      - Back-to-back random frames through ``bat_ds_mac`` and ``bat_ds_pcs``
        against the model's bound and FEC buffer high-water mark. As in every

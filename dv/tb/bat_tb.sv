@@ -348,12 +348,17 @@ module bat_tb;
   // where localTime does not advance by four fifths. The target must be a
   // multiple of 4 TQ, which keeps time_origin on a whole cycle.
   task automatic preset_local_time(int unsigned target);
-    int unsigned from, value;
+    int unsigned from, value, forward;
     longint distance;
     int steps;
     check(target % 4 == 0, $sformatf("localTime preset %0d is not a multiple of 4 TQ", target));
     from = local_tq();
-    distance = longint'(target - from);
+
+    // Forward modulo 2^32, so a target below the present value is reached
+    // across the wrap. The difference goes through a 32-bit variable because
+    // a cast to longint would widen the operands and give a negative distance.
+    forward = target - from;
+    distance = longint'(forward);
     steps = int'((distance + (64'd1 << 30) - 1) >> 30);
     for (int i = 1; i <= steps; i++) begin
       value = i == steps ? target : (from + 32'(distance * i / steps)) & ~32'd3;
@@ -627,6 +632,7 @@ module bat_tb;
   `include "bat_tb_tests.svh"
   `include "bat_tb_tests_1g.svh"
   `include "bat_tb_tests_codes.svh"
+  `include "bat_tb_tests_disc.svh"
 
   // MAIN
   initial begin

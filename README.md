@@ -340,7 +340,14 @@ of that padding take 7.5 ns. The worst hold between units is from
 - The discovery hold after reset lasts `ONU_TIMEOUT` plus 6,400 TQ, summed
   in 32 bits. An `ONU_TIMEOUT` within 6,400 TQ of 2^32 wraps the sum and
   makes the hold end almost at once, where discovery itself clamps the
-  timeout it applies. No test covers such a value.
+  timeout it applies. The hold ends 59 TQ after the sweep at 0xFFFF_E73A
+  and 6,400 TQ after it at 0xFFFF_FFFF, so `top_disc_hold_max`,
+  `dba_disc_hold_max` and `full_disc_hold_max` fail.
+- A `DISC_PERIOD` of 2^31 + 6 or more brings discovery windows early.
+  From 2^31 + 8 on they follow each other as fast as placement takes them
+  (515 in 40,000 cycles at 0xC000_0000 and at 0xFFFF_FFFF). Values up to
+  2^31 + 5 give one window every `DISC_PERIOD`. `top_disc_period_max`,
+  `dba_disc_period_max` and `full_disc_period_max` fail.
 - The interface leaves some outcomes of damaged 10G upstream blocks open,
   and no test checks them: an all-idle or /S/ block inside a frame (which
   drop counter, and whether the new /S/ opens a frame), an error block in
