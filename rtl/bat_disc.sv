@@ -90,12 +90,14 @@ module bat_disc
   localparam int LEVEL_W = $clog2(LLIDS + 1);
 
   // LLID STATE
-  llid_state_e                                state_r           [LLIDS];
+  llid_state_e                                state_r                                  [LLIDS];
   logic                                       state_we;
   llid_t                                      state_wllid;
   llid_state_e                                state_wdata;
   logic                                       release_fire;
   logic        [                  LLID_N-1:0] registering;
+  logic        [                   LLIDS-1:0] active_r;  // state decodes kept in flops
+  logic        [                   LLIDS-1:0] registered_r;
   logic        [                   LLIDS-1:0] rate_1g_r;
   logic        [                   LLIDS-1:0] fec_r;
   logic                                       alloc_fec;
@@ -434,10 +436,28 @@ module bat_disc
     end
   end
 
+  // The state outputs reach other units through long paths, so they leave
+  // from copies of the decode kept in flops and not from a decode of state_r.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r     <= '0;
+      registered_r <= '0;
+    end else begin
+      if (state_we) begin
+        active_r[state_wllid]     <= state_wdata == ST_REGISTERING || state_wdata == ST_REGISTERED;
+        registered_r[state_wllid] <= state_wdata == ST_REGISTERED;
+      end
+      if (release_fire) begin
+        active_r[quar_head_llid]     <= 1'b0;
+        registered_r[quar_head_llid] <= 1'b0;
+      end
+    end
+  end
+
   for (genvar i = 0; i < LLID_N; i++) begin : g_state_out
     if (i < LLIDS) begin : g_table
-      assign o_llid_registered[i] = state_r[i] == ST_REGISTERED;
-      assign o_llid_active[i] = state_r[i] == ST_REGISTERING || state_r[i] == ST_REGISTERED;
+      assign o_llid_registered[i] = registered_r[i];
+      assign o_llid_active[i] = active_r[i];
       assign registering[i] = state_r[i] == ST_REGISTERING;
       assign o_llid_rate_1g[i] = rate_1g_r[i];
       assign o_llid_fec[i] = fec_r[i];
@@ -697,6 +717,14 @@ module bat_disc
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_sweep_busy |-> free_level == free_count)
   else $error("bat_disc: free list and FREE LLIDs disagree");
+
+  for (genvar i = 0; i < LLIDS; i++) begin : g_state_copy
+    a_state_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        active_r[i] == (state_r[i] == ST_REGISTERING || state_r[i] == ST_REGISTERED)
+        && registered_r[i] == (state_r[i] == ST_REGISTERED))
+    else $error("bat_disc: state output flops disagree with the LLID state");
+  end
 
   a_free_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_push |-> free_room)
