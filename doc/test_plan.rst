@@ -218,6 +218,18 @@ means that the test is not the main cover for any finding.
        stale schedule pointer.
      - \-
      - S5
+   * - ``top_timeout_limits``
+     - Six ONUs registered, and one LLID left silent for each
+       ``ONU_TIMEOUT`` of 2^27 - 2^14 - 1, 2^27 - 2^14, 2^27 - 2^14 + 1,
+       2^31 and 2^32 - 1 while the host polls the others. ``localTime`` is
+       moved over the 2.1 s waits. Each silent LLID is deregistered in the
+       first last-seen unit more than ``O / 4096 + 1`` units past its
+       ``LAST_SEEN`` and within ``O`` + 13,200 TQ of its last REPORT, and
+       leaves quarantine in unit ``((t + O + 6400) >> 12) + 1``, with
+       ``O = min(ONU_TIMEOUT, 2^27 - 2^14)``. No polled LLID is
+       deregistered.
+     - \-
+     - \-
    * - ``top_min_overhead``
      - ``LASER_ON``, ``LASER_OFF`` and ``GUARD`` at 0, ``SYNC_TIME`` at its
        floor of 5, ``WIN_TOL`` at 2 and then at 255, and ``RX_RESET_LEAD``
@@ -356,6 +368,26 @@ means that the test is not the main cover for any finding.
        from ``G`` and each term is at its largest. The same checks.
      - upstream arrivals never overlap, at both rates
      - C4
+   * - ``full_overhead_limits``
+     - Discovery GATEs with ``LASER_ON``, ``SYNC_TIME``, ``LASER_OFF``,
+       ``GUARD``, ``GATE_LEAD`` and ``RX_RESET_LEAD`` at 65,535 and
+       ``WIN_TOL`` at 255. The grant is taken as 65,535 TQ, each GATE starts
+       at least ``GATE_LEAD`` after its timestamp, and each window follows
+       the one before by at least ``G`` (131,070 TQ). Then windows of both
+       rates in turn with the 1G overheads written as 65,535 (read back as
+       16,383, 16,383 and 65,535), 1G grants of 32,817 TQ and gaps of
+       131,070 TQ after windows of either rate.
+     - \-
+     - \-
+   * - ``full_grant_limits``
+     - Two ONUs register through discovery and REGISTER_ACK grants of 65,535
+       TQ (``DISC_LEN`` and ``ACK_LEN`` at 65,535), with ``GATE_LEAD`` and
+       ``RX_RESET_LEAD`` at 65,535 and ``WIN_TOL`` at 255, then send 120
+       frames in four host grants of 65,535 TQ. Every burst is received, no
+       GATE is late or cancelled, and the windows are at least ``G``
+       (65,797 TQ) apart.
+     - \-
+     - \-
    * - ``full_1g_dereg``
      - Full build, four 1G ONUs. Three 1G LLIDs are deregistered by the host
        behind their host grant, with the GATE on the line and with the burst on
@@ -593,6 +625,17 @@ means that the test is not the main cover for any finding.
        without admin enable get no grant and are deregistered.
      - \-
      - R2
+   * - ``dba_poll_limits``
+     - ``DBA_CYCLE`` writes outside 15,625 to 125,000, whole and through
+       byte strobes, read back as the nearer limit. One pass follows in
+       130,000 TQ after a write of 0xFFFFFFFF, and three to five in 62,500
+       TQ after a write of 0. Two idle LLIDs are polled every 24 units with
+       ``DBA_POLL`` at 2^32 - 1, 2^31, 2^31 + 20,480 and 2^31 - 1, and with
+       ``ONU_TIMEOUT`` at 2^32 - 1, 2^31 and 2^27 - 2^14 + 1. With both
+       registers at 2^32 - 1, ``localTime`` is moved to just before the poll
+       falls due, 16,382 units after the one before.
+     - \-
+     - \-
    * - ``dba_time_wrap``
      - ``localTime`` started 600,000 TQ before the wrap, one cycle stretched
        so that a pass runs over it. Pass spacing from ``DBA_STATUS``, the

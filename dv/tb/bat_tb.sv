@@ -627,6 +627,7 @@ module bat_tb;
   `include "bat_tb_tests.svh"
   `include "bat_tb_tests_1g.svh"
   `include "bat_tb_tests_codes.svh"
+  `include "bat_tb_tests_limits.svh"
 
   // MAIN
   initial begin

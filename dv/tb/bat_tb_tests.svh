@@ -1324,6 +1324,7 @@ task automatic run_test(string name);
       if (!found) run_test_window(name, found);
       if (!found) run_test_1g(name, found);
       if (!found) run_test_codes(name, found);
+      if (!found) run_test_limits(name, found);
 `ifdef BAT_TB_1G_CTRL
       if (!found) run_test_1g_ctrl(name, found);
 `endif
