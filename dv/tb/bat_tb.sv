@@ -634,6 +634,7 @@ module bat_tb;
   `include "bat_tb_tests_codes.svh"
   `include "bat_tb_tests_disc_en.svh"
   `include "bat_tb_tests_disc.svh"
+  `include "bat_tb_tests_limits.svh"
 
   // MAIN
   initial begin
