@@ -28,7 +28,10 @@ bad as the interface requires, every unit has been laid out again under a
 hold budget that both sides of a path between units share, and
 `make pnr-block` times the assembled block from the units' layouts. It meets
 hold at both corners and misses setup at the slow corner on paths through
-units (Known issues).
+units (Known issues). The discovery hold after reset lasts the timeout that
+discovery applies, plus 6,400 TQ, for every `ONU_TIMEOUT`, and discovery
+opens one window every `DISC_PERIOD` for every 32-bit value, also across a
+clear `DISC_EN`.
 
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
@@ -165,9 +168,12 @@ router DRC violation, negative setup or hold slack at either corner, a port
 without both delays, a minimum port delay other than the SDC's budget, an
 exception or other command that the SDC does not set, or a missing or
 unparsed report. `bat_stats_port` is laid out inside `bat_stats`.
-All fourteen units were laid out on the RTL of this version, in three runs
-side by side with 3 cores each, in 10 minutes (0 to 3 minutes a unit,
-`bat_us_fec` the longest).
+All fourteen units were laid out on the RTL of this version: thirteen in
+three runs side by side with 3 cores each, which took 48 to 56 minutes on a
+machine loaded by other work (4 to 20 minutes a unit, `bat_grant` the
+longest), and `bat_disc` alone after its last change, in 2 minutes. A second
+layout of unchanged RTL gave the same netlist, layout and parasitics to the
+byte.
 
 The port budget is shared by the two sides of every path between units. A
 unit assumes that an input may change at the clock edge and holds every
@@ -191,7 +197,7 @@ repair works to a margin of 0.2 ns, and after routing some paths keep less
 | `bat_us1g_pcs` | 14,162 | 0 | 170,388 | 0.427 | +0.635 / +3.122 | +0.534 / +0.191 | 0 | 14,255 of 14,255 | equivalent |
 | `bat_us1g_fec` | 61,367 | 2 | 1,202,791 (310,308) | 0.432 | +3.361 / +6.503 | +0.477 / +0.173 | 0 | 60,074 of 60,074 | equivalent |
 | `bat_us1g_mac` | 11,371 | 5 | 643,431 (481,333) | 0.423 | +5.480 / +7.352 | +0.253 / +0.097 | 0 | 11,311 of 11,311 | equivalent |
-| `bat_disc` | 104,718 | 1 | 1,583,060 (70,850) | 0.464 | +0.981 / +3.611 | +0.532 / +0.193 | 0 | 102,733 of 102,733 | equivalent |
+| `bat_disc` | 106,550 | 1 | 1,612,170 (70,850) | 0.459 | +1.429 / +3.684 | +0.532 / +0.181 | 0 | 104,462 of 104,462 | equivalent |
 | `bat_dba` | 35,504 | 7 | 1,262,021 (728,250) | 0.449 | +1.098 / +3.959 | +0.318 / +0.148 | 0 | 36,014 of 36,014 | equivalent |
 | `bat_grant` | 45,524 | 4 | 1,274,998 (602,601) | 0.436 | +0.970 / +3.229 | +0.299 / +0.149 | 0 | 45,079 of 45,079 | equivalent |
 | `bat_stats` (with `US1G_EN = 1`) | 96,681 | 34 | 4,582,500 (3,273,070) | 0.430 | +1.648 / +5.817 | +0.523 / +0.187 | 0 | 95,722 of 95,722 | equivalent |
@@ -208,33 +214,38 @@ parasitics. Paths between units also get the 0.1 ns that the port budget
 leaves for skew between the units' clock pins. On the layouts above, every
 hold check is met, between units with at least +0.547 ns. Setup at the slow
 corner fails between units, so the target fails (Known issues). The run took
-15 s and 3 GB.
+25 s and 3 GB.
 
 | worst slack, ns | slow | fast |
 | --- | --- | --- |
-| setup, whole block | -3.247 | +5.812 |
-| setup, between units | -3.247 (4,020 endpoints negative) | +5.812 |
+| setup, whole block | -1.839 | +5.813 |
+| setup, between units | -1.839 (3,372 endpoints negative) | +5.813 |
 | hold, whole block | +0.253 | +0.097 |
 | hold, between units | +1.536 | +0.547 |
 
-The ten worst paths that the target lists start at a register of
-`bat_disc` and run through `bat_us_sync` and `bat_us1g_pcs` without a
-register, into `bat_stats` and `bat_us1g_fec`. The other failing endpoints
-were counted but not listed one by one. The receiving unit pads its inputs for hold against its own
-clock tree, whose insertion delay reaches 2.7 ns at the slow corner in
-`bat_stats`, while the budget assumes that an input may change at the edge.
-On the worst path (into the 1G port counters of `bat_stats`) 13 delay cells
-of that padding take 7.5 ns. The worst hold between units is from
-`bat_time`'s `now_r` into the 1G receiver's alignment stage.
+The ten worst paths that the target lists run from `i_rst_n` through
+`bat_dba` without a register into the first request stage of `bat_grant`.
+Both units pad the path for hold, against the reset's budget in `bat_dba`
+and against its own clock tree in `bat_grant`, and on the worst path 11
+delay cells take 6.0 ns of it. Paths from the LLID state outputs of `bat_disc` through
+`bat_us_sync` and `bat_us1g_pcs` into `bat_stats` and `bat_us1g_fec`, which
+led before those outputs came from flops of their own, still fail by less.
+The other failing endpoints are counted but not listed one by one. The
+receiving unit pads its inputs for hold against its own clock tree, whose
+insertion delay reaches 2.7 ns at the slow corner in `bat_stats`, while the
+budget assumes that an input may change at the edge. The worst hold between
+units is from `bat_time`'s `now_r` into the 1G receiver's alignment stage.
 
 ## Known issues
 
 - The timing of the whole block by `make pnr-block` fails setup at the slow
-  corner by up to 3.25 ns on 4,020 endpoints between units. The worst paths
-  start in `bat_disc` and pass through two units without a register (Whole
-  block). Two
+  corner by up to 1.84 ns on 3,372 endpoints between units. The worst paths
+  run from `i_rst_n` through `bat_dba` into `bat_grant`, and others from
+  `bat_disc` through two units without a register (Whole block). Three
   layouts were tried: the first, whose units also padded every path
-  straight through them for hold, missed by 4.89 ns. The units alone meet
+  straight through them for hold, missed by 4.89 ns, and the second, whose
+  `bat_disc` decoded its LLID state outputs from the state flops, by
+  3.25 ns. The units alone meet
   their port budget, which assumes a register beyond every port and an
   input that may change at the edge. Closing these paths needs a budget that
   knows the clock insertion delay of the driving unit, with the top's clock
