@@ -548,6 +548,24 @@ means that the test is not the main cover for any finding.
        registers with its next REGISTER_REQ.
      - frames counted with a reason
      - \-
+   * - ``top_code_drop_burst``, ``dba_code_drop_burst``,
+       ``top_code_drop_burst_min``
+     - Full, allocator and reduced builds, two 10G ONUs under host grants.
+       Each case is one burst of a REPORT and five client frames, the middle
+       one a carrier of 10 to 249 blocks whose blocks between its /S/ and
+       terminate blocks the ONU replaces before FEC: all with copies of its
+       /S/ block (two drops a cycle), every second one with an /S/ block
+       (one a cycle), or with error and /S/ blocks in turn (one a cycle).
+       Each /S/ begins a frame that the next /S/ or error block ends, and the
+       last one ends at the terminate block under 64 bytes, so a run of
+       ``n`` starts is ``n`` drops. ``US_CODE_DROP`` must count all of them
+       400 cycles after the burst and at its end, and on the full build the
+       link's ``US_CODE_DROP`` as well. The four good frames are delivered
+       as sent, the REPORT is taken, and no other drop, cut or codeword
+       failure is counted. Known failure: runs of back-to-back starts lose
+       port counts.
+     - every event counted, whatever the traffic
+     - \-
    * - ``dba_efficiency``
      - 64 backlogged ONUs with one LLID each, random 64 to 2,000-byte
        frames, a small guarantee and a large maximum, 1 ms cycle and
@@ -2620,6 +2638,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - It runs on the simulator in ``make test``. It came after the coverage
        list was chosen, and what it adds to the figures has not been
        measured.
+   * - ``top_code_drop_burst``, ``dba_code_drop_burst``,
+       ``top_code_drop_burst_min``
+     - It came after the coverage list was chosen, and what it adds to the
+       figures has not been measured.
    * - ``disc_largest``
      - It runs on the simulator in ``make test``. It came after the coverage
        list was chosen, and what it adds to the figures has not been

@@ -319,7 +319,10 @@ package bat_tb_pkg;
   localparam int BLK_TYPE_LAST = 5;  // undefined type in place of the terminate block
   localparam int BLK_ERROR_REPORT = 6;  // all /E/ in place of a data block of the REPORT
   localparam int BLK_TERM_CODES = 7;  // random bits after the /T/ of a terminate block in lane 0
-  localparam int BLK_KINDS = 8;
+  localparam int BLK_START_RUN = 8;  // /S/ blocks in place of a frame's blocks between its /S/ and terminate blocks
+  localparam int BLK_START_DATA = 9;  // an /S/ block in place of every second block of a frame
+  localparam int BLK_START_ERROR = 10;  // all-/E/ and /S/ blocks in turn in place of a frame's blocks
+  localparam int BLK_KINDS = 11;
 
   // Characters of a block, as bm_dpi_block_kinds gives them
   localparam int CH_DATA = 0;

@@ -1363,6 +1363,13 @@ module bat_tb_pma
     if (fault_target >= 0 && fault_target < frames) target = fault_target;
     fault_target = -1;
     length = bm_dpi_frame_len(bm_dpi_burst_frame(id, target));
+    if (kind >= BLK_START_RUN) begin
+      run_drops = start_run_fault(id, kind, starts[target], frame_blocks(length));
+      blocks_applied[kind]++;
+      dropped_10g = target;
+      expect_count[bat_pkg::EV_US_CODE_DROP] += run_drops;
+      return;
+    end
 
     // The REPORT is the last MPCP frame, its data blocks 1 to 8
     last = kind == BLK_ERROR_LAST || kind == BLK_TYPE_LAST || kind == BLK_TERM_CODES;
@@ -1399,6 +1406,42 @@ module bat_tb_pma
     if (kind == BLK_ERROR_REPORT) mpcp_dropped++;
     else dropped_10g = target;
     expect_count[bat_pkg::EV_US_CODE_DROP]++;
+  endfunction
+
+  // Runs of starts in one frame. Blocks 1 to count - 2 of the frame at block
+  // first are replaced, and its /S/ and terminate blocks are kept. Each /S/
+  // begins a frame that the next /S/ or an error block ends, and the last one
+  // ends at the kept terminate block under 64 bytes, so every /S/ from first
+  // on is one coding drop. Returns that number.
+  int run_drops;
+
+  function automatic int start_run_fault(int id, int kind, int first, int count);
+    longint start_pl, error_pl, pl;
+    int start_sh, sh, kinds, drops = 1;
+    bit start;
+    start_pl = bm_dpi_burst_block(id, first, start_sh);
+    kinds = bm_dpi_block_kinds(start_sh, start_pl);
+    if (!kinds[CH_START]) $fatal(1, "block %0d of 10G burst %0d is not a start", first, id);
+    pl = bm_dpi_burst_block(id, first + count - 1, sh);
+    kinds = bm_dpi_block_kinds(sh, pl);
+    if (!kinds[CH_TERM] || count < 3) $fatal(1, "frame at block %0d of 10G burst %0d has no room for starts", first, id);
+    error_pl = 64'h1E;
+    for (int lane = 0; lane < 8; lane++) error_pl |= 64'h1E << (8 + 7 * lane);
+
+    // The block before the kept terminate block is never an error block, so
+    // that nothing but a start follows an error block
+    for (int offset = 1; offset <= count - 2; offset++) begin
+      start = kind == BLK_START_RUN || offset % 2 == 0;
+      if (start) begin
+        if (!bm_dpi_burst_block_set(id, first + offset, start_sh, start_pl))
+          $fatal(1, "10G burst %0d refused a start at block %0d", id, first + offset);
+        drops++;
+      end else if (kind == BLK_START_ERROR && offset < count - 2) begin
+        if (!bm_dpi_burst_block_set(id, first + offset, 1, error_pl))
+          $fatal(1, "10G burst %0d refused an error block at block %0d", id, first + offset);
+      end
+    end
+    return drops;
   endfunction
 
   // Cycle of the OLT whose 1G word holds the last UI of a frame's last

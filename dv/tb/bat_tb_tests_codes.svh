@@ -237,10 +237,132 @@ task automatic test_code_marks();
   disc_case("disc_10g_error", 1'b0, 1'b0, 3500);
 endtask
 
+// RUNS OF CODING DROPS
+
+// Frame length with FCS that takes exactly the given number of blocks
+function automatic int carrier_length(int blocks);
+  return 8 * blocks - 16 + rng.range(0, 7);
+endfunction
+
+// One burst of a 10G link with its REPORT and two good frames on each side of
+// a carrier frame, whose blocks kind turns into a run of starts. Every start
+// is one coding drop on the port and on the link, and the good frames must be
+// delivered as sent. The port count is read once more 400 cycles after the
+// burst, when every drop must have reached it.
+task automatic drop_run_case(string name, int onu, int kind, int blocks);
+  int llid = bm_dpi_onu_link_llid(onu, 0);
+  int failed_before = failures + sb.us_failures;
+  int skipped_before = sb.us_skipped;
+  int applied_before = pma.blocks_applied[kind];
+  int lengths[$], ids[$];
+  int drops, delivered;
+  logic [31:0] early;
+  longint launched, waited, link_first[CODE_LINK_COUNTERS], link_last[CODE_LINK_COUNTERS];
+  counters_t first_counts, last_counts, delta;
+
+  pma.clear_expect_1g();
+  pma.run_drops = 0;
+  lengths = '{rng.range(64, 300), rng.range(64, 300), carrier_length(blocks), rng.range(64, 300), rng.range(64, 300)};
+  pma.fault_target = 2;
+  pma.block_plan[llid].push_back(kind);
+  read_counters(first_counts);
+  if (STATS_EN) read_code_link(llid, link_first);
+
+  foreach (lengths[i]) begin
+    ids.push_back(bm_dpi_frame_new(lengths[i] - 4, longint'(rng.next())));
+    void'(bm_dpi_onu_enqueue(onu, 0, ids[i]));
+  end
+  launched = pma.llid_burst_cycle[llid];
+  host_grant(llid, host_grant_tq(llid, queued_units(llid, ids)));
+  for (waited = 0; pma.llid_burst_cycle[llid] == launched && waited < 40_000; waited += 100) wait_cycles(100);
+  check(pma.llid_burst_cycle[llid] != launched, $sformatf("%s: no burst for the host grant", name));
+
+  // Early port read
+  if (pma.llid_bursts[llid].size() > 0) begin
+    while (cycle < pma.llid_bursts[llid][$].end_cycle + 400) wait_cycles(1);
+    apb.read(A_COUNT + 16'(4 * EV_US_CODE_DROP), early);
+    while (cycle < pma.llid_bursts[llid][$].end_cycle + 1500) wait_cycles(100);
+  end
+  for (waited = 0; sb.us_outstanding() > 0 && waited < 10_000; waited += 100) wait_cycles(100);
+  read_counters(last_counts);
+  if (STATS_EN) read_code_link(llid, link_last);
+  counter_delta(last_counts, first_counts, delta);
+
+  drops = pma.expect_count[EV_US_CODE_DROP];
+  delivered = lengths.size() - 1;
+  check(pma.blocks_applied[kind] == applied_before + 1, $sformatf("%s: fault not applied", name));
+  check(drops == pma.run_drops && drops >= 5,
+        $sformatf("%s: %0d drops expected from a run of %0d starts", name, drops, pma.run_drops));
+  check(sb.us_outstanding() == 0 && sb.us_skipped == skipped_before,
+        $sformatf("%s: %0d good frame(s) never delivered, %0d passed over", name, sb.us_outstanding(),
+                  sb.us_skipped - skipped_before));
+  void'(sb.us_settle());
+  check(delta[EV_US_CODE_DROP] == drops,
+        $sformatf("%s: US_CODE_DROP %0d, expected %0d", name, delta[EV_US_CODE_DROP], drops));
+  check(early - first_counts[EV_US_CODE_DROP] == drops,
+        $sformatf("%s: US_CODE_DROP %0d 400 cycles after the burst, expected %0d", name,
+                  early - first_counts[EV_US_CODE_DROP], drops));
+  check(delta[EV_US_FRAME] == delivered,
+        $sformatf("%s: US_FRAME %0d, expected %0d", name, delta[EV_US_FRAME], delivered));
+  check(delta[EV_US_MPCP] == 1, $sformatf("%s: US_MPCP %0d, expected 1", name, delta[EV_US_MPCP]));
+  check(delta[EV_US_CRC8_DROP] == 0 && delta[EV_US_LLID_DROP] == 0 && delta[EV_US_FCS_DROP] == 0 &&
+        delta[EV_US_FEC_MARKED] == 0 && delta[EV_US_MPCP_DROP] == 0 && delta[EV_US_OVERFLOW_DROP] == 0,
+        $sformatf("%s: CRC8 %0d, LLID %0d, FCS %0d, FEC_MARKED %0d, MPCP_DROP %0d, OVERFLOW %0d, expected none", name,
+                  delta[EV_US_CRC8_DROP], delta[EV_US_LLID_DROP], delta[EV_US_FCS_DROP], delta[EV_US_FEC_MARKED],
+                  delta[EV_US_MPCP_DROP], delta[EV_US_OVERFLOW_DROP]));
+  check(delta[EV_BURST_OK] == 1 && delta[EV_BURST_CUT] == 0 && delta[EV_BURST_MISSED] == 0 &&
+        delta[EV_BURST_UNEXPECTED] == 0 && delta[EV_FEC_CW_FAIL] == 0,
+        $sformatf("%s: BURST_OK %0d, CUT %0d, MISSED %0d, UNEXPECTED %0d, FEC_CW_FAIL %0d", name, delta[EV_BURST_OK],
+                  delta[EV_BURST_CUT], delta[EV_BURST_MISSED], delta[EV_BURST_UNEXPECTED], delta[EV_FEC_CW_FAIL]));
+  if (STATS_EN)
+    check(link_last[0] - link_first[0] == drops && link_last[1] - link_first[1] == delivered &&
+          link_last[2] - link_first[2] == 1,
+          $sformatf("%s: link %0d counts US_CODE_DROP %0d, US_FRAMES %0d, MPCP_REPORT %0d, expected %0d, %0d, 1", name,
+                    llid, link_last[0] - link_first[0], link_last[1] - link_first[1], link_last[2] - link_first[2],
+                    drops, delivered));
+  $display("RESULT: code_drop_burst %s %s blocks=%0d expected=%0d port=%0d port_early=%0d link=%0d us_frame=%0d", name,
+           failures + sb.us_failures == failed_before ? "passed" : "FAILED", blocks, drops, delta[EV_US_CODE_DROP],
+           early - first_counts[EV_US_CODE_DROP], STATS_EN ? int'(link_last[0] - link_first[0]) : -1,
+           delta[EV_US_FRAME]);
+endtask
+
+// Two 10G ONUs with one link each under host grants. Back-to-back starts
+// give up to two drops a cycle, and starts with a data or error block after
+// each give one a cycle. Run lengths of both parities shift the drops
+// between the two block lanes.
+task automatic test_code_drop_burst();
+  bit done;
+  set_limit(2_000_000);
+  cfg_disc_period = 30_000;
+  start_up(3_000_000);
+  bring_up(2, 1, 1000, 3000, 1000, 400_000, done);
+  apb.write(A_CTRL, 32'h0);
+  if (!done) return;
+  sb.marked_checked = 1'b1;
+  wait_cycles(20_000);
+
+  // Back-to-back starts
+  drop_run_case("start_run_10", 0, BLK_START_RUN, 10);
+  drop_run_case("start_run_11", 1, BLK_START_RUN, 11);
+  drop_run_case("start_run_31", 0, BLK_START_RUN, 31);
+  drop_run_case("start_run_32", 1, BLK_START_RUN, 32);
+  drop_run_case("start_run_100", 0, BLK_START_RUN, 100);
+  drop_run_case("start_run_249", 1, BLK_START_RUN, 249);
+
+  // A data block after each start
+  drop_run_case("start_data_40", 0, BLK_START_DATA, 40);
+  drop_run_case("start_data_63", 1, BLK_START_DATA, 63);
+
+  // An error block after each start
+  drop_run_case("start_error_40", 1, BLK_START_ERROR, 40);
+  drop_run_case("start_error_63", 0, BLK_START_ERROR, 63);
+endtask
+
 task automatic run_test_codes(string name, output bit found);
   found = 1'b1;
   case (name)
     "code_marks": test_code_marks();
+    "code_drop_burst": test_code_drop_burst();
     default: found = 1'b0;
   endcase
 endtask

@@ -306,6 +306,13 @@ of that padding take 7.5 ns. The worst hold between units is from
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
+- Upstream coding drops that come two a cycle are lost from the port
+  counter `US_CODE_DROP` in every build. A 10G burst with a run of 30
+  back-to-back /S/ blocks, each of which ends the frame before it, counts
+  22 of its 30 drops on the port, and longer runs lose more (144 of 248).
+  The per-link `US_CODE_DROP` of the full build counts them all, and drops
+  that come one a cycle count in full (`top_code_drop_burst`,
+  `dba_code_drop_burst` and `top_code_drop_burst_min` fail).
 - The burst overheads reach an ONU only in its REGISTER, while placement
   reads them for every request, so a change of `LASER_ON_1G`,
   `SYNC_TIME_1G` or the 10G overheads must wait until no ONU of that rate is
