@@ -25,6 +25,8 @@ module bat_fv_disc_chk
     // Link states
     input logic [LLID_N-1:0] registering,
     input logic [LLID_N-1:0] registered,
+    input logic [LLID_N-1:0] out_active,
+    input logic [LLID_N-1:0] out_registered,
 
     // Deregistration and quarantine
     input logic                dereg_fire,
@@ -142,6 +144,7 @@ module bat_fv_disc_chk
   logic build_once;
   logic counts;
   logic link_states;
+  logic outputs_match;
   logic sweep_fill;
   logic free_exact;
   logic quar_exact;
@@ -172,6 +175,7 @@ module bat_fv_disc_chk
       link_states = link_states && (own_r[l] == OWN_LINK) == (registering[l] || registered[l])
           && !(registering[l] && registered[l]);
     end
+    outputs_match = out_active == (registering | registered) && out_registered == registered;
     sweep_fill = 1'b1;
     if (i_sweep_busy) begin
       sweep_fill = free_level == LEVEL_W'(i_sweep_addr) && quar_count == '0;
@@ -208,6 +212,7 @@ module bat_fv_disc_chk
       a_build_once : assert (build_once);
       a_counts : assert (counts);
       a_link_states : assert (link_states);
+      a_outputs_match : assert (outputs_match);
       a_sweep_fill : assert (sweep_fill);
       a_free_exact : assert (free_exact);
       a_quar_exact : assert (quar_exact);
@@ -248,6 +253,10 @@ module bat_fv_disc_chk
   a_link_states :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_states)
   else $error("disc check: link states disagree with the shadow");
+
+  a_outputs_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) outputs_match)
+  else $error("disc check: state outputs disagree with the link states");
 
   a_sweep_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_fill)

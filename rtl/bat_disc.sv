@@ -96,6 +96,7 @@ module bat_disc
   llid_state_e                                state_wdata;
   logic                                       release_fire;
   logic        [                  LLID_N-1:0] registering;
+  logic        [                  LLID_N-1:0] registered_state;
   logic        [                   LLIDS-1:0] active_r;  // state decodes kept in flops
   logic        [                   LLIDS-1:0] registered_r;
   logic        [                   LLIDS-1:0] rate_1g_r;
@@ -459,12 +460,14 @@ module bat_disc
       assign o_llid_registered[i] = registered_r[i];
       assign o_llid_active[i] = active_r[i];
       assign registering[i] = state_r[i] == ST_REGISTERING;
+      assign registered_state[i] = state_r[i] == ST_REGISTERED;
       assign o_llid_rate_1g[i] = rate_1g_r[i];
       assign o_llid_fec[i] = fec_r[i];
     end else begin : g_none
       assign o_llid_registered[i] = 1'b0;
       assign o_llid_active[i] = 1'b0;
       assign registering[i] = 1'b0;
+      assign registered_state[i] = 1'b0;
       assign o_llid_rate_1g[i] = 1'b0;
       assign o_llid_fec[i] = 1'b0;
     end
@@ -721,8 +724,8 @@ module bat_disc
   for (genvar i = 0; i < LLIDS; i++) begin : g_state_copy
     a_state_copy :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        active_r[i] == (state_r[i] == ST_REGISTERING || state_r[i] == ST_REGISTERED)
-        && registered_r[i] == (state_r[i] == ST_REGISTERED))
+        active_r[i] == (registering[i] || registered_state[i])
+        && registered_r[i] == registered_state[i])
     else $error("bat_disc: state output flops disagree with the LLID state");
   end
 
