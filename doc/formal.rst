@@ -307,6 +307,9 @@ it with the unit's own state.
    * - ``a_link_states``
      - an LLID is REGISTERING or REGISTERED exactly when the shadow gives it
        to a link
+   * - ``a_outputs_match``
+     - the flops behind ``o_llid_active`` and ``o_llid_registered`` agree
+       with the LLID states
    * - ``a_sweep_fill``
      - during the sweep the list holds exactly the LLIDs below the sweep
        address
@@ -330,7 +333,9 @@ LLIDs in quarantine with one deregister REGISTER queued, and a release back
 to the list.
 
 The proof also passed by hand at eight LLIDs, by k-induction at depth 4 with
-bitwuzla in 90 s. Boolector did not finish that size within 10 minutes.
+bitwuzla in 90 s, before the state outputs came from flops of their own, and
+was not run at that size again. Boolector did not finish that size within 10
+minutes.
 
 The checker sees REGISTERING and REGISTERED but does not tell FREE from
 QUARANTINE in the state flops, which only the host's LLID_STATE read shows.
