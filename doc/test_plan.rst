@@ -2806,6 +2806,16 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - They run on the simulator in ``make test``. They came after the
        coverage list was chosen, and what they add to the figures has not
        been measured.
+   * - ``top_disc_hold_max``, ``top_disc_hold_end``,
+       ``top_disc_period_max``, ``dba_disc_hold_max``, ``dba_disc_hold_end``,
+       ``dba_disc_period_max``, ``full_disc_hold_max``,
+       ``full_disc_hold_end``, ``full_disc_period_max``,
+       ``top_timeout_limits``, ``dba_poll_limits``, ``full_overhead_limits``,
+       ``full_grant_limits``, ``full_lead_limits``
+     - They run on the simulator in ``make test``. They came after the
+       coverage list was chosen, and what they add to the figures has not
+       been measured. The discovery unit's own tests of the hold and the
+       period (``disc_hold_timeout``, ``disc_period``) are in the list.
    * - ``stats_port_1g``, ``regs_1g``, ``stats_lane1g_rate``,
        ``ds_mac_mpcp_1g``, ``grant_1g_place``, ``alloc_1g_mixed_dba``, ``dba_1g_clamp``, ``dba_1g_mixed``,
        ``dba_1g_sizing``, ``dba_1g_split``, ``dba_1g_trim``, ``disc_rate``,
