@@ -2650,11 +2650,11 @@ bad (one for the data, one for the parity), and this run reaches both.
      - cover points
      - CPU time
    * - the coverage list, ``make coverage`` in the two-core CI timing run
-     - 32
+     - 34
      - 97.8% (96.7%)
-     - 98.0% (96.8%)
+     - 98.0% (96.9%)
      - 182 of 183, the missing one unreachable
-     - 17.3 minutes wall for the target with its builds at ``JOBS=2`` on two
+     - 21.7 minutes wall for the target with its builds at ``JOBS=2`` on two
        cores
    * - the coverage list before the reduced and allocator builds left it
        (with ``us1g_pcs_start`` and the fixed ``c_fec1g_frame_marked``)
