@@ -2145,8 +2145,6 @@ cycle of its port counter event, with these exceptions:
   because blocks are deleted only between frames and every /S/ block has
   the latency Lds (Downstream codeword stream).
 - A window is counted in ``GRANTS`` when it is placed.
-- A coding drop is counted in ``US_CODE_DROP`` up to 5 cycles before its
-  port counter event when several frames end on coding errors at once.
 
 Events in a cycle of ``i_rst_n`` or of the sweep are not counted.
 

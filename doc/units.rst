@@ -25,7 +25,10 @@ Common rules
   withdraws a request whose LLID's REGISTERED bit falls before it is taken.
 - Every unit drives a full ``evt_vec_t`` with its own events as one-cycle
   pulses and zero elsewhere. The top ORs them and ``bat_stats_port`` counts
-  them. Each event index belongs to one unit.
+  them. Each event index belongs to one unit, except ``EV_US_CODE_DROP``,
+  which no unit pulses. The 10G path can end up to three frames on coding
+  errors in one cycle, so ``bat_us_mac`` gives their number as an amount
+  (``o_code_count``) that ``bat_stats_port`` adds to ``US_CODE_DROP``.
 - ``bat_time`` drives ``o_sweep_busy`` for the 256 cycles after ``i_rst_n`` is
   released, with ``o_sweep_addr`` counting 0 to 255. Each unit that owns a
   per-LLID RAM writes its reset value at ``sweep_addr`` in those cycles. Host
@@ -544,8 +547,8 @@ The descrambler is loaded with the tag's seed at each ``burst_start``. The unit
 decodes 64B/66B, delineates frames, checks the preamble CRC-8, the LLID (the
 window's LLID, or the broadcast LLID in a discovery window) and the FCS, and
 drops and counts each failing frame once, under the first failing check in that
-order. A frame with an invalid block or cut by the burst end is counted as
-``EV_US_CODE_DROP``. A frame with any block marked bad is dropped if it fails
+order. A frame with an invalid block or cut by the burst end is counted in
+``US_CODE_DROP``. A frame with any block marked bad is dropped if it fails
 FCS, and otherwise delivered with TUSER error and counted as
 ``EV_US_FEC_MARKED``, except that an MPCP frame with a bad block is dropped.
 
@@ -564,6 +567,14 @@ is offered for one cycle. A REPORT counts as passed only when both
 ``i_msg_ready`` and ``i_rpt_ready`` are high. The RTT is the low 16 bits of the
 rounded difference. ``EV_US_FRAME`` and ``EV_US_FEC_MARKED`` pulse when the
 client takes a frame's last beat.
+
+Coding drops leave one cycle after their frames end in the receive stage, as
+one event on link lane 0 and as their number on ``o_code_count`` (2 bits) in
+the same cycle, and nothing queues. The receive stage takes two blocks a
+cycle. Each block can end the frame before it (a start inside a frame, an
+invalid block), and a burst end in the second block also cuts the frame that
+this block opened, so a cycle holds 0 to 3 coding drops. A burst end in the
+first block leaves the second one empty.
 
 Client frames pass through a 256-beat output FIFO in RAM. A frame is written as
 it arrives and committed at its end. If the FIFO cannot hold it, or it fails a
@@ -1905,9 +1916,9 @@ Each lane carries at most one event a cycle.
        so it leaves one to three cycles after that beat reaches the last
        transmit stage.
    * - ``bat_us_mac`` 0, coding
-     - ``US_CODE_DROP``, 1 to 4 at once
-     - one cycle after the frames end in the receive stage. The port event
-       of each drop comes in the same cycle or, when several queue, later.
+     - ``US_CODE_DROP``, 1 to 3 at once
+     - with their amount on ``o_code_count``, one cycle after the frames end
+       in the receive stage
    * - ``bat_us_mac`` 1, outcome
      - ``US_CRC8_DROP``, ``US_LLID_DROP``, ``US_FCS_DROP``,
        ``US_FEC_MARKED`` (MPCP frame with a decoder mark), ``US_OVERFLOW_DROP``,
@@ -2151,7 +2162,9 @@ and a corrected codeword with 1 to 8 symbols, an uncorrectable codeword and
 a frame buffer drop (``o_evt`` and ``o_sym1g`` of ``bat_us1g_fec``), each
 counter adding its amount in one cycle. The eight upstream frame counters
 (``US_CRC8_DROP`` to ``US_MPCP_DROP``) also add the bits of ``bat_us_mac``'s
-``o_evt1g``, so each of them can add 2 in a cycle. ``i_clear`` zeroes them
+``o_evt1g``, so each of them can add 2 in a cycle. ``US_CODE_DROP`` adds
+``i_code_count`` (0 to 3, from ``o_code_count`` of ``bat_us_mac``) and the
+1G bit, so it can add 4, and its bit of ``i_evt`` is not read. ``i_clear`` zeroes them
 all. An event in the clear cycle lands after the clear, so that counter then
 reads that cycle's amount.
 
