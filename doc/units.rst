@@ -571,10 +571,12 @@ client takes a frame's last beat.
 Coding drops leave one cycle after their frames end in the receive stage, as
 one event on link lane 0 and as their number on ``o_code_count`` (2 bits) in
 the same cycle, and nothing queues. The receive stage takes two blocks a
-cycle. Each block can end the frame before it (a start inside a frame, an
-invalid block), and a burst end in the second block also cuts the frame that
-this block opened, so a cycle holds 0 to 3 coding drops. A burst end in the
-first block leaves the second one empty.
+cycle, and each block ends at most one frame on a coding check: a start
+inside a frame, an invalid block, or a terminate block that ends a frame
+under 64 or over 2,000 bytes or without its whole preamble. A burst end in
+the second block also cuts the frame that this block opened, so a cycle
+holds 0 to 3 coding drops. A burst end in the first block leaves the second
+one empty.
 
 Client frames pass through a 256-beat output FIFO in RAM. A frame is written as
 it arrives and committed at its end. If the FIFO cannot hold it, or it fails a
@@ -603,8 +605,7 @@ lanes stay one each.
   from ``bat_us1g_fec``) pulses its port event at once on ``o_evt1g``, a
   second event vector that holds only the eight upstream frame counters
   (``US_CRC8_DROP`` to ``US_MPCP_DROP``). ``bat_stats_port`` adds it to the
-  same counters as ``evt_vec_t``, so a 10G and a 1G event of one counter in
-  one cycle count two, and no 1G port event waits.
+  10G amounts of the same counters, so no 1G port event waits.
 - Link events. 1G events of unicast windows leave on link lane 3 and nowhere
   else, at most one in 8 cycles. An outcome waits in a 4-entry FIFO, and
   the coding drops wait in one coding entry (link and count) that adds
@@ -2162,9 +2163,10 @@ and a corrected codeword with 1 to 8 symbols, an uncorrectable codeword and
 a frame buffer drop (``o_evt`` and ``o_sym1g`` of ``bat_us1g_fec``), each
 counter adding its amount in one cycle. The eight upstream frame counters
 (``US_CRC8_DROP`` to ``US_MPCP_DROP``) also add the bits of ``bat_us_mac``'s
-``o_evt1g``, so each of them can add 2 in a cycle. ``US_CODE_DROP`` adds
-``i_code_count`` (0 to 3, from ``o_code_count`` of ``bat_us_mac``) and the
-1G bit, so it can add 4, and its bit of ``i_evt`` is not read. ``i_clear`` zeroes them
+``o_evt1g``. Seven of them add their bit of ``i_evt`` as well, so each can
+add 2 in a cycle. ``US_CODE_DROP`` instead adds ``i_code_count`` (0 to 3,
+from ``o_code_count`` of ``bat_us_mac``) and its 1G bit, so it can add 4,
+and its bit of ``i_evt`` is not read. ``i_clear`` zeroes them
 all. An event in the clear cycle lands after the clear, so that counter then
 reads that cycle's amount.
 
