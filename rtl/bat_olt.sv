@@ -67,6 +67,7 @@ module bat_olt
   evt_vec_t evt_regs;
   evt_vec_t evt_all;
   logic [4:0] fec_sym_corr;
+  logic [1:0] code_count;
   logic cnt_clear;
   logic [EV_N-1:0][31:0] counts;
   logic [31:0] sym_count;
@@ -308,6 +309,7 @@ module bat_olt
       .i_out1g          (out1g),
       .i_code1g         (code_drop1g),
       .o_evt            (evt_us_mac),
+      .o_code_count     (code_count),
       .o_evt1g          (evt1g),
       .o_link_evt       (link_us)
   );
@@ -581,6 +583,7 @@ module bat_olt
         .i_sweep_busy(sweep_busy),
         .i_sweep_addr(sweep_addr),
         .i_evt       (evt_all),
+        .i_code_count(code_count),
         .i_sym_corr  (fec_sym_corr),
         .i_cnt_clear (cnt_clear),
         .o_counts    (counts),
@@ -607,18 +610,19 @@ module bat_olt
     bat_stats_port #(
         .US1G_EN(US1G_EN)
     ) u_stats_port (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_evt      (evt_all),
-        .i_sym_corr (fec_sym_corr),
-        .i_clear    (cnt_clear),
-        .o_counts   (counts),
-        .o_sym_count(sym_count),
-        .i_evt1g    (evt1g),
-        .i_code_err (code_err1g),
-        .i_fec1g_evt(fec1g_evt),
-        .i_sym1g    (sym1g),
-        .o_counts_1g(counts_1g)
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_evt       (evt_all),
+        .i_code_count(code_count),
+        .i_sym_corr  (fec_sym_corr),
+        .i_clear     (cnt_clear),
+        .o_counts    (counts),
+        .o_sym_count (sym_count),
+        .i_evt1g     (evt1g),
+        .i_code_err  (code_err1g),
+        .i_fec1g_evt (fec1g_evt),
+        .i_sym1g     (sym1g),
+        .o_counts_1g (counts_1g)
     );
 
     // The per-link events have no counter and the statistics host reads zero

@@ -13,6 +13,7 @@ module bat_stats
 
     // Port counters
     input  evt_vec_t                         i_evt,
+    input  logic       [          1:0]       i_code_count,
     input  logic       [          4:0]       i_sym_corr,
     input  logic                             i_cnt_clear,
     output logic       [     EV_N-1:0][31:0] o_counts,
@@ -49,18 +50,19 @@ module bat_stats
   bat_stats_port #(
       .US1G_EN(US1G_EN)
   ) u_port (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_evt      (i_evt),
-      .i_sym_corr (i_sym_corr),
-      .i_clear    (i_cnt_clear),
-      .o_counts   (o_counts),
-      .o_sym_count(o_sym_count),
-      .i_evt1g    (i_evt1g),
-      .i_code_err (i_code_err),
-      .i_fec1g_evt(i_fec1g_evt),
-      .i_sym1g    (i_sym1g),
-      .o_counts_1g(o_counts_1g)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_evt       (i_evt),
+      .i_code_count(i_code_count),
+      .i_sym_corr  (i_sym_corr),
+      .i_clear     (i_cnt_clear),
+      .o_counts    (o_counts),
+      .o_sym_count (o_sym_count),
+      .i_evt1g     (i_evt1g),
+      .i_code_err  (i_code_err),
+      .i_fec1g_evt (i_fec1g_evt),
+      .i_sym1g     (i_sym1g),
+      .o_counts_1g (o_counts_1g)
   );
 
   // EVENT INPUT

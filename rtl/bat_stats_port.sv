@@ -8,6 +8,7 @@ module bat_stats_port
     input  logic                      i_clk,
     input  logic                      i_rst_n,
     input  evt_vec_t                  i_evt,
+    input  logic     [     1:0]       i_code_count,  // 10G coding drops, 0 to 3
     input  logic     [     4:0]       i_sym_corr,
     input  logic                      i_clear,
     output logic     [EV_N-1:0][31:0] o_counts,
@@ -38,6 +39,7 @@ module bat_stats_port
 
   logic [EV_N-1:0][31:0] count_r;
   logic [EV_N-1:0][1:0] amount;
+  logic [EV_N-1:0][2:0] step;
   logic [31:0] sym_count_r;
 
   // EVENT COUNTERS
@@ -52,6 +54,13 @@ module bat_stats_port
     end
   end
 
+  // No unit pulses EV_US_CODE_DROP, whose 10G drops come as a count
+  always_comb begin
+    for (int n = 0; n < EV_N; n++) step[n] = 3'(amount[n]);
+    step[EV_US_CODE_DROP] = 3'(i_code_count);
+    if (US1G_EN) step[EV_US_CODE_DROP] += 3'(i_evt1g[EV_US_CODE_DROP-EV1G_BASE]);
+  end
+
   // An event in the clear cycle counts after the clear, so the counter reads
   // its amount.
   for (genvar n = 0; n < EV_N; n++) begin : g_count
@@ -59,9 +68,9 @@ module bat_stats_port
       if (!i_rst_n) begin
         count_r[n] <= '0;
       end else if (i_clear) begin
-        count_r[n] <= 32'(amount[n]);
+        count_r[n] <= 32'(step[n]);
       end else begin
-        count_r[n] <= count_r[n] + 32'(amount[n]);
+        count_r[n] <= count_r[n] + 32'(step[n]);
       end
     end
   end
@@ -114,8 +123,10 @@ module bat_stats_port
   // ASSERTIONS
 `ifndef SYNTHESIS
   a_evt_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown({i_evt, i_clear}))
-  else $error("bat_stats_port: event vector or clear unknown");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_evt, i_code_count, i_clear}
+  ))
+  else $error("bat_stats_port: event vector, coding drops or clear unknown");
 
   a_sym_with_corr :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

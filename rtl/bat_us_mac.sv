@@ -41,6 +41,7 @@ module bat_us_mac
     input  us1g_drop_t i_code1g,
 
     output evt_vec_t                  o_evt,
+    output logic       [         1:0] o_code_count,  // 10G coding drops, 0 to 3
     output evt1g_vec_t                o_evt1g,
     output link_evt_t  [US_LANES-1:0] o_link_evt
 );
@@ -60,7 +61,6 @@ module bat_us_mac
 
   // CHECKS
   pblk_t [SLOTS-1:0] pblk;
-  logic evt_code;
   logic evt_crc8;
   logic evt_llid;
   logic evt_fcs;
@@ -86,7 +86,7 @@ module bat_us_mac
       .o_rpt_valid    (rpt10_valid),
       .o_rpt          (rpt10),
       .i_rpt_ready    (i_rpt_ready),
-      .o_evt_code     (evt_code),
+      .o_code_count   (o_code_count),
       .o_evt_crc8     (evt_crc8),
       .o_evt_llid     (evt_llid),
       .o_evt_fcs      (evt_fcs),
@@ -183,7 +183,6 @@ module bat_us_mac
     o_evt[EV_US_CRC8_DROP] = evt_crc8;
     o_evt[EV_US_LLID_DROP] = evt_llid;
     o_evt[EV_US_FCS_DROP] = evt_fcs;
-    o_evt[EV_US_CODE_DROP] = evt_code;
     o_evt[EV_US_FEC_MARKED] = evt_marked;
     o_evt[EV_US_OVERFLOW_DROP] = evt_overflow;
     o_evt[EV_US_MPCP] = evt_mpcp;

@@ -22,12 +22,12 @@ module bat_us_mac_frame
     output report_wr_t o_rpt,
     input  logic       i_rpt_ready,
 
-    output logic o_evt_code,
-    output logic o_evt_crc8,
-    output logic o_evt_llid,
-    output logic o_evt_fcs,
-    output logic o_evt_mpcp,
-    output logic o_evt_mpcp_drop,
+    output logic [1:0] o_code_count,
+    output logic       o_evt_crc8,
+    output logic       o_evt_llid,
+    output logic       o_evt_fcs,
+    output logic       o_evt_mpcp,
+    output logic       o_evt_mpcp_drop,
 
     output link_evt_t o_link_code,
     output link_evt_t o_link_outcome
@@ -371,24 +371,22 @@ module bat_us_mac_frame
   assign o_rpt = '{llid: o_msg.llid, bytes: o_msg.report};
 
   // EVENTS
-  // Only coding errors can end more than one frame in a cycle, so they queue
-  logic [2:0] code_owed_r;
+  // Only coding errors can end more than one frame in a cycle, so they leave
+  // as a count, with their link event.
   logic taken;
 
   assign taken = i_msg_ready && (!report_r || i_rpt_ready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      code_owed_r     <= '0;
-      o_evt_code      <= 1'b0;
+      o_code_count    <= '0;
       o_evt_crc8      <= 1'b0;
       o_evt_llid      <= 1'b0;
       o_evt_fcs       <= 1'b0;
       o_evt_mpcp      <= 1'b0;
       o_evt_mpcp_drop <= 1'b0;
     end else begin
-      code_owed_r <= code_owed_r + code_drops - 3'(code_owed_r != '0 || code_drops != '0);
-      o_evt_code <= code_owed_r != '0 || code_drops != '0;
+      o_code_count <= code_drops[1:0];
       o_evt_crc8 <= outcome == OUT_CRC8;
       o_evt_llid <= outcome == OUT_LLID;
       o_evt_fcs <= outcome == OUT_FCS;
@@ -443,9 +441,9 @@ module bat_us_mac_frame
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  a_code_owed_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) code_owed_r < 3'd6)
-  else $error("bat_us_mac_frame: coding error events piling up");
+  a_code_drops_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) code_drops <= 3'd3)
+  else $error("bat_us_mac_frame: more than three coding drops in a cycle");
 
   a_mpcp_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
