@@ -2420,8 +2420,14 @@ of release 1.1 (31 runs, all passed).
    * - ``c_ev_*``, the event name in lower case
      - each owning unit
      - each of the 32 port events pulses, from the unit that owns it, so every
-       port counter becomes non-zero
+       port counter becomes non-zero (``c_ev_us_code_drop``: a non-zero
+       ``o_code_count`` of ``bat_us_mac``)
      - each by one test at least, listed in the summary
+   * - ``c_code_count_three``
+     - ``bat_us_mac``
+     - three 10G coding drops in one cycle, a burst that ends on an /S/
+       block in the second slot after an /S/ in the first, inside a frame
+     - ``us_mac_code_runs``
    * - ``c_dba_overload``
      - ``bat_dba``
      - the overload pulse, at the end of a pass that left an LLID out or

@@ -708,6 +708,7 @@ module bat_cover_us_mac
     input logic                         o_us1g_beat_ready,
     input logic                         i_msg1g_valid,
     input evt_vec_t                     o_evt,
+    input logic       [            1:0] o_code_count,
     // The 10G message before the merge is not visible at the ports
     input logic                         msg10_valid
 );
@@ -791,8 +792,12 @@ module bat_cover_us_mac
   c_ev_us_fcs_drop :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_FCS_DROP]);
 
+  // The 10G coding drops come as a count
   c_ev_us_code_drop :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_CODE_DROP]);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_code_count != '0);
+
+  c_code_count_three :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_code_count == 2'd3);
 
   c_ev_us_fec_marked :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt[EV_US_FEC_MARKED]);
