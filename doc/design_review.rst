@@ -733,7 +733,8 @@ straight through a unit and gives the resets the block's budget gave the rows
 M52 and M53. A review of the fix that bounds the discovery hold after reset
 by the timeout that discovery applies, and times discovery windows by an
 unsigned compare of the time since the last request with ``DISC_PERIOD``,
-gave the rows M54 to M59.
+gave the rows M54 to M59. A review of the change that brings the 10G coding
+drops of a cycle to ``US_CODE_DROP`` as one count gave the rows M60 and M61.
 
 .. list-table::
    :header-rows: 1
@@ -1781,3 +1782,33 @@ gave the rows M54 to M59.
        ``((t + max(min(i_horizon, 2^27 - 2^14), O) + 6400) >> 12) + 1``, as
        the RTL forms it. No RTL change.
      - ``disc_quar_release``, ``disc_largest``
+   * - M60
+     - The port counter notes said that the eight upstream frame counters
+       ``US_CRC8_DROP`` to ``US_MPCP_DROP`` add their event bit and the 1G
+       bit, so each can add 2 in a cycle, and the next sentence, added by
+       the change, that ``US_CODE_DROP`` (one of the eight) adds up to 4 and
+       does not read its event bit. A 10G burst that ends on an /S/ block in
+       the second slot after an /S/ in the first, inside a frame, in the
+       cycle of a 1G coding drop, adds 4. The Second source notes of
+       ``bat_us_mac`` also said that a 10G and a 1G event of one counter
+       count two.
+     - low
+     - The notes say that seven of the eight add their event bit and can add
+       2, and that ``US_CODE_DROP`` adds ``i_code_count`` and its 1G bit.
+       The Second source notes say only that the 1G bits are added to the
+       10G amounts. No RTL change.
+     - ``stats_port_1g`` (10G counts of 0 to 3 with the 1G bit in one cycle)
+   * - M61
+     - The bound of three coding drops a cycle was argued from a start
+       inside a frame and an invalid block only. A terminate block that ends
+       a frame under 64 bytes is also a coding drop: an /S/ inside a frame
+       in the first slot and a /T/ 8 bytes later in the second give two in
+       one cycle, by neither listed cause.
+     - low
+     - The notes list every block that ends a frame on a coding check (a
+       start inside a frame, an invalid block, a terminate block of a frame
+       under 64 or over 2,000 bytes or without its whole preamble). No block
+       both ends and starts a frame other than a start, so the bound of
+       three holds. ``a_code_drops_range`` checks it.
+     - ``us_mac_code_runs``, ``top_code_drop_burst`` (runs that end at a
+       terminate block under 64 bytes)
