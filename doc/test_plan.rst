@@ -650,8 +650,7 @@ means that the test is not the main cover for any finding.
        400 cycles after the burst and at its end, and on the full build the
        link's ``US_CODE_DROP`` as well. The four good frames are delivered
        as sent, the REPORT is taken, and no other drop, cut or codeword
-       failure is counted. Known failure: runs of back-to-back starts lose
-       port counts.
+       failure is counted.
      - every event counted, whatever the traffic
      - \-
    * - ``dba_efficiency``
