@@ -260,12 +260,15 @@ Special cases
 - ``EV_COLLISION`` is counted here. Signal detect that falls inside an open
   discovery window with no delimiter
   seen while it was high counts a collision.
-- Two bursts of one discovery window can be cut in one cycle. A delimiter
-  that starts within the limit, over the end delimiter of the burst before
-  it, opens a burst that the window's close cuts, and the same close finds
-  that the end delimiter ended past the limit and turns it into a cut. The
-  second cut is counted in the next cycle, in which no other cut can come.
-  Discovery bursts have no link event, so only ``EV_BURST_CUT`` is late.
+- Two bursts of one discovery window can be cut by one close. A delimiter
+  that starts within the limit, inside the end delimiter of the burst before
+  it, is accepted and opens a burst that the limit cuts, and the same close
+  finds that the end delimiter ended past the limit, which makes that burst
+  a cut too. No collision is counted. When the new burst's first block pair
+  has passed the head by the close, the two cuts fall in one cycle, and the
+  aligner counts the second one in the next cycle, in which no other cut can
+  come. Otherwise the new burst's cut comes a cycle later by itself. Discovery
+  bursts have no link event, so only ``EV_BURST_CUT`` can be a cycle late.
 - The receiver reset is timed from the ports as the interface specification
   states (Upstream burst reception). A burst end found early in its cycle is
   held a cycle or two longer, so that the hold always ends the same number of
