@@ -1081,8 +1081,24 @@ means that the test is not the main cover for any finding.
    * - ``us_mac_smoke``
      - Every frame length class at each start position, coding faults,
        CRC-8, LLID and FCS errors, client backpressure, MPCP messages with
-       RTT, reset in mid-traffic.
+       RTT, reset in mid-traffic. ``o_code_count`` is checked in every cycle
+       against the coding drops of the blocks sent, with lane 0 carrying the
+       same amount in unicast windows and no event in discovery windows, and
+       ``EV_US_CODE_DROP`` must stay low.
      - frames counted with a reason
+     - \-
+   * - ``us_mac_code_runs``
+     - Runs of back-to-back start blocks (two drops a cycle), starts each
+       followed by invalid blocks, frames of a start, up to two data blocks
+       and a terminate block (short of 64 bytes or of the preamble), and
+       frames ended by the next start, between good frames, in unicast and discovery windows. Bursts end
+       inside a frame or inside a run of starts with the last block in
+       either slot, and with a frame left open before two starts in the
+       last cycle (three drops in one cycle). One-block bursts of a start
+       follow bursts that left a frame open, in both slots. The cycle checks
+       of ``us_mac_smoke`` apply, the sum of ``o_code_count`` must equal the
+       drops sent, and every good frame is delivered.
+     - three coding drops in one cycle
      - \-
    * - ``us1g_pcs_payload``
      - ``bat_us1g_pcs`` on an error-free line. Plain and FEC frames whose
@@ -1524,21 +1540,27 @@ means that the test is not the main cover for any finding.
      - M16
    * - ``stats_port_smoke``
      - Port counters under random events and clears, an event in the clear
-       cycle.
+       cycle. ``US_CODE_DROP`` adds random amounts of 0 to 3 from
+       ``i_code_count``, 3 in the clear cycle, and its bit of ``i_evt`` alone
+       adds nothing.
      - \-
      - \-
    * - ``stats_port_1g``
      - ``bat_stats_port`` with and without the 1G path against a counter model
        in the bench: random amounts with clears, every counter at its largest
        amount in the clear cycle, the wrap at 2^32 and a reset in mid-count.
-       Without the 1G path the same inputs leave every count as at 10G.
+       ``US_CODE_DROP`` adds ``i_code_count`` and the 1G bit, up to 4 in a
+       cycle (in the clear cycle and across the wrap), and never its bit of
+       ``i_evt``. Without the 1G path the same inputs leave every count as at
+       10G.
      - no event lost
      - M43
    * - ``stats_rate``
      - ``bat_stats`` with every lane at its worst-case rate (the sent lane at
        1 in 2 cycles) and random links,
        MIB reads back to back checked between the events before and after
-       them, the answer time, the port counters every cycle, and every
+       them, the answer time, the port counters every cycle (``US_CODE_DROP``
+       from random amounts on ``i_code_count``, clears among them), and every
        counter of every link exact once traffic stops. The testbench keeps
        each event with its cycle in an associative array.
      - no event lost, MIB read bound, queue depths

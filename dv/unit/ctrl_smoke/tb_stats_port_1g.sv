@@ -17,6 +17,7 @@ module tb_stats_port_1g;
   evt_vec_t evt;
   evt1g_vec_t evt1g;
   logic [4:0] sym_corr;
+  logic [1:0] code_count;
   logic [1:0] code_err;
   logic [2:0] fec1g_evt;
   logic [3:0] sym1g;
@@ -31,42 +32,45 @@ module tb_stats_port_1g;
   bat_stats_port #(
       .US1G_EN(1'b1)
   ) u_dut (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_evt      (evt),
-      .i_sym_corr (sym_corr),
-      .i_clear    (clear),
-      .o_counts   (counts),
-      .o_sym_count(sym_count),
-      .i_evt1g    (evt1g),
-      .i_code_err (code_err),
-      .i_fec1g_evt(fec1g_evt),
-      .i_sym1g    (sym1g),
-      .o_counts_1g(counts_1g)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_evt       (evt),
+      .i_sym_corr  (sym_corr),
+      .i_code_count(code_count),
+      .i_clear     (clear),
+      .o_counts    (counts),
+      .o_sym_count (sym_count),
+      .i_evt1g     (evt1g),
+      .i_code_err  (code_err),
+      .i_fec1g_evt (fec1g_evt),
+      .i_sym1g     (sym1g),
+      .o_counts_1g (counts_1g)
   );
 
   // Without the 1G path the same inputs must leave every count as at 10G
   bat_stats_port #(
       .US1G_EN(1'b0)
   ) u_dut_10g (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_evt      (evt),
-      .i_sym_corr (sym_corr),
-      .i_clear    (clear),
-      .o_counts   (counts_10g),
-      .o_sym_count(sym_count_10g),
-      .i_evt1g    (evt1g),
-      .i_code_err (code_err),
-      .i_fec1g_evt(fec1g_evt),
-      .i_sym1g    (sym1g),
-      .o_counts_1g(counts_1g_off)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_evt       (evt),
+      .i_sym_corr  (sym_corr),
+      .i_code_count(code_count),
+      .i_clear     (clear),
+      .o_counts    (counts_10g),
+      .o_sym_count (sym_count_10g),
+      .i_evt1g     (evt1g),
+      .i_code_err  (code_err),
+      .i_fec1g_evt (fec1g_evt),
+      .i_sym1g     (sym1g),
+      .o_counts_1g (counts_1g_off)
   );
 
   logic [63:0] rng_state;
   int errors;
   int clears;
   int doubles;
+  int fours;  // US_CODE_DROP adding 4 in one cycle
   longint events;
   logic [31:0] model[EV_N];
   logic [31:0] model_10g[EV_N];
@@ -129,6 +133,7 @@ module tb_stats_port_1g;
     for (int n = 0; n < EV_N; n++) evt[n] = rnd() % 100 < event_pct;
     for (int k = 0; k < EV1G_N; k++) evt1g[k] = rnd() % 100 < event_pct;
     sym_corr = evt[EV_FEC_CW_CORR] ? 5'(1 + rnd() % RS_T) : '0;
+    code_count = rnd() % 100 < event_pct ? 2'(1 + rnd() % 3) : '0;
     code_err = 2'(rnd() % 3);
     verdict = rnd() % 100 < event_pct;
     fec1g_evt = '0;
@@ -138,10 +143,12 @@ module tb_stats_port_1g;
     clear = rnd() % 1000 < clear_pct;
     @(posedge clk);
     for (int n = 0; n < EV_N; n++) begin
-      amount = int'(evt[n]);
+      // US_CODE_DROP takes the 10G amount and never its event bit
+      amount = n == EV_US_CODE_DROP ? int'(code_count) : int'(evt[n]);
       model_10g[n] = step(model_10g[n], amount, clear);
       if (in_1g_range(n)) amount += int'(evt1g[n-EV1G_BASE]);
-      if (amount == 2) doubles++;
+      if (amount == 2 && n != EV_US_CODE_DROP) doubles++;
+      if (amount == 4) fours++;
       model[n] = step(model[n], amount, clear);
       events += longint'(amount);
     end
@@ -168,6 +175,7 @@ module tb_stats_port_1g;
     evt = '0;
     evt1g = '0;
     sym_corr = '0;
+    code_count = '0;
     code_err = '0;
     fec1g_evt = '0;
     sym1g = '0;
@@ -181,6 +189,7 @@ module tb_stats_port_1g;
     errors = 0;
     clears = 0;
     doubles = 0;
+    fours = 0;
     events = 0;
     idle_inputs();
     rst_n = 1'b0;
@@ -203,6 +212,7 @@ module tb_stats_port_1g;
     evt = '1;
     evt1g = '1;
     sym_corr = 5'd7;
+    code_count = 2'd3;
     code_err = 2'd2;
     fec1g_evt = 3'b101;
     sym1g = 4'd8;
@@ -214,6 +224,8 @@ module tb_stats_port_1g;
       model[n] = in_1g_range(n) ? 32'd2 : 32'd1;
       model_10g[n] = 32'd1;
     end
+    model[EV_US_CODE_DROP] = 32'd4;
+    model_10g[EV_US_CODE_DROP] = 32'd3;
     model_1g[C_CODE_ERR] = 32'd2;
     model_1g[C_CW_CORR] = 32'd1;
     model_1g[C_SYMBOLS] = 32'd8;
@@ -239,12 +251,39 @@ module tb_stats_port_1g;
     model[EV_US_FCS_DROP] = 32'd1;
     compare("wrap by two");
 
+    force u_dut.count_r = '1;
+    #1;
+    release u_dut.count_r;
+    for (int n = 0; n < EV_N; n++) model[n] = 32'hFFFF_FFFF;
+    #1;
+    code_count = 2'd3;
+    evt1g[EV_US_CODE_DROP-EV1G_BASE] = 1'b1;
+    @(posedge clk);
+    #1;
+    idle_inputs();
+    model_10g[EV_US_CODE_DROP] = model_10g[EV_US_CODE_DROP] + 32'd3;
+    model[EV_US_CODE_DROP] = 32'd3;
+    compare("wrap by four");
+
+    // The event bit of US_CODE_DROP alone, with and without the 1G bit
+    repeat (200) begin
+      #1;
+      evt[EV_US_CODE_DROP] = 1'b1;
+      evt1g[EV_US_CODE_DROP-EV1G_BASE] = rnd() % 2 == 1;
+      @(posedge clk);
+      if (evt1g[EV_US_CODE_DROP-EV1G_BASE]) model[EV_US_CODE_DROP] = model[EV_US_CODE_DROP] + 1;
+      #1;
+      compare("EV_US_CODE_DROP without an amount");
+    end
+    idle_inputs();
+
     // Reset in mid-count clears everything
     repeat (50) drive(50, 0);
     #1;
     rst_n = 1'b0;
     evt = '1;
     evt1g = '1;
+    code_count = 2'd3;
     code_err = 2'd2;
     fec1g_evt = 3'b101;
     sym1g = 4'd3;
@@ -260,12 +299,12 @@ module tb_stats_port_1g;
       compare("amounts after reset");
     end
 
-    if (doubles == 0) begin
+    if (doubles == 0 || fours == 0) begin
       errors++;
-      $display("ERROR tb_stats_port_1g: no counter took two events in one cycle");
+      $display("ERROR tb_stats_port_1g: no counter took two events in one cycle, or US_CODE_DROP never took 4");
     end
-    $display("tb_stats_port_1g: %0d events, %0d doubles, %0d clears, %0d errors", events, doubles,
-             clears, errors);
+    $display("tb_stats_port_1g: %0d events, %0d doubles, %0d cycles adding 4 coding drops, %0d clears, %0d errors",
+             events, doubles, fours, clears, errors);
     if (errors == 0) $display("tb_stats_port_1g: PASS");
     else $error("tb_stats_port_1g: FAIL");
     $finish;

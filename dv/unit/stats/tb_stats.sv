@@ -36,6 +36,7 @@ module tb_stats
 
   evt_vec_t evt;
   logic [4:0] sym_corr;
+  logic [1:0] code_count;
   logic cnt_clear;
   logic [EV_N-1:0][31:0] counts;
   logic [31:0] sym_count;
@@ -63,6 +64,7 @@ module tb_stats
       .i_sweep_addr(sweep_addr),
       .i_evt       (evt),
       .i_sym_corr  (sym_corr),
+      .i_code_count(code_count),
       .i_cnt_clear (cnt_clear),
       .o_counts    (counts),
       .o_sym_count (sym_count),
@@ -306,7 +308,7 @@ module tb_stats
       ds_link[DS_LANE_SENT].bytes = FRAME_BYTES_W'(FRAME_MIN + rnd() % (FRAME_MAX - FRAME_MIN + 1));
       gap_ds_sent = 0;
     end
-    if (rnd() % 100 < fast_pct) us_link[US_LANE_CODE] = one(MIB_US_CODE_DROP, 1 + rnd() % 4);
+    if (rnd() % 100 < fast_pct) us_link[US_LANE_CODE] = one(MIB_US_CODE_DROP, 1 + rnd() % 3);
     if (gap_us_outcome >= GAP_US_FRAME && rnd() % 100 < slow_pct) begin
       us_link[US_LANE_OUTCOME] = one(outcome[rnd()%9], 1);
       gap_us_outcome = 0;
@@ -354,22 +356,29 @@ module tb_stats
   // Checked every cycle against their own model, clears included
   logic [31:0] port_model[EV_N];
   logic [31:0] sym_model;
+  int code_clears;  // clears that met coding drops
 
   task automatic drive_port();
     evt = '0;
+    code_count = '0;
     if (traffic_on) begin
       for (int n = 0; n < EV_N; n++) evt[n] = rnd() % 100 < 20;
+      code_count = 2'(rnd() % 4);
     end
     sym_corr  = evt[EV_FEC_CW_CORR] ? 5'(1 + rnd() % RS_T) : '0;
-    cnt_clear = traffic_on && rnd() % 500 == 0;
+    cnt_clear = traffic_on && rnd() % 200 == 0;
   endtask
 
+  // US_CODE_DROP takes the amount and never its event bit
   task automatic model_port();
+    int amount;
     for (int n = 0; n < EV_N; n++) begin
+      amount = n == EV_US_CODE_DROP ? int'(code_count) : int'(evt[n]);
       if (!rst_n) port_model[n] = '0;
-      else if (cnt_clear) port_model[n] = 32'(evt[n]);
-      else if (evt[n]) port_model[n] = port_model[n] + 1;
+      else if (cnt_clear) port_model[n] = 32'(amount);
+      else port_model[n] = port_model[n] + 32'(amount);
     end
+    if (rst_n && cnt_clear && code_count != '0) code_clears++;
     if (!rst_n) sym_model = '0;
     else if (cnt_clear) sym_model = evt[EV_FEC_CW_CORR] ? 32'(sym_corr) : '0;
     else if (evt[EV_FEC_CW_CORR]) sym_model = sym_model + 32'(sym_corr);
@@ -762,6 +771,8 @@ module tb_stats
     few[1] = few[0] + llid_t'(1 + rnd() % 255);
     evt = '0;
     sym_corr = '0;
+    code_count = '0;
+    code_clears = 0;
     cnt_clear = 1'b0;
     cmd_valid = 1'b0;
     cmd = '0;
@@ -796,6 +807,10 @@ module tb_stats
       $display("ERROR tb_stats: no coding drop on the 1G lane");
     end
     if (US1G_EN) $display("tb_stats: %0d coding drop events on the 1G lane", lane_1g_code);
+    if (code_clears == 0) begin
+      errors++;
+      $display("ERROR tb_stats: no port counter clear met coding drops");
+    end
     if (max_ack > ACK_MAX) begin
       errors++;
       $display("ERROR tb_stats: a MIB read took %0d cycles", max_ack);

@@ -66,6 +66,11 @@ module tb_us_mac;
   int exp_events[EV_N];
   fec_slot_t feed[$];
   burst_tag_t feed_tag[$];
+  int feed_drops[$];  // coding drops that each queued block ends
+  bit feed_dense[$];  // two blocks every cycle, no idle cycle inside the burst
+  bit feed_lead1[$];  // the burst's first block goes alone in slot 1
+  int exp_code[longint];  // coding drops of the blocks driven in each cycle
+  burst_tag_t exp_code_tag[longint];
   int ready_permille;
   int msg_ready_permille;
   bit tail_idle;  // idle blocks after the last frame of a burst
@@ -225,13 +230,22 @@ module tb_us_mac;
     blks.push_back(ctrl_blk(pl));
   endfunction
 
+  function automatic void make_preamble(burst_tag_t tag, ferr_e fault, ref byte unsigned pre[8]);
+    logic [15:0] llid;
+    byte unsigned crc_in[$];
+    llid = tag.disc ? LLID_BCAST : {8'h00, tag.llid};
+    if (fault == E_LLID) llid = llid ^ 16'h0004;
+    pre = '{8'hFB, 8'h55, 8'hD5, 8'h55, 8'h55, llid[15:8], llid[7:0], 8'h00};
+    crc_in = '{pre[2], pre[3], pre[4], pre[5], pre[6]};
+    pre[7] = crc8(crc_in);
+    if (fault inside {E_CRC8, E_CRC8_FCS}) pre[7] = pre[7] ^ 8'h10;
+  endfunction
+
   // One frame with its expected outcome
   function automatic void add_frame(burst_tag_t tag, fkind_e kind, int len, ferr_e fault,
                                     ref line_blk_t blks[$]);
     byte unsigned body[$];
     byte unsigned pre[8];
-    byte unsigned crc_in[$];
-    logic [15:0] llid;
     logic [31:0] fcs;
     mpcp_msg_t msg;
     tq_t timestamp;
@@ -241,12 +255,7 @@ module tb_us_mac;
 
     timestamp = tag.bd_time.tq - tq_t'(rand_range(0, 12600));
     frame_body(kind, len, timestamp, msg, body);
-    llid = tag.disc ? LLID_BCAST : {8'h00, tag.llid};
-    if (fault == E_LLID) llid = llid ^ 16'h0004;
-    pre = '{8'hFB, 8'h55, 8'hD5, 8'h55, 8'h55, llid[15:8], llid[7:0], 8'h00};
-    crc_in = '{pre[2], pre[3], pre[4], pre[5], pre[6]};
-    pre[7] = crc8(crc_in);
-    if (fault inside {E_CRC8, E_CRC8_FCS}) pre[7] = pre[7] ^ 8'h10;
+    make_preamble(tag, fault, pre);
     fcs = crc32(body);
     if (fault inside {E_FCS, E_BAD_FCS, E_CRC8_FCS}) fcs = fcs ^ 32'h0100_0000;
     for (int i = 0; i < 4; i++) body.push_back(fcs[8*i+:8]);
@@ -291,21 +300,96 @@ module tb_us_mac;
     return t.tq + tq_t'(bits >= 83 ? 1 : 0);
   endfunction
 
+  // Coding drops that each block of a burst ends, from the block rules alone:
+  // a start inside a frame, an invalid block inside a frame, a length out of
+  // range at the terminate block, and a frame still open at the burst end
+  function automatic void code_drops(line_blk_t blks[$], ref int drops[$]);
+    bit open;
+    int bytes;
+    int d;
+    int k;
+    logic [7:0] kind;
+    bit idle;
+    open = 1'b0;
+    bytes = 0;
+    drops.delete();
+    foreach (blks[i]) begin
+      d = 0;
+      kind = blks[i].payload[7:0];
+      if (blks[i].sh == SH_DATA) begin
+        bytes += 8;
+      end else if (blks[i].sh != SH_CTRL) begin
+        if (open) d++;
+        open = 1'b0;
+      end else if (kind == 8'h78 || kind == 8'h33) begin
+        if (open) d++;
+        open  = 1'b1;
+        bytes = kind == 8'h33 ? -4 : 0;
+      end else if (kind inside {8'h87, 8'h99, 8'hAA, 8'hB4, 8'hCC, 8'hD2, 8'hE1, 8'hFF}) begin
+        case (kind)
+          8'h87: k = 0;
+          8'h99: k = 1;
+          8'hAA: k = 2;
+          8'hB4: k = 3;
+          8'hCC: k = 4;
+          8'hD2: k = 5;
+          8'hE1: k = 6;
+          default: k = 7;
+        endcase
+        if (open && (bytes + k < FRAME_MIN || bytes + k > FRAME_MAX)) d++;
+        open = 1'b0;
+      end else begin
+        idle = kind == 8'h1E;
+        for (int f = 0; f < 8; f++) idle &= blks[i].payload[8+7*f+:7] inside {7'h00, 7'h1E};
+        if (!idle && open) d++;
+        if (!idle) open = 1'b0;
+      end
+      if (i == blks.size() - 1 && open) d++;
+      drops.push_back(d);
+    end
+  endfunction
+
+  function automatic burst_tag_t new_tag(bit disc);
+    burst_tag_t tag;
+    tag.llid = 8'(rand_range(0, 255));
+    tag.disc = disc;
+    tag.bd_time = '{tq: 32'(rand64()), fifth: 3'(rand_range(0, 4)), lbit: 6'(rand_range(0, 32))};
+    tag.seed = 58'(rand64());
+    return tag;
+  endfunction
+
+  // Scrambled from the tag's seed and queued for the input
+  function automatic void queue_burst(burst_tag_t tag, line_blk_t blks[$], bit dense = 1'b0,
+                                      bit lead1 = 1'b0);
+    logic [57:0] state;
+    fec_slot_t s;
+    int drops[$];
+    code_drops(blks, drops);
+    state = tag.seed;
+    foreach (blks[i]) begin
+      s.valid = 1'b1;
+      s.blk = {scramble(state, blks[i].payload), blks[i].sh};
+      s.bad = blks[i].bad;
+      s.burst_start = i == 0;
+      s.burst_end = i == blks.size() - 1;
+      feed.push_back(s);
+      feed_tag.push_back(tag);
+      feed_drops.push_back(drops[i]);
+      feed_dense.push_back(dense);
+      feed_lead1.push_back(lead1);
+    end
+  endfunction
+
   function automatic void add_burst(int frames, int fault_permille, bit cut_last, bit client_only,
                                     bit mpcp_only = 1'b0);
     burst_tag_t tag;
     line_blk_t blks[$];
-    logic [57:0] state;
     fkind_e kind;
     ferr_e fault;
     int len;
     int r;
-    fec_slot_t s;
 
-    tag.llid = 8'(rand_range(0, 255));
-    tag.disc = rand_range(0, 9) == 0;
-    tag.bd_time = '{tq: 32'(rand64()), fifth: 3'(rand_range(0, 4)), lbit: 6'(rand_range(0, 32))};
-    tag.seed = 58'(rand64());
+    tag = new_tag(rand_range(0, 9) == 0);
 
     repeat (rand_range(0, 3)) blks.push_back(idle_blk());
     for (int f = 0; f < frames; f++) begin
@@ -330,17 +414,132 @@ module tb_us_mac;
         repeat (rand_range(0, 2)) blks.push_back(idle_blk());
       end
     end
+    queue_burst(tag, blks);
+  endfunction
 
-    state = tag.seed;
-    foreach (blks[i]) begin
-      s.valid = 1'b1;
-      s.blk = {scramble(state, blks[i].payload), blks[i].sh};
-      s.bad = blks[i].bad;
-      s.burst_start = i == 0;
-      s.burst_end = i == blks.size() - 1;
-      feed.push_back(s);
-      feed_tag.push_back(tag);
+  // CODING FAULT RUNS
+  function automatic line_blk_t start_blk(burst_tag_t tag, bit at4);
+    byte unsigned pre[8];
+    logic [63:0] pl;
+    make_preamble(tag, E_NONE, pre);
+    if (at4) begin
+      pl = 64'h33;
+      for (int i = 1; i < 4; i++) pl[8*(4+i)+:8] = pre[i];
+    end else begin
+      pl = 64'h78;
+      for (int i = 1; i < 8; i++) pl[8*i+:8] = pre[i];
     end
+    return ctrl_blk(pl);
+  endfunction
+
+  // A bad sync header, or an all-control block with a code other than idle or error
+  function automatic line_blk_t invalid_blk();
+    line_blk_t b;
+    b = '{sh: rand_range(0, 1) == 1 ? 2'b11 : 2'b00, payload: rand64(), bad: 1'b0};
+    if (rand_range(0, 2) == 0) begin
+      b = idle_blk();
+      b.payload[8+7*rand_range(0, 7)+:7] = 7'h2D;
+    end
+    return b;
+  endfunction
+
+  // A terminate block with k random bytes, so the frame before it can be
+  // short of 64 bytes or of its whole preamble
+  function automatic line_blk_t term_blk(int k);
+    logic [7:0] kinds[8] = '{8'h87, 8'h99, 8'hAA, 8'hB4, 8'hCC, 8'hD2, 8'hE1, 8'hFF};
+    logic [63:0] pl;
+    pl = '0;
+    pl[7:0] = kinds[k];
+    for (int i = 0; i < k; i++) pl[8*(i+1)+:8] = 8'(rand64());
+    return ctrl_blk(pl);
+  endfunction
+
+  function automatic int short_len();
+    return rand_range(FRAME_MIN, 200);
+  endfunction
+
+  function automatic void add_cut_frame(burst_tag_t tag, ref line_blk_t blks[$]);
+    add_frame(tag, F_CLIENT, short_len(), E_CUT, blks);
+    repeat (rand_range(1, 3)) void'(blks.pop_back());
+  endfunction
+
+  typedef enum int {
+    END_GOOD,  // a whole frame, then idle or nothing
+    END_CUT,  // inside a frame
+    END_STARTS,  // inside a run of starts
+    END_TRIPLE  // a frame left open, then two starts in the last cycle
+  } code_end_e;
+
+  // Good frames with runs of coding faults between them. For a dense burst
+  // the last block goes in slot last_slot, moved there by an idle block at
+  // the front.
+  function automatic void add_code_burst(bit disc, bit dense, bit lead1, code_end_e ending,
+                                         int last_slot);
+    burst_tag_t tag;
+    line_blk_t blks[$];
+    int n;
+    tag = new_tag(disc);
+    add_frame(tag, F_CLIENT, short_len(), E_NONE, blks);
+
+    repeat (rand_range(1, 4)) begin
+      case (rand_range(0, 3))
+        0: begin
+          n = rand_range(2, 7);
+          repeat (n) blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
+          exp_events[EV_US_CODE_DROP] += n;
+        end
+        1: begin
+          n = rand_range(1, 4);
+          repeat (n) begin
+            blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
+            repeat (rand_range(1, 3)) blks.push_back(invalid_blk());
+          end
+          exp_events[EV_US_CODE_DROP] += n;
+        end
+        2: begin
+          n = rand_range(1, 3);
+          repeat (n) begin
+            blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
+            repeat (rand_range(0, 2)) blks.push_back('{sh: SH_DATA, payload: rand64(), bad: 1'b0});
+            blks.push_back(term_blk(rand_range(0, 7)));
+          end
+          exp_events[EV_US_CODE_DROP] += n;
+        end
+        default: add_cut_frame(tag, blks);
+      endcase
+      if (rand_range(0, 1) == 1) add_frame(tag, F_CLIENT, short_len(), E_NONE, blks);
+    end
+
+    case (ending)
+      END_GOOD: begin
+        add_frame(tag, F_CLIENT, short_len(), E_NONE, blks);
+        repeat (rand_range(0, 2)) blks.push_back(idle_blk());
+      end
+      END_CUT: add_cut_frame(tag, blks);
+      END_STARTS: begin
+        n = rand_range(1, 5);
+        repeat (n) blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
+        exp_events[EV_US_CODE_DROP] += n;
+      end
+      default: begin
+        add_cut_frame(tag, blks);
+        repeat (2) blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
+        exp_events[EV_US_CODE_DROP] += 2;
+      end
+    endcase
+
+    if (dense && (blks.size() - 1 + int'(lead1)) % 2 != last_slot) blks.push_front(idle_blk());
+    queue_burst(tag, blks, dense, lead1);
+  endfunction
+
+  // A burst of one start block, cut at once
+  function automatic void add_lone_start(bit disc, bit lead1);
+    burst_tag_t lone;
+    line_blk_t blks[$];
+    lone = new_tag(disc);
+    blks.push_back(start_blk(lone, rand_range(0, 1) == 1));
+    exp_events[EV_US_CODE_DROP]++;
+    queue_burst(lone, blks, 1'b1, lead1);
   endfunction
 
   // DUT
@@ -363,6 +562,7 @@ module tb_us_mac;
   logic rpt_ready;
   evt_vec_t evt;
   evt1g_vec_t evt1g;
+  logic [1:0] code_count;
   link_evt_t [US_LANES-1:0] link_evt;
   us1g_beat_t beat1g;
   logic beat1g_valid;
@@ -401,6 +601,7 @@ module tb_us_mac;
       .i_code1g         (code1g),
       .o_evt       (evt),
       .o_evt1g     (evt1g),
+      .o_code_count(code_count),
       .o_link_evt  (link_evt)
   );
 
@@ -663,13 +864,20 @@ module tb_us_mac;
   longint last_in_cycle;
   int gap;
 
-  function automatic fec_slot_t take_block();
+  function automatic fec_slot_t take_block(ref int drops);
     void'(feed_tag.pop_front());
+    void'(feed_dense.pop_front());
+    void'(feed_lead1.pop_front());
+    drops += feed_drops.pop_front();
     return feed.pop_front();
   endfunction
 
   always @(posedge clk) begin
     int pattern;
+    int drops;
+    bit dense;
+    bit alone1;
+    burst_tag_t burst;
     fec_slot_t first;
     fec_slot_t second;
     if (!rst_n) begin
@@ -686,20 +894,29 @@ module tb_us_mac;
       pattern = rand_range(0, 99);
       if (gap != 0) begin
         gap <= gap - 1;
-      end else if (feed.size() != 0 && pattern >= 10) begin
-        tag <= feed_tag[0];
-        first  = take_block();
+      end else if (feed.size() != 0 && (feed_dense[0] || pattern >= 10)) begin
+        dense  = feed_dense[0];
+        alone1 = dense ? feed_lead1[0] && feed[0].burst_start : pattern < 20;
+        burst  = feed_tag[0];
+        tag <= burst;
+        drops  = 0;
+        first  = take_block(drops);
         second = '0;
-        if (pattern < 20) begin
+        if (alone1) begin
           slot[1] <= first;
         end else begin
-          if (!first.burst_end && pattern >= 35 && feed.size() != 0 && !feed[0].burst_start) begin
-            second = take_block();
+          if (!first.burst_end && (dense || pattern >= 35) && feed.size() != 0 && !feed[0].burst_start)
+          begin
+            second = take_block(drops);
           end
           slot[0] <= first;
           slot[1] <= second;
         end
         if (first.burst_end || (second.valid && second.burst_end)) gap <= rand_range(2, 30);
+        if (drops != 0) begin
+          exp_code[cycle] = drops;
+          exp_code_tag[cycle] = burst;
+        end
         last_in_cycle <= cycle;
       end
       tready    <= rand_range(0, 999) < ready_permille;
@@ -720,6 +937,11 @@ module tb_us_mac;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int i = 0; i < EV_N; i++) if (evt[i]) got_events[i]++;
+      got_events[EV_US_CODE_DROP] += int'(code_count);
+      if (evt[EV_US_CODE_DROP]) begin
+        $error("EV_US_CODE_DROP pulsed in cycle %0d", cycle);
+        errors++;
+      end
       if (tvalid && sweep_busy) begin
         $error("client beat during the sweep");
         errors++;
@@ -765,6 +987,92 @@ module tb_us_mac;
       end
     end
   end
+
+  // CODING DROPS
+  // The unit notes give no latency from i_slot to the receive stage, so the
+  // first drop sets it and every later cycle is held to it.
+  int code_latency;
+  int code_cycles[4];  // cycles with 1 to 3 drops in unicast windows
+  int code_cycles_disc[4];  // and in discovery windows
+
+  always @(posedge clk) begin
+    longint k;
+    int want;
+    link_evt_t lane;
+    lane = link_evt[US_LANE_CODE];
+    if (!rst_n) begin
+      exp_code.delete();
+      exp_code_tag.delete();
+    end else begin
+      if (code_latency < 0 && code_count != 2'd0) begin
+        if (exp_code.first(k)) begin
+          code_latency = int'(cycle - k);
+          $display("tb_us_mac: coding drops leave %0d cycles after their blocks are driven", code_latency);
+          if (code_latency < 1 || code_latency > 16) begin
+            $error("first coding drop %0d cycles after its blocks", code_latency);
+            errors++;
+          end
+        end else begin
+          $error("o_code_count %0d in cycle %0d with no coding drop sent", code_count, cycle);
+          errors++;
+        end
+      end
+
+      if (code_latency >= 0) begin
+        k = cycle - longint'(code_latency);
+        want = exp_code.exists(k) ? exp_code[k] : 0;
+        if (int'(code_count) != want) begin
+          $error("o_code_count %0d in cycle %0d, expected %0d", code_count, cycle, want);
+          errors++;
+        end
+        if (want != 0 && exp_code_tag[k].disc) begin
+          code_cycles_disc[want]++;
+          if (lane.valid) begin
+            $error("lane 0 event in cycle %0d for drops of a discovery window", cycle);
+            errors++;
+          end
+        end else if (want != 0) begin
+          code_cycles[want]++;
+          if (!lane.valid || lane.link != exp_code_tag[k].llid || lane.cnt != MIB_US_CODE_DROP
+              || int'(lane.inc) != want) begin
+            $error("lane 0 in cycle %0d: valid %0b link %0d %s inc %0d, expected link %0d inc %0d",
+                   cycle, lane.valid, lane.link, lane.cnt.name(), lane.inc, exp_code_tag[k].llid, want);
+            errors++;
+          end
+        end else if (lane.valid) begin
+          $error("lane 0 event in cycle %0d with no coding drop", cycle);
+          errors++;
+        end
+        exp_code.delete(k);
+        exp_code_tag.delete(k);
+      end else if (lane.valid) begin
+        $error("lane 0 event in cycle %0d before any coding drop", cycle);
+        errors++;
+      end
+
+      // Independent of the model: lane 0 always carries the cycle's amount
+      if (lane.valid && int'(lane.inc) != int'(code_count)) begin
+        $error("lane 0 inc %0d with o_code_count %0d in cycle %0d", lane.inc, code_count, cycle);
+        errors++;
+      end
+    end
+  end
+
+  function automatic void check_code_done();
+    if (code_latency < 0 && exp_code.num() != 0) begin
+      $error("%0d cycles of coding drops sent and none came out", exp_code.num());
+      errors++;
+    end
+    foreach (exp_code[k]) begin
+      if (code_latency >= 0 && k + longint'(code_latency) < cycle) begin
+        $error("coding drops of cycle %0d never came out", k);
+        errors++;
+      end
+    end
+    $display("tb_us_mac: cycles with 1, 2 and 3 coding drops: %0d %0d %0d unicast, %0d %0d %0d discovery",
+             code_cycles[1], code_cycles[2], code_cycles[3], code_cycles_disc[1], code_cycles_disc[2],
+             code_cycles_disc[3]);
+  endfunction
 
   // CHECKS
   function automatic bit frame_matches(got_frame_t g, exp_frame_t e);
@@ -946,30 +1254,52 @@ module tb_us_mac;
              seq1g, msg1g_index, msgs1g_refused, waits_for_10g, msgs10g_seen, lane_events, lane_code_drops);
   endtask
 
-  initial begin
+  // Events of the 10G path against the expected counts
+  function automatic void check_events(string name);
+    foreach (exp_events[i]) begin
+      if (got_events[i] != exp_events[i]) begin
+        $error("%s: event %0d counted %0d times, expected %0d", name, i, got_events[i], exp_events[i]);
+        errors++;
+      end
+    end
+  endfunction
+
+  // Runs of starts, starts followed by invalid blocks and short terminated
+  // frames between good frames, bursts that end
+  // inside a frame at either slot, and one-block bursts after a burst that
+  // left a frame open, in unicast and discovery windows
+  task automatic run_code_runs();
+    code_end_e ending;
+    int lone[2];
+    for (int b = 0; b < 160; b++) begin
+      ending = code_end_e'(b % 4);
+      add_code_burst(rand_range(0, 2) == 0, b % 5 != 4, rand_range(0, 1) == 1, ending,
+                     ending == END_TRIPLE ? 1 : rand_range(0, 1));
+      if (ending != END_GOOD && rand_range(0, 1) == 1) begin
+        lone[b%2]++;
+        add_lone_start(rand_range(0, 2) == 0, b % 2 == 1);
+      end
+      if (b % 16 == 15) run_until_drained();
+    end
+    run_until_drained();
+
+    check_merge(0, "", "code runs");
+    check_events("code runs");
+    $display("tb_us_mac: code runs: %0d frames delivered, %0d coding drops, %0d and %0d one-block bursts in slots 0 and 1",
+             got.size(), got_events[EV_US_CODE_DROP], lone[0], lone[1]);
+    if (code_cycles[2] == 0 || code_cycles[3] == 0 || code_cycles_disc[2] == 0 || code_cycles_disc[3] == 0
+        || lone[0] == 0 || lone[1] == 0) begin
+      $error("code runs: a cycle with 2 or 3 drops in each window kind, or a one-block burst in each slot, never came");
+      errors++;
+    end
+  endtask
+
+  task automatic run_smoke();
     int skipped;
     int k;
     int unstalled;
     longint latency;
     bit matched[];
-    if (!$value$plusargs("seed=%d", rng_state)) rng_state = {$urandom(), $urandom()};
-    rng_state = rng_state * 64'h9E37_79B9_7F4A_7C15 + 1;
-    errors = 0;
-    msg_index = 0;
-    ready_permille = 1000;
-    msg_ready_permille = 1000;
-    tail_idle = 1'b1;
-    sweep_busy = 1'b0;
-    beat1g = '0;
-    beat1g_valid = 1'b0;
-    frame1g = 1'b0;
-    msg1g_valid = 1'b0;
-    msg1g = '0;
-    out1g = '0;
-    code1g = '0;
-    rst_n = 1'b0;
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
 
     // Reset in mid-traffic; whatever was in flight is lost
     add_burst(12, 150, 1'b0, 1'b0);
@@ -979,6 +1309,9 @@ module tb_us_mac;
     @(posedge clk);
     feed.delete();
     feed_tag.delete();
+    feed_drops.delete();
+    feed_dense.delete();
+    feed_lead1.delete();
     exp_frames.delete();
     exp_msgs.delete();
     got.delete();
@@ -1061,20 +1394,53 @@ module tb_us_mac;
     exp_events[EV_US_MPCP] = msgs_taken;
     exp_events[EV_US_MPCP_DROP] += msgs_refused;
 
-    foreach (exp_events[i]) begin
-      if (got_events[i] != exp_events[i]) begin
-        $error("event %0d pulsed %0d times, expected %0d", i, got_events[i], exp_events[i]);
-        errors++;
-      end
-    end
+    check_events("smoke");
 
     run_second_source();
 
     $display("tb_us_mac: events 19..27 %0d %0d %0d %0d %0d %0d %0d %0d %0d", got_events[19],
              got_events[20], got_events[21], got_events[22], got_events[23], got_events[24],
              got_events[25], got_events[26], got_events[27]);
-    $display("tb_us_mac: %0d frames delivered, %0d dropped on overflow, %0d messages, %0d errors",
-             got.size(), skipped, msg_index, errors);
+    $display("tb_us_mac: %0d frames delivered, %0d dropped on overflow, %0d messages", got.size(),
+             skipped, msg_index);
+  endtask
+
+  initial begin
+    string name;
+    if (!$value$plusargs("seed=%d", rng_state)) rng_state = {$urandom(), $urandom()};
+    if (!$value$plusargs("test=%s", name)) name = "smoke";
+    rng_state = rng_state * 64'h9E37_79B9_7F4A_7C15 + 1;
+    errors = 0;
+    code_latency = -1;
+    code_cycles = '{default: 0};
+    code_cycles_disc = '{default: 0};
+    msg_index = 0;
+    ready_permille = 1000;
+    msg_ready_permille = 1000;
+    tail_idle = 1'b1;
+    sweep_busy = 1'b0;
+    beat1g = '0;
+    beat1g_valid = 1'b0;
+    frame1g = 1'b0;
+    msg1g_valid = 1'b0;
+    msg1g = '0;
+    out1g = '0;
+    code1g = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    case (name)
+      "smoke": run_smoke();
+      "code_runs": run_code_runs();
+      default: begin
+        $error("no test %s", name);
+        errors++;
+      end
+    endcase
+    check_code_done();
+
+    $display("tb_us_mac: %s, %0d errors", name, errors);
     if (errors != 0) $fatal(1, "tb_us_mac: FAILED");
     $display("tb_us_mac: PASSED");
     $finish;
