@@ -1093,8 +1093,9 @@ means that the test is not the main cover for any finding.
        and a terminate block (short of 64 bytes or of the preamble), and
        frames ended by the next start, between good frames, in unicast and discovery windows. Bursts end
        inside a frame or inside a run of starts with the last block in
-       either slot, and with a frame left open before two starts in the
-       last cycle (three drops in one cycle). One-block bursts of a start
+       either slot, and with a frame left open before two starts (three
+       drops in one cycle) or before a start and a terminate block in the
+       last cycle. One-block bursts of a start
        follow bursts that left a frame open, in both slots. The cycle checks
        of ``us_mac_smoke`` apply, the sum of ``o_code_count`` must equal the
        drops sent, and every good frame is delivered.
@@ -2666,6 +2667,10 @@ the list with the fix for /V/ in the parity of FEC frames.
 ``us1g_pcs_timing`` and ``us1g_pcs_start`` send no /V/ inside an FEC frame,
 so they reach neither line of the delineation stage that marks such a frame
 bad (one for the data, one for the parity), and this run reaches both.
+``us_mac_code_runs`` (0.7 to 0.9 s a seed under Verilator with coverage) joined the list
+with the count of 10G coding drops. It is the only run that hits
+``c_code_count_three``, and it came after the figures below, so what else it
+adds to them has not been measured.
 
 .. list-table::
    :header-rows: 1

@@ -467,7 +467,8 @@ module tb_us_mac;
     END_GOOD,  // a whole frame, then idle or nothing
     END_CUT,  // inside a frame
     END_STARTS,  // inside a run of starts
-    END_TRIPLE  // a frame left open, then two starts in the last cycle
+    END_TRIPLE,  // a frame left open, then two starts in the last cycle
+    END_SHORT  // a frame left open, then a start and a terminate block in the last cycle
   } code_end_e;
 
   // Good frames with runs of coding faults between them. For a dense burst
@@ -521,10 +522,16 @@ module tb_us_mac;
         repeat (n) blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
         exp_events[EV_US_CODE_DROP] += n;
       end
-      default: begin
+      END_TRIPLE: begin
         add_cut_frame(tag, blks);
         repeat (2) blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
         exp_events[EV_US_CODE_DROP] += 2;
+      end
+      default: begin
+        add_cut_frame(tag, blks);
+        blks.push_back(start_blk(tag, rand_range(0, 1) == 1));
+        blks.push_back(term_blk(rand_range(0, 7)));
+        exp_events[EV_US_CODE_DROP]++;
       end
     endcase
 
@@ -1271,11 +1278,11 @@ module tb_us_mac;
   task automatic run_code_runs();
     code_end_e ending;
     int lone[2];
-    for (int b = 0; b < 160; b++) begin
-      ending = code_end_e'(b % 4);
-      add_code_burst(rand_range(0, 2) == 0, b % 5 != 4, rand_range(0, 1) == 1, ending,
-                     ending == END_TRIPLE ? 1 : rand_range(0, 1));
-      if (ending != END_GOOD && rand_range(0, 1) == 1) begin
+    for (int b = 0; b < 200; b++) begin
+      ending = code_end_e'(b % 5);
+      add_code_burst(rand_range(0, 2) == 0, b % 7 != 6, rand_range(0, 1) == 1, ending,
+                     ending inside {END_TRIPLE, END_SHORT} ? 1 : rand_range(0, 1));
+      if (ending inside {END_CUT, END_STARTS, END_TRIPLE} && rand_range(0, 1) == 1) begin
         lone[b%2]++;
         add_lone_start(rand_range(0, 2) == 0, b % 2 == 1);
       end
