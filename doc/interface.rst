@@ -922,10 +922,11 @@ whose last bit is within the limit. Otherwise the burst stays open, with no
 end delimiter looked for, until it is cut at the limit and counted in
 ``BURST_CUT``, or a new delimiter ends it first. An end delimiter that ends 1
 to 131 line bits past the limit therefore delivers the whole burst but counts
-as a cut. A burst ends at N, so a delimiter that starts inside the end
+as a cut. In a discovery window, a delimiter that starts inside the end
 delimiter of the burst before it begins a new burst and counts no collision,
-also when that end delimiter ends past the limit. When the limit then cuts
-the new burst as well, both cuts are counted. A discovery burst whose N follows parity headers does not stay
+and it does not end that burst first. So when that end delimiter ends past
+the limit, the older burst still counts its cut, and the limit cuts the new
+burst as well. A discovery burst whose N follows parity headers does not stay
 open. It ends at N, or at the limit when that comes before the last bit of N,
 and is counted in ``BURST_CUT`` either way, so a later delimiter in the same
 window starts a new burst and counts no collision.

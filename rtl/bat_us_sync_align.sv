@@ -360,9 +360,16 @@ module bat_us_sync_align
   // A late close counts only an end delimiter, because a discovery burst's
   // header end was counted when it was taken
   logic cut_event;
+  logic cut_pair;
+  logic cut_held_r;
 
   assign cut_event = (old_open && older.wid != head.wid) || cut_head || cut_drained || disc_cut
       || (late_cut && late_ebd_r);
+
+  // One close can cut a discovery burst and the late end delimiter of the
+  // burst before it. The second cut goes out a cycle later, when no cut can
+  // come.
+  assign cut_pair = cut_head && late_cut && late_ebd_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -370,12 +377,14 @@ module bat_us_sync_align
       cut_bid_r       <= '0;
       cut_limit_r     <= '0;
       o_evt_cut       <= 1'b0;
+      cut_held_r      <= 1'b0;
       o_evt_collision <= 1'b0;
     end else begin
       cut_pending_r   <= head.first && close_head;
       cut_bid_r       <= head.bid;
       cut_limit_r     <= close_limit - AGE_W'(SLOTS);
-      o_evt_cut       <= cut_event;
+      o_evt_cut       <= cut_event || cut_held_r;
+      cut_held_r      <= cut_pair;
       o_evt_collision <= old_open && older.wid == head.wid;
     end
   end
@@ -563,6 +572,20 @@ module bat_us_sync_align
       {old_trunc, cut_trunc, late_trunc}
   ))
   else $error("bat_us_sync_align: two truncations in one cycle");
+
+  a_one_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {old_open && older.wid != head.wid, cut_head, cut_drained, disc_cut, late_cut && late_ebd_r}
+  ) || (cut_pair && !old_open && !cut_drained && !disc_cut))
+  else $error("bat_us_sync_align: two cuts in one cycle other than a close of two bursts");
+
+  a_cut_pair_discovery :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_pair |-> head.disc)
+  else $error("bat_us_sync_align: two bursts cut by one close in a unicast window");
+
+  a_held_cut_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cut_held_r |-> !cut_event)
+  else $error("bat_us_sync_align: a cut meets the one held back");
 
   a_late_trunc_next_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) late_trunc |-> late_cycles_r == 2'd2)
