@@ -889,8 +889,9 @@ unexpected burst: it is discarded and counted. A unicast window that ends
 burst, counted unless its GATE was cancelled. A
 burst in the window of an LLID that is neither REGISTERING nor REGISTERED is
 discarded and counted. Two bursts that overlap in a discovery window are
-counted as a collision when they show as a delimiter inside a burst or as
-signal detect without a delimiter.
+counted as a collision when they show as a delimiter inside a burst, other
+than inside the end delimiter that ends it, or as signal detect without a
+delimiter.
 
 The blocks of an accepted burst follow its delimiter back to back, and their
 codeword positions count 0 to 30 from the first of them. A full codeword has
@@ -923,10 +924,10 @@ end delimiter looked for, until it is cut at the limit and counted in
 ``BURST_CUT``, or a new delimiter ends it first. An end delimiter that ends 1
 to 131 line bits past the limit therefore delivers the whole burst but counts
 as a cut. In a discovery window, a delimiter that starts inside the end
-delimiter of the burst before it begins a new burst and counts no collision,
-and it does not end that burst first. So when that end delimiter ends past
-the limit, the older burst still counts its cut, and the limit cuts the new
-burst as well. A discovery burst whose N follows parity headers does not stay
+delimiter that is the N of the burst before it begins a new burst and counts
+no collision, and it does not end that burst first. So when that end
+delimiter ends past the limit, the older burst still counts its cut, and the
+limit cuts the new burst as well. A discovery burst whose N follows parity headers does not stay
 open. It ends at N, or at the limit when that comes before the last bit of N,
 and is counted in ``BURST_CUT`` either way, so a later delimiter in the same
 window starts a new burst and counts no collision.
