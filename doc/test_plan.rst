@@ -646,12 +646,24 @@ means that the test is not the main cover for any finding.
        (one a cycle), or with error and /S/ blocks in turn (one a cycle).
        Each /S/ begins a frame that the next /S/ or error block ends, and the
        last one ends at the terminate block under 64 bytes, so a run of
-       ``n`` starts is ``n`` drops. ``US_CODE_DROP`` must count all of them
-       400 cycles after the burst and at its end, and on the full build the
-       link's ``US_CODE_DROP`` as well. The four good frames are delivered
-       as sent, the REPORT is taken, and no other drop, cut or codeword
-       failure is counted. Known failure: runs of back-to-back starts lose
-       port counts.
+       ``n`` starts is ``n`` drops. Six more bursts end in a run of 20, 21,
+       248 or 249 starts that takes the place of the last frame's terminate
+       block too, so that the burst end cuts the last /S/ frame. The four
+       good frames come first, and the first of them takes one block more
+       where needed to put the last start in slot 0 or in slot 1, where its
+       cycle holds three drops. Last, with the second ONU deregistered, one
+       host grant carries two frames of 64 to 120 bytes, a frame of 380
+       bytes before its FCS whose 48 inner blocks are /S/ copies (49 starts,
+       counted from the blocks sent), and two more of 64 to 120 bytes.
+       ``US_CODE_DROP`` must count every start 77 cycles after the run's last
+       block (the frame latency bound of the interface specification plus
+       the read's setup cycle), 400 cycles after the burst and at its end,
+       and on the full build the link's ``US_CODE_DROP`` as well. The good
+       frames are delivered as sent, the REPORT is taken, ``BURST_OK``
+       counts one, ``FEC_CW_OK`` counts every codeword of the burst, and no
+       other drop, cut, correction or codeword failure is counted. A failed
+       assertion fails the run. Known failure: runs of back-to-back starts
+       lose port counts.
      - every event counted, whatever the traffic
      - \-
    * - ``dba_efficiency``

@@ -322,7 +322,8 @@ package bat_tb_pkg;
   localparam int BLK_START_RUN = 8;  // /S/ blocks in place of a frame's blocks between its /S/ and terminate blocks
   localparam int BLK_START_DATA = 9;  // an /S/ block in place of every second block of a frame
   localparam int BLK_START_ERROR = 10;  // all-/E/ and /S/ blocks in turn in place of a frame's blocks
-  localparam int BLK_KINDS = 11;
+  localparam int BLK_START_END = 11;  // /S/ blocks in place of every later block of the burst's last frame
+  localparam int BLK_KINDS = 12;
 
   // Characters of a block, as bm_dpi_block_kinds gives them
   localparam int CH_DATA = 0;

@@ -25,6 +25,7 @@ module bat_tb_pma
 
   // A unicast burst as the OLT will see it
   typedef struct {
+    longint start_bit;     // OLT line bit at which its first bit arrives
     longint bd_cycle;      // cycle in which its delimiter reaches the OLT
     longint end_cycle;     // cycle in which its last bit does
     longint report_bytes;  // queued bytes of its REPORT, -1 without one
@@ -490,6 +491,7 @@ module bat_tb_pma
     if (llid < 256) begin
       llid_burst_cycle[llid] = i_cycle;
       llid_burst_id[llid] = id;
+      entry.start_bit = at;
       entry.bd_cycle = bd_bit / CYCLE_LINE_BITS;
       entry.end_cycle = end_bit / CYCLE_LINE_BITS + 1;
       entry.report_bytes = bm_dpi_burst_info(id, BI_REPORT);
@@ -1412,12 +1414,17 @@ module bat_tb_pma
   // first are replaced, and its /S/ and terminate blocks are kept. Each /S/
   // begins a frame that the next /S/ or an error block ends, and the last one
   // ends at the kept terminate block under 64 bytes, so every /S/ from first
-  // on is one coding drop. Returns that number.
+  // on is one coding drop. BLK_START_END replaces the terminate block as
+  // well, in the last frame of the burst, so that the burst end cuts the
+  // last /S/ frame. Returns the number of drops.
   int run_drops;
+  int run_starts;  // /S/ blocks of the carrier as sent, read back
+  longint run_last_bit;  // last bit of the carrier's last block, from the burst's first bit
 
   function automatic int start_run_fault(int id, int kind, int first, int count);
     longint start_pl, error_pl, pl;
     int start_sh, sh, kinds, drops = 1;
+    int replaced = kind == BLK_START_END ? count - 1 : count - 2;
     bit start;
     start_pl = bm_dpi_burst_block(id, first, start_sh);
     kinds = bm_dpi_block_kinds(start_sh, start_pl);
@@ -1425,13 +1432,15 @@ module bat_tb_pma
     pl = bm_dpi_burst_block(id, first + count - 1, sh);
     kinds = bm_dpi_block_kinds(sh, pl);
     if (!kinds[CH_TERM] || count < 3) $fatal(1, "frame at block %0d of 10G burst %0d has no room for starts", first, id);
+    if (kind == BLK_START_END && first + count != bm_dpi_burst_info(id, BI_BLOCKS))
+      $fatal(1, "frame at block %0d of 10G burst %0d is not the last of its burst", first, id);
     error_pl = 64'h1E;
     for (int lane = 0; lane < 8; lane++) error_pl |= 64'h1E << (8 + 7 * lane);
 
     // The block before the kept terminate block is never an error block, so
     // that nothing but a start follows an error block
-    for (int offset = 1; offset <= count - 2; offset++) begin
-      start = kind == BLK_START_RUN || offset % 2 == 0;
+    for (int offset = 1; offset <= replaced; offset++) begin
+      start = kind == BLK_START_RUN || kind == BLK_START_END || offset % 2 == 0;
       if (start) begin
         if (!bm_dpi_burst_block_set(id, first + offset, start_sh, start_pl))
           $fatal(1, "10G burst %0d refused a start at block %0d", id, first + offset);
@@ -1441,6 +1450,15 @@ module bat_tb_pma
           $fatal(1, "10G burst %0d refused an error block at block %0d", id, first + offset);
       end
     end
+
+    // What the ONU now sends
+    run_starts = 0;
+    for (int block = first; block < first + count; block++) begin
+      pl = bm_dpi_burst_block(id, block, sh);
+      kinds = bm_dpi_block_kinds(sh, pl);
+      if (kinds[CH_START]) run_starts++;
+    end
+    run_last_bit = data_bit(id, first + count - 1) + 65;
     return drops;
   endfunction
 

@@ -2,6 +2,7 @@
 
 // Per-link counters that a coding fault moves
 localparam int CODE_LINK_COUNTERS = 3;
+localparam int MPCP_BLOCKS = 10;  // a 64-byte MPCP frame from a block boundary
 
 task automatic read_code_link(int llid, output longint values[CODE_LINK_COUNTERS]);
   int counters[CODE_LINK_COUNTERS] = '{LINK_US_CODE_DROP, LINK_US_FRAMES, LINK_MPCP_REPORT};
@@ -245,27 +246,40 @@ function automatic int carrier_length(int blocks);
 endfunction
 
 // One burst of a 10G link with its REPORT and two good frames on each side of
-// a carrier frame, whose blocks kind turns into a run of starts. Every start
-// is one coding drop on the port and on the link, and the good frames must be
-// delivered as sent. The port count is read once more 400 cycles after the
-// burst, when every drop must have reached it.
+// a carrier frame, whose blocks kind turns into a run of starts
 task automatic drop_run_case(string name, int onu, int kind, int blocks);
+  int lengths[$];
+  lengths = '{rng.range(64, 300), rng.range(64, 300), carrier_length(blocks), rng.range(64, 300), rng.range(64, 300)};
+  drop_run_frames(name, onu, kind, lengths, 2);
+endtask
+
+// One burst of a 10G link with its REPORT and the client frames of the given
+// lengths (FCS included), the one at target being the carrier of the run.
+// Every start is one coding drop on the port and on the link, and the good
+// frames must be delivered as sent. With slot 0 or 1 the carrier's last block
+// must take that slot of its cycle, and with starts set the carrier must send
+// exactly that many. The port count is read as soon as every drop must have
+// reached it, again 400 cycles after the burst, and at the end.
+task automatic drop_run_frames(string name, int onu, int kind, int lengths[$], int target, int slot = -1,
+                               int starts = -1);
   int llid = bm_dpi_onu_link_llid(onu, 0);
   int failed_before = failures + sb.us_failures;
   int skipped_before = sb.us_skipped;
   int applied_before = pma.blocks_applied[kind];
-  int lengths[$], ids[$];
-  int drops, delivered;
-  logic [31:0] early;
-  longint launched, waited, link_first[CODE_LINK_COUNTERS], link_last[CODE_LINK_COUNTERS];
+  int ids[$];
+  int drops, delivered, id, burst_blocks, codewords, last_slot;
+  string line;
+  logic [31:0] tight, early, symbols_first, symbols_last;
+  longint launched, waited, last_cycle, link_first[CODE_LINK_COUNTERS], link_last[CODE_LINK_COUNTERS];
   counters_t first_counts, last_counts, delta;
 
   pma.clear_expect_1g();
   pma.run_drops = 0;
-  lengths = '{rng.range(64, 300), rng.range(64, 300), carrier_length(blocks), rng.range(64, 300), rng.range(64, 300)};
-  pma.fault_target = 2;
+  pma.run_starts = 0;
+  pma.fault_target = target;
   pma.block_plan[llid].push_back(kind);
   read_counters(first_counts);
+  apb.read(A_FEC_SYMBOLS, symbols_first);
   if (STATS_EN) read_code_link(llid, link_first);
 
   foreach (lengths[i]) begin
@@ -277,28 +291,53 @@ task automatic drop_run_case(string name, int onu, int kind, int blocks);
   for (waited = 0; pma.llid_burst_cycle[llid] == launched && waited < 40_000; waited += 100) wait_cycles(100);
   check(pma.llid_burst_cycle[llid] != launched, $sformatf("%s: no burst for the host grant", name));
 
-  // Early port read
+  // Burst blocks pair up from the first after the delimiter, and parity
+  // blocks come in fours, so data block d takes slot d mod 2
+  id = pma.llid_burst_id[llid];
+  burst_blocks = bm_dpi_burst_info(id, BI_BLOCKS);
+  codewords = (burst_blocks + 26) / 27;
+  last_slot = kind == BLK_START_END ? (burst_blocks - 1) % 2 : -1;
+  check(slot < 0 || last_slot == slot,
+        $sformatf("%s: the run ends in slot %0d of its cycle, expected %0d", name, last_slot, slot));
+
+  // Port reads after the run
   if (pma.llid_bursts[llid].size() > 0) begin
+    // A frame's coding is checked before it is committed, and a committed
+    // frame's first beat leaves at most 76 cycles after the cycle whose
+    // i_pma_rx_data holds the last bit of its last block. A read set up 77
+    // cycles after the run's last block must therefore count every drop.
+    last_cycle = (pma.llid_bursts[llid][$].start_bit + pma.run_last_bit) / CYCLE_LINE_BITS;
+    check(cycle < last_cycle + 76, $sformatf("%s: the run ended before its read could be set up", name));
+    while (cycle < last_cycle + 76) wait_cycles(1);
+    apb.read(A_COUNT + 16'(4 * EV_US_CODE_DROP), tight);
+
     while (cycle < pma.llid_bursts[llid][$].end_cycle + 400) wait_cycles(1);
     apb.read(A_COUNT + 16'(4 * EV_US_CODE_DROP), early);
     while (cycle < pma.llid_bursts[llid][$].end_cycle + 1500) wait_cycles(100);
   end
   for (waited = 0; sb.us_outstanding() > 0 && waited < 10_000; waited += 100) wait_cycles(100);
   read_counters(last_counts);
+  apb.read(A_FEC_SYMBOLS, symbols_last);
   if (STATS_EN) read_code_link(llid, link_last);
   counter_delta(last_counts, first_counts, delta);
 
   drops = pma.expect_count[EV_US_CODE_DROP];
   delivered = lengths.size() - 1;
   check(pma.blocks_applied[kind] == applied_before + 1, $sformatf("%s: fault not applied", name));
-  check(drops == pma.run_drops && drops >= 5,
-        $sformatf("%s: %0d drops expected from a run of %0d starts", name, drops, pma.run_drops));
+  check(drops == pma.run_drops && drops == pma.run_starts && drops >= 5,
+        $sformatf("%s: %0d drops expected from a run of %0d starts, %0d sent", name, drops, pma.run_drops,
+                  pma.run_starts));
+  check(starts < 0 || pma.run_starts == starts,
+        $sformatf("%s: %0d starts sent, expected %0d", name, pma.run_starts, starts));
   check(sb.us_outstanding() == 0 && sb.us_skipped == skipped_before,
         $sformatf("%s: %0d good frame(s) never delivered, %0d passed over", name, sb.us_outstanding(),
                   sb.us_skipped - skipped_before));
   void'(sb.us_settle());
   check(delta[EV_US_CODE_DROP] == drops,
         $sformatf("%s: US_CODE_DROP %0d, expected %0d", name, delta[EV_US_CODE_DROP], drops));
+  check(tight - first_counts[EV_US_CODE_DROP] == drops,
+        $sformatf("%s: US_CODE_DROP %0d 77 cycles after the run, expected %0d", name,
+                  tight - first_counts[EV_US_CODE_DROP], drops));
   check(early - first_counts[EV_US_CODE_DROP] == drops,
         $sformatf("%s: US_CODE_DROP %0d 400 cycles after the burst, expected %0d", name,
                   early - first_counts[EV_US_CODE_DROP], drops));
@@ -314,16 +353,34 @@ task automatic drop_run_case(string name, int onu, int kind, int blocks);
         delta[EV_BURST_UNEXPECTED] == 0 && delta[EV_FEC_CW_FAIL] == 0,
         $sformatf("%s: BURST_OK %0d, CUT %0d, MISSED %0d, UNEXPECTED %0d, FEC_CW_FAIL %0d", name, delta[EV_BURST_OK],
                   delta[EV_BURST_CUT], delta[EV_BURST_MISSED], delta[EV_BURST_UNEXPECTED], delta[EV_FEC_CW_FAIL]));
+  check(delta[EV_FEC_CW_OK] == codewords && delta[EV_FEC_CW_CORR] == 0 && symbols_last == symbols_first,
+        $sformatf("%s: FEC_CW_OK %0d, CORR %0d, FEC_SYMBOLS %0d, expected %0d clean codewords", name,
+                  delta[EV_FEC_CW_OK], delta[EV_FEC_CW_CORR], symbols_last - symbols_first, codewords));
   if (STATS_EN)
     check(link_last[0] - link_first[0] == drops && link_last[1] - link_first[1] == delivered &&
           link_last[2] - link_first[2] == 1,
           $sformatf("%s: link %0d counts US_CODE_DROP %0d, US_FRAMES %0d, MPCP_REPORT %0d, expected %0d, %0d, 1", name,
                     llid, link_last[0] - link_first[0], link_last[1] - link_first[1], link_last[2] - link_first[2],
                     drops, delivered));
-  $display("RESULT: code_drop_burst %s %s blocks=%0d expected=%0d port=%0d port_early=%0d link=%0d us_frame=%0d", name,
-           failures + sb.us_failures == failed_before ? "passed" : "FAILED", blocks, drops, delta[EV_US_CODE_DROP],
-           early - first_counts[EV_US_CODE_DROP], STATS_EN ? int'(link_last[0] - link_first[0]) : -1,
-           delta[EV_US_FRAME]);
+  line = $sformatf("RESULT: code_drop_burst %s %s blocks=%0d expected=%0d port=%0d port_tight=%0d", name,
+                   failures + sb.us_failures == failed_before ? "passed" : "FAILED", (lengths[target] + 16) / 8, drops,
+                   delta[EV_US_CODE_DROP], tight - first_counts[EV_US_CODE_DROP]);
+  $display("%s port_early=%0d link=%0d us_frame=%0d fec_cw_ok=%0d slot=%0d", line, early - first_counts[EV_US_CODE_DROP],
+           STATS_EN ? int'(link_last[0] - link_first[0]) : -1, delta[EV_US_FRAME], delta[EV_FEC_CW_OK], last_slot);
+endtask
+
+// A carrier that ends the burst after four good frames. Its run of starts
+// replaces its terminate block too, so the burst end cuts the last /S/
+// frame. The first good frame takes one block more when that puts the
+// carrier's last block in the given slot.
+task automatic drop_end_case(string name, int onu, int blocks, int slot);
+  int lengths[$];
+  int good = 0;
+  repeat (4) lengths.push_back(rng.range(64, 292));
+  foreach (lengths[i]) good += (lengths[i] + 16) / 8;
+  if ((MPCP_BLOCKS + good + blocks - 1) % 2 != slot) lengths[0] += 8;
+  lengths.push_back(carrier_length(blocks));
+  drop_run_frames(name, onu, BLK_START_END, lengths, 4, slot);
 endtask
 
 // Two 10G ONUs with one link each under host grants. Back-to-back starts
@@ -332,6 +389,10 @@ endtask
 // between the two block lanes.
 task automatic test_code_drop_burst();
   bit done;
+  bit [255:0] registered;
+  int lengths[$];
+  int other;
+  longint waited;
   set_limit(2_000_000);
   cfg_disc_period = 30_000;
   start_up(3_000_000);
@@ -356,6 +417,27 @@ task automatic test_code_drop_burst();
   // An error block after each start
   drop_run_case("start_error_40", 1, BLK_START_ERROR, 40);
   drop_run_case("start_error_63", 0, BLK_START_ERROR, 63);
+
+  // Runs that end the burst. In slot 1 the last cycle holds three drops.
+  drop_end_case("end_run_20_slot0", 0, 20, 0);
+  drop_end_case("end_run_20_slot1", 1, 20, 1);
+  drop_end_case("end_run_21_slot0", 0, 21, 0);
+  drop_end_case("end_run_21_slot1", 1, 21, 1);
+  drop_end_case("end_run_248_slot1", 0, 248, 1);
+  drop_end_case("end_run_249_slot1", 1, 249, 1);
+
+  // One ONU left registered
+  other = bm_dpi_onu_link_llid(1, 0);
+  apb.write(A_DEREG, other);
+  for (waited = 0; bm_dpi_onu_link_state(1, 0) != 0 && waited < 40_000; waited += 100) wait_cycles(100);
+  wait_cycles(2000);
+  registered_bitmap(registered);
+  check(bm_dpi_onu_link_state(1, 0) == 0 && !registered[other], $sformatf("LLID %0d still registered", other));
+
+  // Five frames with one host grant, the middle one 380 bytes before its FCS,
+  // so that its 48 blocks between /S/ and terminate make 49 starts
+  lengths = '{rng.range(64, 120), rng.range(64, 120), 384, rng.range(64, 120), rng.range(64, 120)};
+  drop_run_frames("one_onu_380", 0, BLK_START_RUN, lengths, 2, -1, 49);
 endtask
 
 task automatic run_test_codes(string name, output bit found);
