@@ -735,6 +735,8 @@ by the timeout that discovery applies, and times discovery windows by an
 unsigned compare of the time since the last request with ``DISC_PERIOD``,
 gave the rows M54 to M59. A review of the change that brings the 10G coding
 drops of a cycle to ``US_CODE_DROP`` as one count gave the rows M60 and M61.
+Three reviews of the count of two discovery bursts that one window close
+cuts gave the rows M62 to M66.
 
 .. list-table::
    :header-rows: 1
@@ -1812,3 +1814,54 @@ drops of a cycle to ``US_CODE_DROP`` as one count gave the rows M60 and M61.
        three holds. ``a_code_drops_range`` checks it.
      - ``us_mac_code_runs``, ``top_code_drop_burst`` (runs that end at a
        terminate block under 64 bytes)
+   * - M62
+     - The interface gave the case one cut and one collision. Burst X of a
+       discovery window ends on an end delimiter 10 bits past the limit, and
+       the delimiter of burst Y starts 10 bits before the limit, inside that
+       end delimiter. X "stays open ... until it is cut at the limit ... or
+       a new delimiter ends it first", and Y's delimiter is "a delimiter
+       inside a burst". The RTL ends X at N, counts no collision, and decides
+       two cuts, of which its OR of cut sources counted one.
+     - medium
+     - The interface states the outcome: in a discovery window a delimiter
+       that starts inside the end delimiter that is the N of the burst
+       before it begins a new burst, counts no collision and does not end
+       that burst first, so X keeps its cut and the limit cuts Y. The
+       aligner counts the second of two cuts of one cycle a cycle later.
+     - ``us_sync_cut_pair``
+   * - M63
+     - The units note of the change did not say that no collision is
+       counted, that Y is accepted, when the two cuts fall in one cycle, or
+       which cut is late, so a test could not derive the expected events.
+     - low
+     - The note says all four.
+     - ``us_sync_cut_pair``
+   * - M64
+     - The first wording, "A burst ends at N", also covered a unicast burst
+       ended by its parity headers, which stays open to its limit, and a
+       second delimiter in a unicast window, which is unexpected.
+     - low
+     - The sentence is confined to a discovery window and to an end
+       delimiter that is the burst's N.
+     - \-
+   * - M65
+     - The collision rule of the interface ("a delimiter inside a burst") and
+       the first special case of ``bat_us_sync`` (a delimiter accepted while
+       an older burst is open counts ``EV_COLLISION``) had no exception for
+       the case of row M62, so they still gave a collision.
+     - low
+     - Both name the exception. The architecture's "two that overlap show
+       up as a delimiter inside a burst" is read with the burst ending at
+       its end delimiter.
+     - \-
+   * - M66
+     - A delimiter that starts before X's end delimiter, inside its last
+       parity blocks, is a delimiter inside a burst and must count a
+       collision. The aligner counts none when X's end delimiter lies in a
+       block pair that it keeps from before the delimiter, up to 131 bits
+       before the end delimiter. Found by reading the aligner.
+     - medium
+     - Not fixed. It is listed among the known issues of the README. It is
+       not a case of two events in one cycle, and its fix changes which
+       blocks end a burst.
+     - none yet
