@@ -925,9 +925,13 @@ end delimiter looked for, until it is cut at the limit and counted in
 to 131 line bits past the limit therefore delivers the whole burst but counts
 as a cut. In a discovery window, a delimiter that starts inside the end
 delimiter that is the N of the burst before it begins a new burst and counts
-no collision, and it does not end that burst first. So when that end
-delimiter ends past the limit, the older burst still counts its cut, and the
-limit cuts the new burst as well. A discovery burst whose N follows parity headers does not stay
+no collision, and it does not end that burst first, provided the receiver
+keeps that end delimiter's block pair for the older burst (bat_us_sync in
+the unit notes, Special cases). So when that end delimiter ends past the
+limit, the older burst still counts its cut, and the limit cuts the new burst
+as well. When the pair is not kept, the end delimiter is never examined, and
+the delimiter counts a collision and ends the older burst as any delimiter
+inside a burst does. A discovery burst whose N follows parity headers does not stay
 open. It ends at N, or at the limit when that comes before the last bit of N,
 and is counted in ``BURST_CUT`` either way, so a later delimiter in the same
 window starts a new burst and counts no collision.

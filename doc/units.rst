@@ -246,8 +246,8 @@ Special cases
 - A delimiter accepted while an older burst is open starts the new burst.
   It counts ``EV_COLLISION`` when both are in one discovery window, and
   ``EV_BURST_CUT`` for the older burst otherwise. A delimiter inside the end
-  delimiter that ends the older burst as its N is not such a case (the last
-  bullet). Let ``W`` be the start of the 132-bit word that carried the new
+  delimiter that ends the older burst as its N, in a kept pair, is not such
+  a case (the last bullet). Let ``W`` be the start of the 132-bit word that carried the new
   delimiter's first bit. The old burst keeps each pair of its blocks (blocks
   ``2i`` and ``2i + 1``) whose first block starts before ``W`` plus 66 bits,
   and drops the rest. Every old block that ends before the delimiter is
@@ -264,7 +264,7 @@ Special cases
   seen while it was high counts a collision.
 - Two bursts of one discovery window can be cut by one close. A delimiter
   that starts within the limit, inside the end delimiter that is the N of
-  the burst before it, is accepted and opens a burst that the limit cuts, and the same close
+  the burst before it, in a pair that the older burst keeps, is accepted and opens a burst that the limit cuts, and the same close
   finds that the end delimiter ended past the limit, which makes that burst
   a cut too. No collision is counted. When the new burst's first block pair
   has passed the head by the close, the two cuts fall in one cycle, and the

@@ -31,7 +31,9 @@ hold at both corners and misses setup at the slow corner on paths through
 units (Known issues). The discovery hold after reset lasts the timeout that
 discovery applies, plus 6,400 TQ, for every `ONU_TIMEOUT`, and discovery
 opens one window every `DISC_PERIOD` for every 32-bit value, also across a
-clear `DISC_EN`.
+clear `DISC_EN`. The port counter `US_CODE_DROP` counts every 10G coding
+drop, up to three in a cycle, in the cycle of its per-link count, and two
+discovery bursts that one window close cuts count two `BURST_CUT`.
 
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
@@ -168,12 +170,13 @@ router DRC violation, negative setup or hold slack at either corner, a port
 without both delays, a minimum port delay other than the SDC's budget, an
 exception or other command that the SDC does not set, or a missing or
 unparsed report. `bat_stats_port` is laid out inside `bat_stats`.
-All fourteen units were laid out on the RTL of this version: thirteen in
-three runs side by side with 3 cores each, which took 48 to 56 minutes on a
-machine loaded by other work (4 to 20 minutes a unit, `bat_grant` the
-longest), and `bat_disc` alone after its last change, in 2 minutes. A second
-layout of unchanged RTL gave the same netlist, layout and parasitics to the
-byte.
+All fourteen units were laid out on the RTL of this version. Eleven were
+laid out on the previous RTL, which they share, in three runs side by side
+with 2 cores each (10 to 16 minutes a run, 1.5 to 5 minutes a unit), and
+every figure of their rows came out as in the layouts before. `bat_us_mac`,
+`bat_stats` and `bat_us_sync`, whose RTL changed, were laid out again under
+the same SDC and config, in 2 to 3 minutes each. No ECO or metal-change
+script was used or exists, and every row is a full run of `make pnr`.
 
 The port budget is shared by the two sides of every path between units. A
 unit assumes that an input may change at the clock edge and holds every
@@ -191,16 +194,16 @@ repair works to a margin of 0.2 ns, and after routing some paths keep less
 | `bat_time` | 361 | 0 | 5,097 | 0.517 | +7.760 / +8.319 | +0.547 / +0.199 | 0 | 354 of 354 | equivalent |
 | `bat_ds_mac` | 27,383 | 0 | 390,386 | 0.461 | +2.915 / +4.045 | +0.531 / +0.193 | 0 | 27,973 of 27,973 | equivalent |
 | `bat_ds_pcs` | 47,533 | 0 | 714,478 | 0.437 | +5.372 / +7.450 | +0.410 / +0.187 | 0 | 46,687 of 46,687 | equivalent |
-| `bat_us_sync` | 49,973 | 0 | 619,471 | 0.433 | +2.196 / +3.753 | +0.510 / +0.186 | 0 | 49,436 of 49,436 | equivalent |
+| `bat_us_sync` | 48,316 | 0 | 609,945 | 0.434 | +2.087 / +3.709 | +0.389 / +0.187 | 0 | 48,237 of 48,237 | equivalent |
 | `bat_us_fec` | 172,251 | 5 | 2,388,524 (263,104) | 0.431 | +3.200 / +7.547 | +0.315 / +0.138 | 0 | 169,108 of 169,108 | equivalent |
-| `bat_us_mac` | 29,492 | 5 | 895,074 (481,333) | 0.433 | +1.701 / +3.534 | +0.300 / +0.128 | 0 | 29,643 of 29,643 | equivalent |
+| `bat_us_mac` | 29,873 | 5 | 895,688 (481,333) | 0.433 | +1.647 / +3.514 | +0.277 / +0.099 | 0 | 29,620 of 29,620 | equivalent |
 | `bat_us1g_pcs` | 14,162 | 0 | 170,388 | 0.427 | +0.635 / +3.122 | +0.534 / +0.191 | 0 | 14,255 of 14,255 | equivalent |
 | `bat_us1g_fec` | 61,367 | 2 | 1,202,791 (310,308) | 0.432 | +3.361 / +6.503 | +0.477 / +0.173 | 0 | 60,074 of 60,074 | equivalent |
 | `bat_us1g_mac` | 11,371 | 5 | 643,431 (481,333) | 0.423 | +5.480 / +7.352 | +0.253 / +0.097 | 0 | 11,311 of 11,311 | equivalent |
 | `bat_disc` | 106,550 | 1 | 1,612,170 (70,850) | 0.459 | +1.429 / +3.684 | +0.532 / +0.181 | 0 | 104,462 of 104,462 | equivalent |
 | `bat_dba` | 35,504 | 7 | 1,262,021 (728,250) | 0.449 | +1.098 / +3.959 | +0.318 / +0.148 | 0 | 36,014 of 36,014 | equivalent |
 | `bat_grant` | 45,524 | 4 | 1,274,998 (602,601) | 0.436 | +0.970 / +3.229 | +0.299 / +0.149 | 0 | 45,079 of 45,079 | equivalent |
-| `bat_stats` (with `US1G_EN = 1`) | 96,681 | 34 | 4,582,500 (3,273,070) | 0.430 | +1.648 / +5.817 | +0.523 / +0.187 | 0 | 95,722 of 95,722 | equivalent |
+| `bat_stats` (with `US1G_EN = 1`) | 95,313 | 34 | 4,566,350 (3,273,070) | 0.429 | +1.299 / +5.649 | +0.271 / +0.114 | 0 | 94,395 of 94,395 | equivalent |
 | `bat_regs` (with `STATS_EN = 1`, `US1G_EN = 1`) | 16,615 | 2 | 302,447 (98,977) | 0.482 | +2.111 / +3.913 | +0.412 / +0.163 | 0 | 19,319 of 19,319 | equivalent |
 
 ### Whole block
@@ -212,40 +215,46 @@ unit's routed netlist, extracted parasitics and own clock tree, the glue of
 reaches every unit at the same time and the wires between units have no
 parasitics. Paths between units also get the 0.1 ns that the port budget
 leaves for skew between the units' clock pins. On the layouts above, every
-hold check is met, between units with at least +0.547 ns. Setup at the slow
+hold check is met, between units with at least +0.548 ns. Setup at the slow
 corner fails between units, so the target fails (Known issues). The run took
-25 s and 3 GB.
+20 s and 3 GB.
 
 | worst slack, ns | slow | fast |
 | --- | --- | --- |
-| setup, whole block | -1.839 | +5.813 |
-| setup, between units | -1.839 (3,372 endpoints negative) | +5.813 |
+| setup, whole block | -1.837 | +5.814 |
+| setup, between units | -1.837 (2,630 endpoints negative) | +5.814 |
 | hold, whole block | +0.253 | +0.097 |
-| hold, between units | +1.536 | +0.547 |
+| hold, between units | +1.540 | +0.548 |
 
 The ten worst paths that the target lists run from `i_rst_n` through
 `bat_dba` without a register into the first request stage of `bat_grant`.
 Both units pad the path for hold, against the reset's budget in `bat_dba`
 and against its own clock tree in `bat_grant`, and on the worst path 11
-delay cells take 6.0 ns of it. Paths from the LLID state outputs of `bat_disc` through
-`bat_us_sync` and `bat_us1g_pcs` into `bat_stats` and `bat_us1g_fec`, which
-led before those outputs came from flops of their own, still fail by less.
-The other failing endpoints are counted but not listed one by one. The
-receiving unit pads its inputs for hold against its own clock tree, whose
-insertion delay reaches 2.7 ns at the slow corner in `bat_stats`, while the
-budget assumes that an input may change at the edge. The worst hold between
-units is from `bat_time`'s `now_r` into the 1G receiver's alignment stage.
+delay cells take 6.0 ns of it. The other failing endpoints are counted by
+the target but not listed. Grouped by their worst path, 41 end in
+`bat_grant` (to -1.837 ns) and 50 in `bat_dba` (to -1.417 ns) on that
+reset path, 2,534 run from `bat_us_sync` through `bat_us1g_pcs` into
+`bat_us1g_fec` (to -0.789 ns), 3 from the reset into `bat_regs` and 2 from
+the reset through `bat_dba` and `bat_us_mac` into a port counter of
+`bat_stats` (to -1.067 ns). Paths from the LLID state outputs of `bat_disc`
+fail at some of the same endpoints by less. The receiving unit pads its
+inputs for hold against its own clock tree, whose insertion delay reaches
+2.7 ns at the slow corner in `bat_stats`, while the budget assumes that an
+input may change at the edge. The worst hold between units is from
+`bat_time`'s `now_r` into the 1G receiver's alignment stage.
 
 ## Known issues
 
 - The timing of the whole block by `make pnr-block` fails setup at the slow
-  corner by up to 1.84 ns on 3,372 endpoints between units. The worst paths
-  run from `i_rst_n` through `bat_dba` into `bat_grant`, and others from
-  `bat_disc` through two units without a register (Whole block). Three
-  layouts were tried: the first, whose units also padded every path
-  straight through them for hold, missed by 4.89 ns, and the second, whose
-  `bat_disc` decoded its LLID state outputs from the state flops, by
-  3.25 ns. The units alone meet
+  corner by up to 1.84 ns on 2,630 endpoints between units. The worst paths
+  run from `i_rst_n` through `bat_dba` into `bat_grant`, and most others
+  from `bat_us_sync` through `bat_us1g_pcs` into `bat_us1g_fec` without a
+  register (Whole block). Three layouts were tried: the first, whose units
+  also padded every path straight through them for hold, missed by 4.89 ns,
+  and the second, whose `bat_disc` decoded its LLID state outputs from the
+  state flops, by 3.25 ns. The third missed by 1.839 ns on 3,372 endpoints,
+  before `bat_us_mac`, `bat_stats` and `bat_us_sync` were laid out again
+  for the coding-drop count and the second discovery cut. The units alone meet
   their port budget, which assumes a register beyond every port and an
   input that may change at the edge. Closing these paths needs a budget that
   knows the clock insertion delay of the driving unit, with the top's clock
@@ -317,13 +326,17 @@ units is from `bat_time`'s `now_r` into the 1G receiver's alignment stage.
   and one is waived (`dv/mutants/waived.txt`).
 - The first client frame after every sweep is discarded, even from a client
   that was reset at the same time.
-- Upstream coding drops that come two a cycle are lost from the port
-  counter `US_CODE_DROP` in every build. A 10G burst with a run of 30
-  back-to-back /S/ blocks, each of which ends the frame before it, counts
-  22 of its 30 drops on the port, and longer runs lose more (144 of 248).
-  The per-link `US_CODE_DROP` of the full build counts them all, and drops
-  that come one a cycle count in full (`top_code_drop_burst`,
-  `dba_code_drop_burst` and `top_code_drop_burst_min` fail).
+- In a discovery window, a delimiter that starts inside the last parity
+  blocks of an earlier burst, before its end delimiter, counts no
+  `COLLISION` when the earlier burst's end delimiter lies in a block pair
+  that the receiver keeps from before the delimiter (up to 131 bits before
+  the end delimiter). The interface asks for a collision for a delimiter
+  inside a burst. Found by reading the aligner, not by a test.
+- A 1G start 2 to 5 TQ before a discovery window, with signal detect high
+  into the window, counts no `COLLISION` when signal detect falls in the
+  window, in the RTL and in the testbench's receiver model. The interface's
+  rule ("no start found in the window while it was high") reads as one.
+  Found by a probe of the 1G receiver, not in the suite.
 - The burst overheads reach an ONU only in its REGISTER, while placement
   reads them for every request, so a change of `LASER_ON_1G`,
   `SYNC_TIME_1G` or the 10G overheads must wait until no ONU of that rate is
