@@ -1028,6 +1028,18 @@ means that the test is not the main cover for any finding.
        and the receiver reset hold.
      - a burst cut after a complete codeword
      - \-
+   * - ``us_sync_cut_pair``
+     - Discovery windows at ``BD_TOL`` 8 in which an end delimiter ends 1 to
+       39 bits past the limit and the next delimiter starts within the limit
+       over its last 2 to 40 bits, every such pair the two patterns can share
+       at each of the four places of the limit in a word. The older burst
+       keeps its whole last codeword, both bursts count ``BURST_CUT``, the
+       second in the cycle after the first, and no collision is counted.
+       The same line in unicast windows, where the second delimiter is
+       unexpected and the link events of the cut burst are checked, and the
+       next delimiter right after the end delimiter.
+     - \-
+     - \-
    * - ``us_sync_lost_ebd``
      - Lost end delimiters with the limit in the third or fourth parity
        block or 1, 2, 3, 10 and 11 blocks past it, for last codewords of 1,
@@ -2806,6 +2818,10 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``us_sync_end_rules_s29``
      - It runs ``us_sync_end_rules`` on further seeds, and what it adds to
        the runs of the coverage list has not been measured.
+   * - ``us_sync_cut_pair``
+     - It runs on the simulator in ``make test``. It came after the coverage
+       list was chosen, and what it adds to the figures has not been
+       measured.
    * - ``ds_mac_mpcp_sample``
      - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in
        ``make test``. The lines of the MPCP frame builder are reached by

@@ -1462,12 +1462,176 @@ def plan_end_threshold(line, rng, args):
     line.set_bd_tol(4)
 
 
+# CUT PAIRS
+
+MIB_BURST_OK = 22
+MIB_BURST_CUT = 24
+PAIR_CFG = {"bd_tol": 8}  # the end delimiter and the delimiter after it can share up to 2 BD_TOL mismatches
+
+
+def lay_bits(line, bit, values):
+    line.writes.append((bit, values))
+    line.end_bit = max(line.end_bit, bit + len(values))
+
+
+def pair_shares(tol):
+    """Overlaps s of an end delimiter's last bits with a delimiter's first bits that both patterns can share
+    within tol bit errors each."""
+    ebd = to_bits(BURST_END_DELIM)
+    bd = to_bits(BURST_DELIM)
+    return [s for s in range(1, BLK + 1) if int(np.count_nonzero(ebd[BLK - s :] != bd[:s])) <= 2 * tol]
+
+
+def lay_shared(line, rng, n_bit, later_bit):
+    """Lays an end delimiter at n_bit and over its last bits a delimiter at later_bit. The bits they share carry
+    the mismatches of the two patterns, split at random so that each stays within BD_TOL of its own."""
+    tol = line.cfg["bd_tol"]
+    share = n_bit + BLK - later_bit
+    ebd_ref = to_bits(BURST_END_DELIM)
+    bd_ref = to_bits(BURST_DELIM)
+    ebd = ebd_ref.copy()
+    bd = bd_ref.copy()
+    mismatches = [i for i in range(share) if ebd_ref[BLK - share + i] != bd_ref[i]]
+    taken = rng.randint(max(0, len(mismatches) - tol), min(len(mismatches), tol))
+    on_ebd = set(rng.sample(mismatches, taken))
+    for i in mismatches:
+        if i in on_ebd:
+            ebd[BLK - share + i] = bd_ref[i]
+        else:
+            bd[i] = ebd_ref[BLK - share + i]
+    assert np.count_nonzero(ebd != ebd_ref) <= tol and np.count_nonzero(bd != bd_ref) <= tol
+    lay_bits(line, n_bit, ebd)
+    lay_bits(line, later_bit, bd)
+
+
+def lay_later(line, rng, later_bit, shared_with=None):
+    """The later burst: its delimiter, over the end delimiter at shared_with if given, then data blocks whose
+    headers can never complete parity headers, and its own signal detect."""
+    if shared_with is None:
+        line.lay(later_bit, BURST_DELIM)
+    else:
+        lay_shared(line, rng, shared_with, later_bit)
+    blocks = 20
+    for n in range(blocks):
+        line.lay(later_bit + BLK * (n + 1), random_data_block(rng))
+    line.sd_ranges.append((later_bit, later_bit + BLK * (blocks + 1)))
+
+
+def link(line, lane, counter, llid, lo, hi):
+    line.expect.append(("J", lo, f"J {lane} {counter} {llid:x} {lo} {hi}"))
+
+
+def expect_opened(line, window, bd_bit, limit):
+    """A delimiter accepted within the limit of a discovery window, with the burst cut at the limit. With no block
+    within the limit, the burst passes nothing on."""
+    if (limit - bd_bit) // BLK >= 1:
+        line.expect_burst(window, {"bd_bit": bd_bit, "blocks": []}, cut_at=limit)
+        return
+    line.found_bd.add(bd_bit)
+    line.found_in(window, bd_bit)
+    close = line.close_cycle(window)
+    line.hold_off(bd_bit, close)
+    line.event(EV_BURST_OK, line.cycle_of(bd_bit + BLK - 1), close + EVENT_SLACK)
+    line.event(EV_BURST_CUT, close - 1, close + EVENT_SLACK)
+
+
+def expect_unexpected(line, window, bd_bit):
+    line.found_bd.add(bd_bit)
+    line.event(EV_BURST_UNEXPECTED, line.cycle_of(bd_bit + BLK - 1), line.close_cycle(window) + EVENT_SLACK)
+
+
+def pair_burst(line, rng, window, limit, d, k):
+    """A one-codeword burst of k data blocks whose end delimiter N has its last bit d line bits past the limit."""
+    ebd_index = k + CW_PAR
+    n_last = limit + d
+    burst = line.burst(n_last + 1 - BLK * (ebd_index + 2), k, rng.randrange(line.cfg["bd_tol"] + 1), 0)
+    assert burst["end"] - 1 == n_last and line.delimiter_taken(burst)
+    return burst, ebd_index
+
+
+def expect_ended(line, window, burst, ebd_index, limit, d):
+    if d <= 0:
+        line.expect_burst(window, burst, want="normal")
+    else:
+        line.expect_burst(window, burst, cut_at=limit, ebd_guard=ebd_index, want=("ebd", ebd_index))
+
+
+def plan_cut_pair(line, rng, args):
+    """Discovery windows with a burst X whose end delimiter ends d bits past the limit and a delimiter Y that
+    starts within the limit over the last s bits of it, at each place of the limit in a word. Both are cut, the
+    second cut in the cycle after the first. Then the same line in unicast windows, and Y right after X."""
+    cfg = line.cfg
+    tol = cfg["win_tol"]
+    line.expect.append(("V", 0, "V"))
+    shares = pair_shares(cfg["bd_tol"])
+    cases = [(d, s) for s in shares for d in range(1, s)]
+    rng.shuffle(cases)
+    print(f"cut_pair: {len(cases)} overlaps at each of 4 limit places, overlaps {shares}")
+
+    def disc_window(phase, k):
+        length = 16 + -(-BLK * (k + CW_PAR + 2) // BITS_PER_TQ)
+        gap = 40 + rng.randrange(0, 8)
+        gap += (phase - (line.cursor + gap + length + tol)) % 4
+        window = line.window(length, 0x00, disc=True, span=0, gap=gap)
+        limit = line.bit_at(window["stop"] + tol)
+        assert limit % WORD == 33 * phase
+        return window, limit
+
+    # overlapping pairs
+    for phase in range(4):
+        for d, s in cases:
+            k = rng.choice((1, 2, 3, 12, 25, 26))
+            window, limit = disc_window(phase, k)
+            burst, ebd_index = pair_burst(line, rng, window, limit, d, k)
+            later_bit = burst["end"] - s
+            assert later_bit <= limit
+            lay_later(line, rng, later_bit, shared_with=burst["end"] - BLK)
+            # Y does not end X first, whichever pair of X's blocks holds N, and counts no collision
+            expect_ended(line, window, burst, ebd_index, limit, d)
+            close = line.close_cycle(window)
+            line.expect.append(("D", close - 1, f"D {EV_BURST_CUT} {close - 1} {close + EVENT_SLACK}"))
+            expect_opened(line, window, later_bit, limit)
+
+    # Y right after X, within the limit or past it, with no collision
+    for phase in range(4):
+        for d in (-133, -67, -66, -1, 0, 1, 65, 66, 131):
+            k = rng.choice((1, 3, 26))
+            window, limit = disc_window(phase, k)
+            burst, ebd_index = pair_burst(line, rng, window, limit, d, k)
+            lay_later(line, rng, burst["end"])
+            expect_ended(line, window, burst, ebd_index, limit, d)
+            if burst["end"] <= limit:
+                expect_opened(line, window, burst["end"], limit)
+            else:
+                expect_unexpected(line, window, burst["end"])
+
+    # unicast windows: the second delimiter is unexpected, and X alone is cut, with its link events
+    llid = 0x70
+    widest = max(shares)
+    for phase in range(4):
+        for d, s in rng.sample(cases, 6) + [(1, 2), (widest - 1, widest)]:
+            k = rng.choice((1, 3, 26))
+            ebd_index = k + CW_PAR
+            window, limit = placed_window(line, rng, BLK * (ebd_index + 2) - 1 - d, llid, phase)
+            assert limit % WORD == 33 * phase
+            burst, ebd_index = pair_burst(line, rng, window, limit, d, k)
+            later_bit = burst["end"] - s
+            lay_later(line, rng, later_bit, shared_with=burst["end"] - BLK)
+            expect_ended(line, window, burst, ebd_index, limit, d)
+            expect_unexpected(line, window, later_bit)
+            close = line.close_cycle(window)
+            link(line, 0, MIB_BURST_OK, llid, line.cycle_of(burst["bd_bit"] + BLK - 1), close + EVENT_SLACK)
+            link(line, 2, MIB_BURST_CUT, llid, close - 1, close + EVENT_SLACK)
+            llid = llid + 1 if llid < 0x7F else 0x70
+
+
 PLANS = {"delim": plan_delim, "tolerance": plan_tolerance, "windows": plan_windows, "smoke": plan_smoke,
          "cut": plan_cut, "late_ebd": plan_late_ebd, "lost_ebd": plan_lost_ebd, "end_rules": plan_end_rules,
-         "end_threshold": plan_end_threshold}
-PLAN_CFG = {"smoke": SMOKE_CFG}
+         "end_threshold": plan_end_threshold, "cut_pair": plan_cut_pair}
+PLAN_CFG = {"smoke": SMOKE_CFG, "cut_pair": PAIR_CFG}
 # Each mode keeps its own random stream, so a new mode does not change the others' stimulus
-MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd", "end_rules", "end_threshold"]
+MODES = ["delim", "tolerance", "windows", "smoke", "cut", "late_ebd", "lost_ebd", "end_rules", "end_threshold",
+         "cut_pair"]
 
 
 # CHECKS

@@ -47,6 +47,20 @@ module tb_us_sync;
     bit rate_1g;
   } exp_pulse_t;
 
+  typedef struct {
+    int    lo;
+    int    hi;
+    llid_t llid;
+    mib_e  cnt;
+  } exp_link_t;
+
+  // Two pulses of one event in consecutive cycles, and no other, from cycle lo to hi
+  typedef struct {
+    int kind;
+    int lo;
+    int hi;
+  } exp_pair_t;
+
   // A 1G slot that must be on o_arm1g from cycle lo to hi and gone in hi + 1
   typedef struct {
     int        lo;
@@ -118,6 +132,9 @@ module tb_us_sync;
   span_t ignored[EV_KINDS][$];
   span_t ignored_out[$];
   exp_missed_t exp_missed[$];
+  exp_link_t exp_links[SYNC_LANES][$];
+  exp_pair_t exp_pairs[$];
+  bit lanes_checked;  // lanes 0 and 2 are compared with the expected link events
   exp_pulse_t exp_pulses[$];
   exp_arm_t exp_arms[$];
   bit exp_rate;
@@ -140,6 +157,7 @@ module tb_us_sync;
   exp_burst_t current;
   int block_count;
   int events_seen[EV_KINDS];
+  int pulse_cycles[EV_KINDS][$];
   int bursts_checked;
   int blocks_checked;
   int start_latency_min;
@@ -184,6 +202,8 @@ module tb_us_sync;
     logic [31:0] acc_hi;
     logic [31:0] close;
     exp_arm_t a;
+    int lane;
+    int counter;
 
     fd = $fopen({data_dir, "/expect.txt"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/expect.txt", data_dir);
@@ -205,6 +225,15 @@ module tb_us_sync;
         "M": begin
           void'($sscanf(line, "M %h %d %d", llid, lo, hi));
           exp_missed.push_back('{lo, hi, llid});
+        end
+        "V": lanes_checked = 1'b1;
+        "J": begin
+          void'($sscanf(line, "J %d %d %h %d %d", lane, counter, llid, lo, hi));
+          exp_links[lane].push_back('{lo, hi, llid, mib_e'(counter)});
+        end
+        "D": begin
+          void'($sscanf(line, "D %d %d %d", kind, lo, hi));
+          exp_pairs.push_back('{kind - EV_FIRST, lo, hi});
         end
         "P": begin
           rate = 0;
@@ -449,8 +478,12 @@ module tb_us_sync;
       end
       if (evt[k+EV_FIRST] === 1'b0) continue;
       events_seen[k]++;
-      if (evt[k+EV_FIRST] !== 1'b1) fail($sformatf("event %s is unknown", event_name(k)));
-      else if (inside_span(ignored[k], cycle)) continue;
+      if (evt[k+EV_FIRST] !== 1'b1) begin
+        fail($sformatf("event %s is unknown", event_name(k)));
+        continue;
+      end
+      pulse_cycles[k].push_back(cycle);
+      if (inside_span(ignored[k], cycle)) continue;
       else if (exp_events[k].size() > 0 && exp_events[k][0].lo <= cycle) void'(exp_events[k].pop_front());
       else fail($sformatf("event %s was not expected", event_name(k)));
     end
@@ -471,6 +504,46 @@ module tb_us_sync;
         fail($sformatf("missed-window event LLID is %0d, expected %0d", missed_llid, exp_missed[0].llid));
       void'(exp_missed.pop_front());
     end
+  endfunction
+
+  function automatic void check_lanes();
+    int lane;
+    int port;
+    exp_link_t want;
+    for (int n = 0; n < 2; n++) begin
+      lane = n == 0 ? SYNC_LANE_DELIM : SYNC_LANE_CUT;
+      while (exp_links[lane].size() > 0 && exp_links[lane][0].hi < cycle) begin
+        fail($sformatf("link lane %0d event for LLID %0d expected in cycles %0d to %0d did not come", lane,
+                       exp_links[lane][0].llid, exp_links[lane][0].lo, exp_links[lane][0].hi));
+        void'(exp_links[lane].pop_front());
+      end
+      if (link_evt[lane].valid === 1'b0) continue;
+      if (link_evt[lane].valid !== 1'b1) begin
+        fail($sformatf("link lane %0d valid is unknown", lane));
+        continue;
+      end
+      if (exp_links[lane].size() == 0 || exp_links[lane][0].lo > cycle) begin
+        fail($sformatf("link lane %0d event for LLID %0d was not expected", lane, link_evt[lane].link));
+        continue;
+      end
+      want = exp_links[lane].pop_front();
+      if (link_evt[lane].link !== want.llid || link_evt[lane].cnt !== want.cnt || link_evt[lane].inc !== 3'd1)
+        fail($sformatf("link lane %0d event is LLID %0d counter %0d by %0d, expected LLID %0d counter %0d by 1", lane,
+                       link_evt[lane].link, link_evt[lane].cnt, link_evt[lane].inc, want.llid, want.cnt));
+      port = want.cnt == MIB_BURST_CUT ? EV_BURST_CUT : want.cnt == MIB_BURST_DEREG ? EV_BURST_DEREG : EV_BURST_OK;
+      if (evt[port] !== 1'b1) fail($sformatf("link lane %0d event without its port event", lane));
+    end
+  endfunction
+
+  function automatic void check_pair(exp_pair_t want);
+    int seen[$];
+    foreach (pulse_cycles[want.kind][i])
+      if (want.lo <= pulse_cycles[want.kind][i] && pulse_cycles[want.kind][i] <= want.hi)
+        seen.push_back(pulse_cycles[want.kind][i]);
+    if (seen.size() != 2 || seen[1] != seen[0] + 1)
+      fail($sformatf("%0d %s pulses in cycles %0d to %0d%s, expected two in consecutive cycles", seen.size(),
+                     event_name(want.kind), want.lo, want.hi,
+                     seen.size() == 2 ? $sformatf(" (%0d and %0d)", seen[0], seen[1]) : ""));
   endfunction
 
   // The rate register takes the rate of each window in the cycle its pulse rises
@@ -644,6 +717,7 @@ module tb_us_sync;
       else begin
         check_events();
         check_missed();
+        if (lanes_checked) check_lanes();
         check_rx_reset();
         check_arms();
         check_slots();
@@ -718,6 +792,10 @@ module tb_us_sync;
         fail($sformatf("%0d %s events never came, the first expected from cycle %0d", exp_events[k].size(),
                        event_name(k), exp_events[k][0].lo));
     if (exp_missed.size() > 0) fail($sformatf("%0d missed-window reports never came", exp_missed.size()));
+    foreach (exp_links[lane])
+      if (exp_links[lane].size() > 0)
+        fail($sformatf("%0d link lane %0d events never came", exp_links[lane].size(), lane));
+    foreach (exp_pairs[i]) check_pair(exp_pairs[i]);
     if (exp_arms.size() > 0) fail($sformatf("%0d 1G slots were never checked to their end", exp_arms.size()));
     if (exp_bursts.size() > 0)
       fail($sformatf("%0d bursts never left, the first expected in cycle %0d", exp_bursts.size(),
