@@ -1044,9 +1044,14 @@ means that the test is not the main cover for any finding.
      - Discovery windows at ``BD_TOL`` 8 in which an end delimiter ends 1 to
        39 bits past the limit and the next delimiter starts within the limit
        over its last 2 to 40 bits, every such pair the two patterns can share
-       at each of the four places of the limit in a word. The older burst
-       keeps its whole last codeword, both bursts count ``BURST_CUT``, the
-       second in the cycle after the first, and no collision is counted.
+       at each of the four places of the limit in a word. When the first
+       block of the end delimiter's pair starts before the start of the next
+       delimiter's word plus 66 bits, the older burst keeps its whole last
+       codeword, both bursts count ``BURST_CUT``, the second in the cycle
+       after the first, and no collision is counted. In the other windows,
+       about one in eight, the new delimiter truncates the older burst as any
+       delimiter inside a burst does. Its kept blocks are checked one by one,
+       and a collision and only the new burst's cut are counted.
        The same line in unicast windows, where the second delimiter is
        unexpected and the link events of the cut burst are checked, and the
        next delimiter right after the end delimiter.
@@ -2831,9 +2836,9 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
      - It runs ``us_sync_end_rules`` on further seeds, and what it adds to
        the runs of the coverage list has not been measured.
    * - ``us_sync_cut_pair``
-     - It runs on the simulator in ``make test``. It came after the coverage
-       list was chosen, and what it adds to the figures has not been
-       measured.
+     - It runs on the simulator in ``make test``. On seed 1 under Verilator
+       it reaches no line, branch or cover point of ``bat_us_sync`` that the
+       four ``us_sync`` runs of the coverage list miss.
    * - ``ds_mac_mpcp_sample``
      - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in
        ``make test``. The lines of the MPCP frame builder are reached by

@@ -481,10 +481,11 @@ class Line:
             self.event(EV_BURST_CUT, close - 1, close + EVENT_SLACK)
         self.output(window, bd_bit, blocks, cut=cut_at is not None, want=want)
 
-    def expect_truncated(self, window, burst, later_bd_bit, exact=False, want=None):
+    def expect_truncated(self, window, burst, later_bd_bit, exact=False, want=None, ebd_guard=None):
         """Records a discovery burst that a later delimiter truncates. It ends within a few blocks of the later
         delimiter, on a block that is not the first, second or third parity block by position. With exact, the
-        blocks that it keeps are those of the specification's rule, settled from the line."""
+        blocks that it keeps are those of the specification's rule, settled from the line. Only the first
+        ebd_guard blocks, if given, must not read as an end delimiter."""
         bd_bit = burst["bd_bit"]
         self.found_bd.add(bd_bit)
         self.found_in(window, bd_bit)
@@ -494,7 +495,7 @@ class Line:
         for index in range(high):
             kind, start = positional_kind(index)
             blocks.append([None, kind, start, index == 0, False, bd_bit + BLK * (index + 1)])
-        self.ebd_checks.append((bd_bit + BLK, high))
+        self.ebd_checks.append((bd_bit + BLK, high if ebd_guard is None else ebd_guard))
         self.hold_off(bd_bit, self.cycle_of(later_bd_bit))
         self.event(EV_BURST_OK, self.cycle_of(bd_bit + BLK - 1), self.cycle_of(bd_bit + BLK - 1) + EVENT_SLACK)
         if exact:
@@ -1556,10 +1557,18 @@ def expect_ended(line, window, burst, ebd_index, limit, d):
         line.expect_burst(window, burst, cut_at=limit, ebd_guard=ebd_index, want=("ebd", ebd_index))
 
 
+def pair_kept(burst, index, later_bit):
+    """Whether a delimiter at later_bit leaves the older burst its block index: the first block of that block's pair
+    starts before the start of the delimiter's word plus 66 bits."""
+    word = later_bit // WORD * WORD
+    return burst["bd_bit"] + BLK * (2 * (index // 2) + 1) < word + BLK
+
+
 def plan_cut_pair(line, rng, args):
     """Discovery windows with a burst X whose end delimiter ends d bits past the limit and a delimiter Y that
-    starts within the limit over the last s bits of it, at each place of the limit in a word. Both are cut, the
-    second cut in the cycle after the first. Then the same line in unicast windows, and Y right after X."""
+    starts within the limit over the last s bits of it, at each place of the limit in a word. When Y's word keeps
+    the pair of X's end delimiter, both are cut, the second cut in the cycle after the first. Otherwise Y truncates
+    X with a collision and only Y is cut. Then the same line in unicast windows, and Y right after X."""
     cfg = line.cfg
     tol = cfg["win_tol"]
     line.expect.append(("V", 0, "V"))
@@ -1578,6 +1587,7 @@ def plan_cut_pair(line, rng, args):
         return window, limit
 
     # overlapping pairs
+    kept = dropped = 0
     for phase in range(4):
         for d, s in cases:
             k = rng.choice((1, 2, 3, 12, 25, 26))
@@ -1586,11 +1596,18 @@ def plan_cut_pair(line, rng, args):
             later_bit = burst["end"] - s
             assert later_bit <= limit
             lay_later(line, rng, later_bit, shared_with=burst["end"] - BLK)
-            # Y does not end X first, whichever pair of X's blocks holds N, and counts no collision
-            expect_ended(line, window, burst, ebd_index, limit, d)
             close = line.close_cycle(window)
-            line.expect.append(("D", close - 1, f"D {EV_BURST_CUT} {close - 1} {close + EVENT_SLACK}"))
+            if pair_kept(burst, ebd_index, later_bit):
+                expect_ended(line, window, burst, ebd_index, limit, d)
+                line.expect.append(("D", close - 1, f"D {EV_BURST_CUT} {close - 1} {close + EVENT_SLACK}"))
+                kept += 1
+            else:
+                # N is dropped with its pair before it is examined, so Y ends X as any delimiter inside a burst
+                line.expect_truncated(window, burst, later_bit, exact=True, want=("limit", None), ebd_guard=ebd_index)
+                line.event(EV_COLLISION, line.cycle_of(later_bit), close + EVENT_SLACK)
+                dropped += 1
             expect_opened(line, window, later_bit, limit)
+    print(f"cut_pair: end delimiter pair kept in {kept} windows, dropped in {dropped}")
 
     # Y right after X, within the limit or past it, with no collision
     for phase in range(4):
