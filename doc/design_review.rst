@@ -1826,8 +1826,11 @@ cuts gave the rows M62 to M66.
      - The interface states the outcome: in a discovery window a delimiter
        that starts inside the end delimiter that is the N of the burst
        before it begins a new burst, counts no collision and does not end
-       that burst first, so X keeps its cut and the limit cuts Y. The
-       aligner counts the second of two cuts of one cycle a cycle later.
+       that burst first, so X keeps its cut and the limit cuts Y, provided
+       the receiver keeps that end delimiter's block pair for X. Otherwise
+       the end delimiter is never examined and the delimiter counts a
+       collision, as the RTL did before. The aligner counts the second of
+       two cuts of one cycle a cycle later.
      - ``us_sync_cut_pair``
    * - M63
      - The units note of the change did not say that no collision is
