@@ -2474,6 +2474,11 @@ of release 1.1 (31 runs, all passed).
        port counter becomes non-zero (``c_ev_us_code_drop``: a non-zero
        ``o_code_count`` of ``bat_us_mac``)
      - each by one test at least, listed in the summary
+   * - ``c_cut_pair``
+     - ``bat_us_sync``
+     - one window close cuts a discovery burst and turns the end delimiter
+       of the burst before it, past the limit, into a cut
+     - ``us_sync_cut_pair``
    * - ``c_code_count_three``
      - ``bat_us_mac``
      - three 10G coding drops in one cycle, a burst that ends on an /S/
@@ -2698,7 +2703,9 @@ bad (one for the data, one for the parity), and this run reaches both.
 ``us_mac_code_runs`` (0.7 to 0.9 s a seed under Verilator with coverage) joined the list
 with the count of 10G coding drops. It is the only run that hits
 ``c_code_count_three``, and it came after the figures below, so what else it
-adds to them has not been measured.
+adds to them has not been measured. ``us_sync_cut_pair`` (about 7 s on
+seed 1 under Verilator) joined it with the count of two cuts of one close,
+as the only run that hits ``c_cut_pair``.
 
 .. list-table::
    :header-rows: 1
@@ -2835,10 +2842,6 @@ tests add no cover point and at most 0.1% of the lines or of the branches.
        ``us_sync_end_rules_s29``
      - It runs ``us_sync_end_rules`` on further seeds, and what it adds to
        the runs of the coverage list has not been measured.
-   * - ``us_sync_cut_pair``
-     - It runs on the simulator in ``make test``. On seed 1 under Verilator
-       it reaches no line, branch or cover point of ``bat_us_sync`` that the
-       four ``us_sync`` runs of the coverage list miss.
    * - ``ds_mac_mpcp_sample``
      - It is a unit bench of ``bat_ds_mac`` that runs on the simulator in
        ``make test``. The lines of the MPCP frame builder are reached by

@@ -1160,11 +1160,23 @@ module bat_cover_stats_port
 
 endmodule
 
+module bat_cover_us_sync_align (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic cut_pair
+);
+
+  c_cut_pair :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) cut_pair);
+
+endmodule
+
 // BINDS
 bind bat_olt bat_cover u_cover (.*);
 bind bat_ds_mac bat_cover_ds_mac u_cover_ds_mac (.*);
 bind bat_ds_pcs bat_cover_ds_pcs u_cover_ds_pcs (.*);
 bind bat_us_sync bat_cover_us_sync u_cover_us_sync (.*);
+bind bat_us_sync_align bat_cover_us_sync_align u_cover_us_sync_align (.*);
 bind bat_us_fec bat_cover_us_fec u_cover_us_fec (.*);
 bind bat_us_mac bat_cover_us_mac u_cover_us_mac (.*);
 bind bat_disc bat_cover_disc u_cover_disc (.*);
