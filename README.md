@@ -149,8 +149,8 @@ measured on.
 | 1G codewords of 9 to 12 errors | each as the reference decoder decides | 10,000 compared with galois, 1 corrected and 9,999 failed, each as galois decided | `make test` (us1g_fec_miscorrect) |
 | 1G frames at the full 1.25 Gb/s rate | none lost | none lost: 2,560 back-to-back 64-byte FEC frames, and 2,000-byte FEC frames followed by minimum frames | `make test` (top_1g_fec_min, top_1g_fec_mix, us1g_fec_budget) |
 | 1G frame buffer delivers every frame once, in order, with its own context | proved | bounded proof of 16 cycles at 4 buffer words and 2 queue entries, plain frames; the same checker bound into the unit bench at full size | `make formal`, `make test` (us1g_fec_*) |
-| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.63 ns (estimated period 10.17 ns; -0.16 ns in the netlist before repair, on a path inside the 1G receiver's delineation stage, Known issues), full build with `US1G_EN = 1` | `make synth` (outside CI) |
-| size of the full build | none | 535,122 cells, 73,986 registers, 65 SRAM macros, 14.46 mm2 of cells and macros (8.15 of standard cells) | `make synth` (outside CI) |
+| setup slack at 12.8 ns, slow corner, synthesis estimate of the layout | at least zero | +2.83 ns (estimated period 9.97 ns; -0.12 ns in the netlist before repair, on a path inside the 1G receiver's delineation stage, Known issues), full build with `US1G_EN = 1` | `make synth` (outside CI) |
+| size of the full build | none | 535,181 cells, 74,464 registers, 65 SRAM macros, 14.49 mm2 of cells and macros (8.18 of standard cells) | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | not proved: two runs on the loaded machine ended without an answer at their time limits of 30 and 62 minutes, with no difference found (Known issues); each unit's own netlist is proved equivalent after layout by `make pnr` | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
 | line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.8% of lines and 98.0% of branches after exclusions (96.7% and 96.9% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.9% and 93.4%, `bat_disc` 99.0% and 98.9%), 182 of 183 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 34 runs of the coverage list | `make coverage` |
@@ -237,7 +237,7 @@ reset path, 2,534 run from `bat_us_sync` through `bat_us1g_pcs` into
 `bat_us1g_fec` (to -0.789 ns), 3 from the reset into `bat_regs` and 2 from
 the reset through `bat_dba` and `bat_us_mac` into a port counter of
 `bat_stats` (to -1.067 ns). Paths from the LLID state outputs of `bat_disc`
-fail at some of the same endpoints by less. The receiving unit pads its
+fail at 1,878 of these endpoints, by up to 0.619 ns. The receiving unit pads its
 inputs for hold against its own clock tree, whose insertion delay reaches
 2.7 ns at the slow corner in `bat_stats`, while the budget assumes that an
 input may change at the edge. The worst hold between units is from
@@ -278,10 +278,10 @@ input may change at the edge. The worst hold between units is from
   pass into the 1G FEC encoder's store, and from the burst receiver's slot
   registers through that window check (`bat_us1g_pcs` decides a first start
   from `i_arm1g` of the same cycle, as its unit notes require) back into the
-  receiver's window tracker. They meet 12.8 ns with +2.63 ns to spare by the
-  synthesis estimate of the whole build. In the netlist before repair the
-  second has +0.04 ns, and a path inside the delineation stage (from its
-  code-group word to its output items) misses by 0.16 ns. That path lies
+  receiver's window tracker. They meet 12.8 ns by the synthesis estimate of
+  the whole build, which has +2.83 ns to spare. In the netlist before repair
+  a path inside the delineation stage (from its code-group word to its
+  output items) misses by 0.12 ns. That path lies
   inside `bat_us1g_pcs` and meets the clock after its layout.
 - The gate-level runs of `make synth-sim` carry no 1G traffic.
 - Synthesis warns that four array reads may pass the end of their array
@@ -369,11 +369,13 @@ input may change at the edge. The worst hold between units is from
   is delivered when the decoder corrects it (review row M51). No test
   covers the case.
 - The interface leaves some outcomes of damaged 10G upstream blocks open,
-  and no test checks them: an all-idle or /S/ block inside a frame (which
-  drop counter, and whether the new /S/ opens a frame), an error block in
-  place of a terminate block with another frame behind it in the burst, an
-  error block in place of a /S/ block, and a sync header of 00 or 11 inside
-  a frame. Whether a 1G FEC frame of exactly 2,001 bytes has reached the
+  and no test checks them: an all-idle block inside a frame, an error block
+  in place of a terminate block with another frame behind it in the burst,
+  an error block in place of a /S/ block, and a sync header of 00 or 11
+  inside a frame. That an /S/ block inside a frame ends the frame as a
+  coding drop and opens a new one, and that a frame still open at the end
+  of its burst is a coding drop, is stated in the unit notes (`bat_us_mac`)
+  only. `top_code_drop_burst` and `us_mac_code_runs` test both. Whether a 1G FEC frame of exactly 2,001 bytes has reached the
   length limit at its last FCS byte is also open.
 - The time-wrap tests preset `localTime` through a testbench backdoor, because
   reaching 2^32 TQ from reset takes billions of cycles.
