@@ -890,8 +890,8 @@ burst, counted unless its GATE was cancelled. A
 burst in the window of an LLID that is neither REGISTERING nor REGISTERED is
 discarded and counted. Two bursts that overlap in a discovery window are
 counted as a collision when they show as a delimiter inside a burst, other
-than inside the end delimiter that ends it, or as signal detect without a
-delimiter.
+than inside an end delimiter that ends it in the case given below, or as
+signal detect without a delimiter.
 
 The blocks of an accepted burst follow its delimiter back to back, and their
 codeword positions count 0 to 30 from the first of them. A full codeword has
@@ -926,8 +926,10 @@ to 131 line bits past the limit therefore delivers the whole burst but counts
 as a cut. In a discovery window, a delimiter that starts inside the end
 delimiter that is the N of the burst before it begins a new burst and counts
 no collision, and it does not end that burst first, provided the receiver
-keeps that end delimiter's block pair for the older burst (bat_us_sync in
-the unit notes, Special cases). So when that end delimiter ends past the
+keeps that end delimiter's block pair for the older burst. Blocks 2i and
+2i + 1 of a burst form a pair, which is kept when its first block starts
+before W + 66 bits, W being the start of the 132-bit word that carries the
+new delimiter's first bit (bat_us_sync in the unit notes, Special cases). So when that end delimiter ends past the
 limit, the older burst still counts its cut, and the limit cuts the new burst
 as well. When the pair is not kept, the end delimiter is never examined, and
 the delimiter counts a collision and ends the older burst as any delimiter

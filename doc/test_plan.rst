@@ -656,8 +656,10 @@ means that the test is not the main cover for any finding.
        bytes before its FCS whose 48 inner blocks are /S/ copies (49 starts,
        counted from the blocks sent), and two more of 64 to 120 bytes.
        ``US_CODE_DROP`` must count every start 77 cycles after the run's last
-       block (the frame latency bound of the interface specification plus
-       the read's setup cycle), 400 cycles after the burst and at its end,
+       block (the interface's latency bound for a delivered frame plus the
+       read's setup cycle, which the interface does not give for a coding
+       drop, so this read is the test's own bound), 400 cycles after the
+       burst and at its end,
        and on the full build the link's ``US_CODE_DROP`` as well. The good
        frames are delivered as sent, the REPORT is taken, ``BURST_OK``
        counts one, ``FEC_CW_OK`` counts every codeword of the burst, and no
@@ -1055,8 +1057,8 @@ means that the test is not the main cover for any finding.
        The same line in unicast windows, where the second delimiter is
        unexpected and the link events of the cut burst are checked, and the
        next delimiter right after the end delimiter.
-     - \-
-     - \-
+     - every event counted, whatever the traffic
+     - M62, M63
    * - ``us_sync_lost_ebd``
      - Lost end delimiters with the limit in the third or fourth parity
        block or 1, 2, 3, 10 and 11 blocks past it, for last codewords of 1,
@@ -1128,7 +1130,7 @@ means that the test is not the main cover for any finding.
        of ``us_mac_smoke`` apply, the sum of ``o_code_count`` must equal the
        drops sent, and every good frame is delivered.
      - three coding drops in one cycle
-     - \-
+     - M61
    * - ``us1g_pcs_payload``
      - ``bat_us1g_pcs`` on an error-free line. Plain and FEC frames whose
        payload holds both start patterns, /T/ /R/ and every byte 1 bit from
@@ -1583,7 +1585,7 @@ means that the test is not the main cover for any finding.
        ``i_evt``. Without the 1G path the same inputs leave every count as at
        10G.
      - no event lost
-     - M43
+     - M43, M60
    * - ``stats_rate``
      - ``bat_stats`` with every lane at its worst-case rate (the sent lane at
        1 in 2 cycles) and random links,

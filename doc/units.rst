@@ -247,7 +247,7 @@ Special cases
   It counts ``EV_COLLISION`` when both are in one discovery window, and
   ``EV_BURST_CUT`` for the older burst otherwise. A delimiter inside the end
   delimiter that ends the older burst as its N, in a kept pair, is not such
-  a case (the last bullet). Let ``W`` be the start of the 132-bit word that carried the new
+  a case (the bullet on two bursts cut by one close). Let ``W`` be the start of the 132-bit word that carried the new
   delimiter's first bit. The old burst keeps each pair of its blocks (blocks
   ``2i`` and ``2i + 1``) whose first block starts before ``W`` plus 66 bits,
   and drops the rest. Every old block that ends before the delimiter is

@@ -32,8 +32,10 @@ units (Known issues). The discovery hold after reset lasts the timeout that
 discovery applies, plus 6,400 TQ, for every `ONU_TIMEOUT`, and discovery
 opens one window every `DISC_PERIOD` for every 32-bit value, also across a
 clear `DISC_EN`. The port counter `US_CODE_DROP` counts every 10G coding
-drop, up to three in a cycle, in the cycle of its per-link count, and two
-discovery bursts that one window close cuts count two `BURST_CUT`.
+drop, up to three in a cycle, in the cycle of its per-link count
+(`top_code_drop_burst`, `us_mac_code_runs`), and two discovery bursts that
+one window close cuts count two `BURST_CUT` (`us_sync_cut_pair`), all in
+`make test`.
 
 ```
  AXI-S in --> bat_ds_mac --(2 x 64b+8c)--> bat_ds_pcs --> PMA TX (132b, laser enable)
@@ -231,13 +233,11 @@ The ten worst paths that the target lists run from `i_rst_n` through
 Both units pad the path for hold, against the reset's budget in `bat_dba`
 and against its own clock tree in `bat_grant`, and on the worst path 11
 delay cells take 6.0 ns of it. The other failing endpoints are counted by
-the target but not listed. Grouped by their worst path, 41 end in
-`bat_grant` (to -1.837 ns) and 50 in `bat_dba` (to -1.417 ns) on that
-reset path, 2,534 run from `bat_us_sync` through `bat_us1g_pcs` into
-`bat_us1g_fec` (to -0.789 ns), 3 from the reset into `bat_regs` and 2 from
-the reset through `bat_dba` and `bat_us_mac` into a port counter of
-`bat_stats` (to -1.067 ns). Paths from the LLID state outputs of `bat_disc`
-fail at 1,878 of these endpoints, by up to 0.619 ns. The receiving unit pads its
+the target but not listed. A query of the same layouts, outside the target,
+found most of them on paths from `bat_us_sync` through `bat_us1g_pcs` into
+`bat_us1g_fec`, some on the reset path into `bat_dba`, `bat_regs` and a port
+counter of `bat_stats`, and paths from the LLID state outputs of `bat_disc`
+failing by less at some of the same endpoints. The receiving unit pads its
 inputs for hold against its own clock tree, whose insertion delay reaches
 2.7 ns at the slow corner in `bat_stats`, while the budget assumes that an
 input may change at the edge. The worst hold between units is from
@@ -270,7 +270,7 @@ input may change at the edge. The worst hold between units is from
   RTL. Two runs on the loaded machine ended without an answer, at time
   limits of 30 and 62 minutes, with about 49,000 compare points still open
   after the first and no difference found. The build has grown from 457,000
-  to 536,000 cells. Each unit's routed netlist is proved equal to its RTL by
+  to 535,000 cells. Each unit's routed netlist is proved equal to its RTL by
   `make pnr`, so only the glue of `bat_olt` and the synthesis of the whole
   build are left unproved.
 - The longest paths of the 1G path run 65 to 70 cells deep within one
