@@ -276,6 +276,7 @@ module tb_regs;
       .i_sweep_busy(sweep_busy),
       .i_sweep_addr(sweep_addr),
       .i_evt       ('0),
+      .i_code_count('0),
       .i_sym_corr  ('0),
       .i_cnt_clear (stats_cnt_clear),
       .o_counts    (unit_counts),
