@@ -2704,8 +2704,7 @@ so they reach neither line of the delineation stage that marks such a frame
 bad (one for the data, one for the parity), and this run reaches both.
 ``us_mac_code_runs`` (0.7 to 0.9 s a seed under Verilator with coverage) joined the list
 with the count of 10G coding drops. It is the only run that hits
-``c_code_count_three``, and it came after the figures below, so what else it
-adds to them has not been measured. ``us_sync_cut_pair`` (about 7 s on
+``c_code_count_three``. ``us_sync_cut_pair`` (about 7 s on
 seed 1 under Verilator) joined it with the count of two cuts of one close,
 as the only run that hits ``c_cut_pair``.
 
@@ -2720,11 +2719,11 @@ as the only run that hits ``c_cut_pair``.
      - cover points
      - CPU time
    * - the coverage list, ``make coverage`` in the two-core CI timing run
-     - 34
-     - 97.8% (96.7%)
-     - 98.0% (96.9%)
-     - 182 of 183, the missing one unreachable
-     - 21.7 minutes wall for the target with its builds at ``JOBS=2`` on two
+     - 36
+     - 97.9% (96.8%)
+     - 98.1% (97.0%)
+     - 184 of 185, the missing one unreachable
+     - 28.1 minutes wall for the target with its builds at ``JOBS=2`` on two
        cores
    * - the coverage list before the reduced and allocator builds left it
        (with ``us1g_pcs_start`` and the fixed ``c_fec1g_frame_marked``)
@@ -2752,7 +2751,8 @@ as the only run that hits ``c_cut_pair``.
 
 The figures are after the exclusions, with those before them in
 parentheses. The first row is from the two-core CI timing run of the
-present RTL, with ``us1g_pcs_errprop`` in the list, and every unit held to
+present RTL, with ``us1g_pcs_errprop``, ``us_mac_code_runs`` and
+``us_sync_cut_pair`` in the list, and every unit held to
 the target at 93% or more of its lines and branches (``bat_us1g_pcs`` 93.9%
 and 93.4%, ``bat_regs`` 93.7% and 93.0%). The CI run of release 1.1 gave
 the same merged figures from 31 runs (``bat_us1g_pcs`` 93.7% and 93.2%). The

@@ -155,7 +155,7 @@ measured on.
 | size of the full build | none | 535,181 cells, 74,464 registers, 65 SRAM macros, 14.49 mm2 of cells and macros (8.18 of standard cells) | `make synth` (outside CI) |
 | netlist against RTL, full build | equivalent | not proved: two runs on the loaded machine ended without an answer at their time limits of 30 and 62 minutes, with no difference found (Known issues); each unit's own netlist is proved equivalent after layout by `make pnr` | `make synth-eq` (outside CI) |
 | gate-level runs on the netlist in four-state simulation from X: `full_ds_bcast`, and `full_reset_x` (every control output known from the first reset edge on, each reset alone) | both pass | both pass | `make synth-sim` (outside CI) |
-| line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.8% of lines and 98.0% of branches after exclusions (96.7% and 96.9% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.9% and 93.4%, `bat_disc` 99.0% and 98.9%), 182 of 183 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 34 runs of the coverage list | `make coverage` |
+| line and branch coverage, cover points | 90% of lines and of branches, and of each new or changed unit, every cover point hit or listed unreachable | 97.9% of lines and 98.1% of branches after exclusions (96.8% and 97.0% before), each new or changed unit at 93% or more of both (`bat_us1g_pcs` 93.9% and 93.4%, `bat_us_mac` 99.7% and 99.4%, `bat_stats` 99.7% and 97.2%, `bat_us_sync` 100.0% and 99.3%), 184 of 185 cover points hit (46 of them on the 1G path) and one listed unreachable with its reason, from 36 runs of the coverage list | `make coverage` |
 | mutants | every one killed | of the first 30, 27 killed, 2 proved equivalent by the equivalence proofs that `make mutants` runs, 1 waived with its reason; of the 12 drawn in the 1G units, 8 killed and 4 proved equivalent (mutants 32, 33 and 35 of `bat_us1g_pcs` by a miter of its delineation stage from reset, with five input facts assumed, Known issues), all in CI | `make mutants` |
 | FEC buffer bound and window non-overlap | proved | proved by induction for the PCS, for the MAC's sideband rule (depth 5, full size, frames up to 2,000 bytes) and for placement of windows of both rates | `make formal` |
 | LLID ownership in `bat_disc`, exactly-once counting in a `bat_stats` bank | proved | both by induction at small sizes (4 LLIDs, 4 links), the checkers also bound into the unit benches at full size | `make formal`, `make test` (`disc_smoke_fv`, `disc_quar_release`, `disc_quar_release_fv`, `stats_*_fv`) |
@@ -394,12 +394,13 @@ Build products go under `build/`. `JOBS` sets the number of parallel jobs and
 defaults to the number of cores.
 
 A clean clone of the present tree with an empty `HOME` passed `.ci/run` in
-51.2 minutes on two cores (`taskset -c 0,1 env JOBS=2 .ci/run`, with little
-else running on the machine's other cores): `make test` 20.4 minutes,
-`make coverage` 21.7, and `make lint`, `make elab`, `make mutants` and
-`make formal` 9.1 together. On eight cores (`JOBS=8`) the tree before the
+62.0 minutes on two cores (`taskset -c 0,1 env JOBS=2 .ci/run`, with little
+else running on the machine's other cores): `make test` 23.3 minutes,
+`make coverage` 28.1, and `make lint`, `make elab`, `make mutants` and
+`make formal` 10.6 together. On eight cores (`JOBS=8`) the tree before the
 discovery fixes took 21.6 minutes, with `make test` 4.3 and `make coverage`
-13.1, and the present tree took 5.2 minutes for `make test`. Release 1.1 took 93.5 minutes in the same way,
+13.1, and the tree before the coding-drop count took 5.2 minutes for
+`make test`. The present tree was not timed on eight cores. Release 1.1 took 93.5 minutes in the same way,
 with `make test` at 40.9 minutes, on a machine loaded by other work. To stay
 inside the two-hour limit, the further seeds of 32 long tests run only in
 `make test-more` (all 32 passed on every seed on the RTL of release 1.1,
